@@ -1,0 +1,916 @@
+Tisdale-CJT interface specification
+===================================
+
+Tisdale-CJT processes one bunch crossing of the calorimeter per event. An
+event of N_ETA × N_PHI trigger towers arrives over N_ETA cycles on N_PHI/4
+input lanes. The block aligns and checks the lanes, reorders the towers into
+eta strips, calibrates them, finds jets, e/γ and tau candidates and energy
+sums, sorts the candidates and sends one frame per event on four 64-bit output
+lanes. A frame starts exactly L cycles after the nominal arrival of its event's
+first word. A new event can start every N_ETA cycles with no dead time.
+
+This document specifies what you see at the ports and registers. It is the
+reference for the transaction-level model and the tests.
+
+Conventions
+-----------
+
+There is one clock, ``clk``. Every time in this document is a rising clock
+edge, counted as an integer. An input is *at edge t* when it is sampled at edge
+t. An output is *at edge t* when its value is present before edge t, so a
+receiver samples it at edge t.
+
+Bit ranges are written ``[msb:lsb]``. Unsigned values are plain binary.
+``round(x)`` rounds half away from zero. ``a >> b`` on a signed value is an
+arithmetic shift, rounding towards minus infinity.
+
+Build parameters
+----------------
+
+The parameters are set per build by the file lists in ``rtl/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Tested range
+     - Meaning
+   * - N_ETA
+     - 32
+     - 16, 32, 64
+     - eta strips, and cycles per event
+   * - N_PHI
+     - 64
+     - 32, 64, 128
+     - towers per strip; N_PHI/4 input lanes
+   * - JET_WIN
+     - 9
+     - 7, 9, 11
+     - jet window W (W × W towers), h = (W − 1)/2
+   * - N_JET
+     - 12
+     - 6 to 16
+     - jets in the frame
+   * - N_EG, N_TAU
+     - 12, 8
+     - fixed
+     - e/γ and tau candidates in the frame
+   * - LINK_MAP
+     - see `Link map`_
+     - any bijection of the index bits
+     - arrival position of each tower
+
+N_ETA and N_PHI are powers of two. ETA_BITS = log2(N_ETA), PHI_BITS =
+log2(N_PHI). A tower's index is i = eta · N_PHI + phi.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - core clock, 80 MHz
+   * - rst_n
+     - in
+     - 1
+     - synchronous reset, active low
+   * - rx_data
+     - in
+     - 64 · N_PHI/4
+     - lane l is ``rx_data[64l+63:64l]``
+   * - rx_valid
+     - in
+     - N_PHI/4
+     - word valid, one bit per lane
+   * - rx_first
+     - in
+     - N_PHI/4
+     - first word of an event, one bit per lane
+   * - rx_crc
+     - in
+     - 16 · N_PHI/4
+     - CRC sideband, lane l is ``rx_crc[16l+15:16l]``
+   * - bx_strobe
+     - in
+     - 1
+     - crossing strobe, asserted every second cycle
+   * - orbit_marker
+     - in
+     - 1
+     - orbit marker, sampled with the strobe
+   * - resync
+     - in
+     - 1
+     - resynchronisation request, one cycle
+   * - paddr, psel, penable, pwrite, pwdata, pstrb, pprot
+     - in
+     - 16, 1, 1, 1, 32, 4, 3
+     - APB4 request
+   * - prdata, pready, pslverr
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - tx_data
+     - out
+     - 256
+     - output lane k is ``tx_data[64k+63:64k]``
+   * - tx_valid, tx_first, tx_last
+     - out
+     - 1
+     - frame word valid, first and last word
+   * - irq
+     - out
+     - 1
+     - interrupt, active high, level
+
+Resets
+------
+
+``rst_n`` is synchronous. At every edge that samples it low, all control
+state, the configuration registers and both threshold banks take their reset
+values. The RAM contents (calibration and jet gain rows) are not reset. While
+rst_n is low, the lanes and timing inputs are ignored, ``tx_valid`` is low,
+``pready`` and ``pslverr`` are low and ``irq`` is low.
+
+The first edge that samples rst_n high is edge R. From edge R on:
+
+* the APB slave accepts a setup phase at edge R, so an access can complete at
+  edge R + 1,
+* the timing inputs are sampled from edge R, the bunch and orbit counters are
+  zero and unsynchronised and the rotation counter is zero,
+* every lane is UNLOCKED and locks at the first accepted orbit marker.
+
+The soft reset is requested by writing 1 to CTRL.SOFT_RESET. If that write
+completes at edge a, the soft reset acts at edge a + 1. It clears the datapath
+control: every lane becomes UNLOCKED, every pipeline and running state is
+emptied, and every event with E_k ≤ a + 1 is dropped, so it sends no frame or
+no remaining frame word. It keeps the configuration, both threshold banks, the
+RAM contents, the bank pointer, a pending arm, the bank lock, the counters, the
+sticky status, and the bunch, orbit and rotation counters. APB stays open
+during a soft reset, so a setup phase at edge a + 1 is accepted. The first
+event after a soft reset is the first slot match after edge a + 1.
+
+Timing inputs and the event schedule
+------------------------------------
+
+Bunch and orbit counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bx_strobe`` is asserted at every second edge. Only edges with bx_strobe high
+(*strobe edges*) count. ``orbit_marker`` is sampled at strobe edges only and is
+ignored elsewhere. The live orbit length ORBIT_LENGTH is taken from the
+ORBIT_LENGTH register at rst_n and at every resync.
+
+Each strobe edge gets a bunch number b and updates the 32-bit orbit counter O.
+The first strobe edge after rst_n gets bunch 0 and leaves O at 0. At every
+later strobe edge, let p be the bunch number of the previous strobe edge.
+
+* Marker present: b = 0. If p = ORBIT_LENGTH − 1 the marker is good.
+  Otherwise it is misplaced, and O advances only if p ≥ ORBIT_LENGTH/2
+  (integer division), because a marker in the first half of the count follows
+  a wrap that the flywheel has already counted.
+* No marker: b = p + 1, or 0 with O advancing by one when p = ORBIT_LENGTH − 1
+  (flywheel wrap). A flywheel wrap after the counters are synchronised is a
+  missing marker.
+
+The counters are *synchronised* from the first marker after rst_n, which is
+never a marker error. A
+misplaced or missing marker while synchronised is a marker error. It counts in
+CNT_MARKER, sets IRQ_STATUS.MARKER and sets the FLAG_BUNCH event flag on every
+event that starts from that strobe edge up to the next good marker, exclusive.
+O starts at 0 after rst_n and wraps modulo 2^32.
+
+Rotation and event starts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each strobe edge has a rotation value r, the number of strobe edges since the
+last resync or rst_n, modulo N_ETA/2. The first strobe edge after a resync or
+rst_n has r = 0. The live slot SLOT is taken from the SLOT register at rst_n
+and at every resync. An event starts at a strobe edge where r = SLOT. That
+edge is the event's reference edge E_k, at which every lane nominally presents
+its word 0. Without resyncs, events start every N_ETA edges.
+
+The event takes the bunch number and orbit counter of its strobe edge, after
+that edge's update. An orbit marker and an event start at the same edge
+therefore give an event with bunch 0 in the new orbit. Event tags count
+events modulo 8.
+
+Resync
+~~~~~~
+
+``resync`` high at an edge clears the rotation counter (the next strobe edge
+has r = 0), loads SLOT and ORBIT_LENGTH from their registers and makes every
+lane UNLOCKED for events that start after that edge. An event already started
+finishes normally. The bunch and orbit counters are not changed.
+
+After a resync, a slot match at edge t starts an event only if t ≥ E_last +
+N_ETA + D_MIN, where E_last is the reference edge of the last event started. A
+slot match before then starts no event, sends no frame and counts in
+CNT_SLOT_DROP (IRQ_STATUS.SLOT_DROP). The first event that starts after a
+resync carries FLAG_RESYNC. A resync at the same edge as a slot match
+suppresses that match, because the rotation value is cleared first.
+
+Input lanes
+-----------
+
+Lane protocol
+~~~~~~~~~~~~~
+
+Each lane carries N_ETA 64-bit words per event with ``rx_valid`` high, in
+consecutive cycles. ``rx_first`` is high with word 0 only. Word j of event k
+is at edge E_k + j + lead, where the lane's lead is −1, 0 or +1 (one cycle
+early to one cycle late). Events follow each other with no gap, so the valid
+signal of a busy lane stays high.
+
+A word carries four towers: tower s is ``word[16s+15:16s]``.
+
+.. list-table:: Tower word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [8:0]
+     - ET
+     - 0.5 GeV LSB, 511 means saturated
+   * - [11:9]
+     - H/E
+     - hadronic over electromagnetic code
+   * - [12]
+     - EM
+     - electromagnetic shower-shape bit
+   * - [15:13]
+     - spare
+     - ignored
+
+Link map
+~~~~~~~~
+
+The position of a tower on the lanes is a bit vector {cycle, lane, slot}: the
+slot (tower number in the word) in bits [1:0], the lane in the next
+log2(N_PHI/4) bits and the word index (cycle within the event) in the top
+ETA_BITS bits. LINK_MAP gives, for each position bit, the index bit it
+carries. Index bits [PHI_BITS−1:0] are phi and [PHI_BITS+ETA_BITS−1:PHI_BITS]
+are eta.
+
+The default map puts {eta[top], phi[top:3]} on the lane, phi[1:0] on the slot
+and {phi[2], eta[top−1:0]} on the word index, eta[0] fastest. Each lane
+carries one eta half of an eight-tower phi sector.
+
+CRC
+~~~
+
+Each lane's CRC is CRC-16 with polynomial 0x1021, initial value 0xFFFF, no
+reflection and no final XOR, computed over the lane's N_ETA words of the event
+in order, each word from bit 63 down to bit 0. ``rx_crc`` is sampled with the
+lane's word N_ETA − 1.
+
+Lane states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered
+     - Towers delivered
+   * - UNLOCKED
+     - rst_n, soft reset, and for events after a resync
+     - zero, event flagged FLAG_LANE
+   * - LOCKED
+     - at an accepted orbit marker (edge m), on the first event with E_k ≥ m
+       whose word 0 carries rx_first at E_k − 1, E_k or E_k + 1; that offset
+       becomes the lane's lead
+     - the lane's words
+   * - FAILED
+     - a protocol error in an event (from that word), or a CRC mismatch (from
+       the next event)
+     - zero, event flagged FLAG_LANE
+
+A LOCKED lane expects, for every event, rx_valid high at all N_ETA words
+E_k + lead .. E_k + lead + N_ETA − 1 and rx_first high at word 0 only. The
+first word that breaks this (valid low, rx_first missing at word 0 or present
+at another word) fails the lane. Its towers are zero from that word to the end
+of the event and in later events. A CRC mismatch at the end of an event keeps
+that event's towers, sets FLAG_CRC on it and fails the lane from the next
+event. An UNLOCKED or FAILED lane tries to lock at every accepted orbit
+marker. Masking never moves timing. A lane entering FAILED sets its
+LANE_FAIL bit, counts in CNT_LANE_FAIL and its LANE_CNT, and sets
+IRQ_STATUS.LANE. A CRC mismatch sets LANE_CRC, counts in CNT_CRC and its
+LANE_CNT and sets IRQ_STATUS.CRC.
+
+FLAG_LANE is set on an event when any lane delivers a zeroed word in it.
+
+Processing
+----------
+
+The reference model needs only the rules below. Unit latencies are fixed by
+the build and add up to L (`Frame timing`_).
+
+Reorder
+~~~~~~~
+
+The reorderer turns the arrival order into the processing order, one full phi
+ring (strip) per cycle with eta ascending. Let w_a(b) be the time weight of
+index bit b in arrival order (2^k when it is cycle bit k, zero on a lane or
+slot bit) and w_p(b) its weight in processing order (2^k for eta bit k, zero
+for phi bits). The reorder delay is
+
+   D_MIN = Σ_b max(0, w_a(b) − w_p(b)).
+
+It is the largest lead of any tower's arrival over its processing slot, so no
+causal reorderer can be faster. The default map gives D_MIN = N_ETA/2. The
+reorderer is built from elementary bit exchanges, following the method of the
+paper "Partially Parallel Encoder Architecture for Polar Codes based on
+Bit-dimension Permutations" (sections 2.2 and 2.3).
+
+Calibration
+~~~~~~~~~~~
+
+Each tower is calibrated with the row of its eta in the event's bank. A row
+holds a dead-tower mask bit for each phi and 16 gains. A gain g is unsigned
+with 9 fraction bits (g/512, below 2). The ET bin of a raw ET e is
+
+* 15 when e = 511,
+* 0 when e < 4,
+* otherwise 2p − 3 + e[p−1], where p is the position of the leading one.
+
+The calibrated tower has
+
+* ET c = (e · g[bin(e)] + 8) >> 4, in 1/64 GeV, 15 bits,
+* a saturation bit set when e = 511,
+* the H/E code and EM bit of the input.
+
+A masked tower is zero in every field. A row whose stored parity does not
+match gives unity gain (512) and no mask to every tower of that strip, sets
+FLAG_CAL_PARITY on the event, counts in CNT_CAL_PARITY once per strip and sets
+IRQ_STATUS.CAL_PARITY.
+
+Windows and the tie rule
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Towers outside the event's eta range are absent and count as zero. Phi wraps
+around. For a centre c = (ce, cp) and a tower n = (e, p), the phi offset is
+d = ((p − cp + N_PHI/2) mod N_PHI) − N_PHI/2.
+
+A seed finder with half-width h compares the centre c of calibrated ET v with
+every other tower n of ET u in its (2h + 1) × (2h + 1) window. The centre beats
+n when v > u, or v = u and n follows c: e > ce, or e = ce and d > 0. A centre
+with v ≥ 1 and at least the seed threshold is a seed when it beats every other
+tower of its window.
+
+One exception closes a ring of equal towers. Where every tower of value v in
+strip ce has another tower of value v at an offset in [−h, −1], the tower of
+value v with the lowest phi in that strip treats its ties at negative offsets
+in its own strip as beaten. A plateau of equal towers therefore yields exactly
+one seed, also across phi zero.
+
+Jet finder
+~~~~~~~~~~
+
+W = JET_WIN and h = (W − 1)/2. A jet seed is a seed with half-width h and
+threshold JET_SEED_THR (calibrated LSB). For a seed at c:
+
+* S is the sum of calibrated ET over the W × W window.
+* A is the sum over the annulus of width one around it, the (W + 2) × (W + 2)
+  window less the W × W window.
+* n_J(ce) and n_A(ce) are the numbers of towers of the window and the annulus
+  inside the eta range, and K(ce) = round(1024 · n_J / n_A), computed by
+  integer arithmetic as (2048 · n_J + n_A) div (2 · n_A).
+* P = (A · K) >> 8 and E = max(0, 4 · S − P), in 1/256 GeV.
+* x = E >> 8 (whole GeV) and the jet bin is bin(min(x, 511)) with the tower
+  bin function.
+* With the jet gain g of row ce and that bin in the event's bank, the jet ET
+  is min(65535, (E · g + 16384) >> 15), in 0.25 GeV.
+
+A jet with a saturated tower in its W × W window reports ET 65535 and the
+saturation quality bit. A jet gain row with bad parity gives unity gain, sets
+FLAG_JET_PARITY, counts in CNT_JET_PARITY once per centre and sets
+IRQ_STATUS.JET_PARITY.
+
+.. list-table:: Jet object
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - et
+     - jet ET, 0.25 GeV
+   * - eta, phi
+     - seed tower
+   * - quality[0]
+     - a saturated tower in the window
+   * - quality[1]
+     - the window crosses an eta edge
+   * - quality[2]
+     - 0
+
+e/γ and tau clusterer
+~~~~~~~~~~~~~~~~~~~~~
+
+Seeds use half-width 1 (3 × 3) and threshold EG_SEED_THR. Every seed gives a
+tau candidate and, when it passes the e/γ cuts, an e/γ candidate.
+
+The e/γ cluster holds the seed, each other tower of the 3 × 3 window with ET
+at least EG_CLUS_THR, and each tower at (ce, cp ± 2) with ET at least
+EG_CLUS_THR whose neighbour (ce, cp ± 1) is in the cluster. E_eg is the sum of
+the cluster. I_eg is the sum over the 5 × 5 window around the seed less E_eg.
+The candidate passes the cuts when the seed's H/E code is at most EG_HOE_MAX
+and, with EG_SHAPE_EN set, the seed's EM bit is set. It is isolated when
+I_eg ≤ EG_ISO_BASE + ((E_eg · EG_ISO_SLOPE) >> 8).
+
+The tau cluster holds the seed, each other tower of the 3 × 3 window with ET at
+least TAU_CLUS_THR, and each tower at (e, cp ± 2) with |e − ce| ≤ 1 and ET at
+least TAU_CLUS_THR whose neighbour (e, cp ± 1) is in the cluster. E_tau is the
+sum of the cluster and I_tau the sum over the 5 × 7 (eta by phi) window less
+E_tau. It is isolated when I_tau ≤ TAU_ISO_BASE + ((E_tau · TAU_ISO_SLOPE) >> 8).
+
+.. list-table:: e/γ and tau objects
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - et
+     - 65535 with a saturated tower in the cluster, otherwise
+       min(65535, (E + 8) >> 4), in 0.25 GeV
+   * - eta, phi
+     - seed tower
+   * - quality[0]
+     - isolated
+   * - quality[1]
+     - e/γ: the seed's EM bit; tau: 0
+   * - quality[2]
+     - a saturated tower in the cluster
+
+Energy sums
+~~~~~~~~~~~
+
+The total ET is the exact sum of the event's calibrated towers, in 1/64 GeV,
+reported as min(2^24 − 1, sum). FLAG_ET_SAT is set when the sum exceeds the
+field or any tower is saturated.
+
+HT is the sum of the ET of every jet of the event (every seed, not only the
+top N_JET) with ET at least HT_THR, in 0.25 GeV, reported as min(2^24 − 1,
+sum). FLAG_HT_SAT is set when the sum exceeds the field or any of these jets
+is saturated.
+
+The per-phi tables are COS_T[p] = round(2^15 · cos(φ_p) / K_C) and SIN_T[p] =
+round(2^15 · sin(φ_p) / K_C), with φ_p = (p + 0.5) · 2π / N_PHI and the CORDIC
+gain K_C = Π_{i=0}^{10} sqrt(1 + 2^(−2i)). Then
+
+* MET: X = −Σ c · COS_T[phi], Y = −Σ c · SIN_T[phi] over all calibrated towers
+  c, and MET = min(65535, (M + 2^18) >> 19), in 0.25 GeV,
+* MHT: X = −Σ j · COS_T[phi], Y = −Σ j · SIN_T[phi] over the jets of HT, and
+  MHT = min(65535, (M + 2^14) >> 15), in 0.25 GeV,
+
+where M and the angle come from the vectoring CORDIC below, and the angle is in
+units of 2π/1024, counted counterclockwise from phi zero.
+
+The CORDIC takes signed integers X and Y.
+
+1. ax = |X|, ay = |Y|. If both are zero, M = 0 and the angle is 0.
+2. s = max(0, bitlen(max(ax, ay)) − 13), x = ax >> s, y = ay >> s, z = 0.
+3. For i = 0 to 10: if y ≥ 0, then x' = x + (y >> i), y' = y − (x >> i),
+   z' = z + T[i]; otherwise x' = x − (y >> i), y' = y + (x >> i),
+   z' = z − T[i]. T[i] = round(atan(2^−i) · 65536 / 2π).
+4. M = x · 2^s.
+5. θ is z when X ≥ 0 and Y ≥ 0, 32768 − z when X < 0 and Y ≥ 0, 32768 + z
+   when X < 0 and Y < 0, and 65536 − z when X ≥ 0 and Y < 0. The angle is
+   ((θ + 32) >> 6) mod 1024.
+
+Sorting
+~~~~~~~
+
+Each list holds the top N of all candidates of the event in the order of the
+key (ET descending, then tower index eta · N_PHI + phi ascending). The key is a
+strict total order. Unused list entries are empty.
+
+Output frame
+------------
+
+Frame timing
+~~~~~~~~~~~~
+
+A frame has F = ceil((N_EG + N_TAU + N_JET)/8) + 1 words, five in the default
+build. Word w of the frame of event k is at edge E_k + L + w, with tx_valid
+high, tx_first high on word 0 and tx_last high on word F − 1. Outside frames
+tx_valid, tx_first and tx_last are low and tx_data is zero.
+
+L is fixed by the build:
+
+   L = N_ETA − 1 + T − (F − 1), T = 2 + D_MIN + 3 + J + 21 + 1,
+
+where J = h + 15 is the jet finder's latency. T is the distance from the
+nominal last input word to the last frame word. It meets the latency target
+when T + 1 ≤ D_MIN + 48, the extra cycle covering lanes one cycle early.
+
+.. list-table:: Frame timing per build (default link map)
+   :header-rows: 1
+
+   * - Build
+     - D_MIN
+     - F
+     - T
+     - L
+   * - default (32 × 64, W 9, 12 jets)
+     - 16
+     - 5
+     - 62
+     - 89
+   * - N_ETA 16
+     - 8
+     - 5
+     - 54
+     - 65
+   * - N_ETA 64
+     - 32
+     - 5
+     - 78
+     - 137
+   * - JET_WIN 7, JET_WIN 11
+     - 16
+     - 5
+     - 61, 63
+     - 88, 90
+   * - N_JET 6, N_JET 16
+     - 16
+     - 5, 6
+     - 62
+     - 89, 88
+
+Object words
+~~~~~~~~~~~~
+
+Words 0 to F − 2 carry eight 32-bit objects each. Object o is at
+``tx_data[32q+31:32q]`` of word o div 8, with q = o mod 8. Objects 0 to 11 are
+the e/γ list, 12 to 19 the tau list and 20 onwards the jet list, each in list
+order. Empty entries and the padding after the last jet are zero.
+
+.. list-table:: Object
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [15:0]
+     - ET, 0.25 GeV
+   * - [21:16]
+     - eta
+   * - [28:22]
+     - phi
+   * - [31:29]
+     - quality
+
+Last word
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Bits
+     - Field
+   * - 0
+     - [23:0], [47:24]
+     - total ET (1/64 GeV), HT (0.25 GeV)
+   * - 1
+     - [15:0], [25:16], [41:26], [47:42]
+     - MET (0.25 GeV), MET phi, MHT (0.25 GeV), zero
+   * - 2
+     - [9:0], [21:10], [37:22], [47:38]
+     - MHT phi, bunch number, event flags, zero
+   * - 3
+     - [31:0], [47:32]
+     - orbit number, zero
+   * - every lane
+     - [63:48]
+     - CRC-16 of the lane
+
+A lane's CRC uses the input lanes' CRC-16 over the lane's words 0 to F − 2,
+each from bit 63 down, followed by bits [47:0] of its last word from bit 47
+down.
+
+.. list-table:: Event flags
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - FLAG_LANE
+     - a lane delivered zeroed words in the event
+   * - 1
+     - FLAG_CRC
+     - a lane's CRC mismatched at the end of the event
+   * - 2
+     - FLAG_CAL_PARITY
+     - a calibration row had bad parity
+   * - 3
+     - FLAG_JET_PARITY
+     - a jet gain row had bad parity
+   * - 4
+     - FLAG_BUNCH
+     - the event started after a marker error, before the next good marker
+   * - 5
+     - FLAG_RESYNC
+     - first event after a resync
+   * - 6
+     - FLAG_ET_SAT
+     - total ET saturated, or a saturated tower
+   * - 7
+     - FLAG_HT_SAT
+     - HT saturated, or a saturated jet in HT
+   * - 15:8
+     - reserved
+     - zero
+
+Registers
+---------
+
+The APB4 slave runs on ``clk``. Addresses are byte addresses of 32-bit
+registers. Register accesses complete with no wait state. RAM window accesses
+insert one to three wait states. ``pprot`` is ignored. For registers, pstrb
+selects the bytes written.
+
+PSLVERR answers, with no other effect:
+
+* an unaligned or unmapped address, including unused words in a RAM window,
+* a write to a read-only register,
+* a write to the idle threshold bank, and any access to a RAM window, while
+  STATUS.IDLE_LOCKED is set,
+* a RAM window write with pstrb other than 0xF,
+* an ARM write while STATUS.IDLE_LOCKED is set, or one whose orbit is not
+  ahead: (ARM − O) as a signed 32-bit number is not positive, where O is the
+  orbit counter after the edge that completes the write,
+* an ORBIT_LENGTH write below 2, or a SLOT write of N_ETA/2 or more.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x54434A01
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [7:0] N_ETA, [15:8] N_PHI, [19:16] JET_WIN, [24:20] N_JET
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] SOFT_RESET (write 1, reads 0), [1] PARITY_TEST, [2] CNT_CLEAR
+       (write 1, reads 0)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] LIVE_BANK, [1] ARM_PENDING, [2] IDLE_LOCKED, [3] SYNCED
+   * - 0x010
+     - ORBIT_LENGTH
+     - RW
+     - 3564
+     - [11:0], applied at resync
+   * - 0x014
+     - SLOT
+     - RW
+     - 0
+     - [log2(N_ETA/2)−1:0], applied at resync
+   * - 0x018
+     - BUNCH
+     - RO
+     - 0
+     - [11:0] bunch number of the last strobe edge
+   * - 0x01C
+     - ORBIT
+     - RO
+     - 0
+     - orbit counter
+   * - 0x020
+     - ARM
+     - RW
+     - 0
+     - orbit at whose start the banks swap; reads the last accepted value
+   * - 0x024
+     - ARM_CANCEL
+     - WO
+     - 0
+     - [0] write 1 to cancel a pending arm
+   * - 0x028
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] LANE, [1] CRC, [2] CAL_PARITY, [3] JET_PARITY, [4] MARKER,
+       [5] SWAP, [6] UNLOCK, [7] SLOT_DROP
+   * - 0x02C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x030
+     - LANE_LOCKED
+     - RO
+     - 0
+     - bit l set while lane l is LOCKED
+   * - 0x034
+     - LANE_FAIL
+     - W1C
+     - 0
+     - bit l set when lane l entered FAILED
+   * - 0x038
+     - LANE_CRC
+     - W1C
+     - 0
+     - bit l set on a CRC mismatch of lane l
+   * - 0x03C
+     - TIMING
+     - RO
+     - build
+     - [7:0] L, [11:8] F, [23:16] D_MIN
+   * - 0x040
+     - CNT_LANE_FAIL
+     - RO
+     - 0
+     - lane failures
+   * - 0x044
+     - CNT_CRC
+     - RO
+     - 0
+     - CRC mismatches
+   * - 0x048
+     - CNT_CAL_PARITY
+     - RO
+     - 0
+     - calibration rows read with bad parity
+   * - 0x04C
+     - CNT_JET_PARITY
+     - RO
+     - 0
+     - jet gain rows read with bad parity
+   * - 0x050
+     - CNT_MARKER
+     - RO
+     - 0
+     - marker errors
+   * - 0x054
+     - CNT_SLOT_DROP
+     - RO
+     - 0
+     - slot matches dropped after a resync
+   * - 0x058
+     - CNT_FRAMES
+     - RO
+     - 0
+     - frames sent
+   * - 0x100 + 4l
+     - LANE_CNT[l]
+     - RO
+     - 0
+     - [15:0] failures of lane l, [31:16] its CRC mismatches
+   * - 0x200 to 0x21C
+     - thresholds
+     - RW
+     - see below
+     - idle bank
+   * - 0x240 to 0x25C
+     - live thresholds
+     - RO
+     - see below
+     - live bank, same layout
+   * - 0x1000 + 0x40 · r + 4w
+     - CAL_ROW[r]
+     - RW
+     - not reset
+     - calibration row r of the idle bank
+   * - 0x2000 + 0x20 · r + 4w
+     - JET_ROW[r]
+     - RW
+     - not reset
+     - jet gain row r of the idle bank
+
+Counters are 32 bits (16 in LANE_CNT) and saturate. CTRL.CNT_CLEAR clears
+them all. IRQ_STATUS bits are set by the events named in this document.
+``irq`` is high while any IRQ_STATUS bit is set with its IRQ_ENABLE bit.
+SWAP is set at a bank swap and UNLOCK when the bank lock ends.
+
+.. list-table:: Thresholds (offset from 0x200 or 0x240)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+     - Reset
+   * - 0x00
+     - JET_SEED_THR
+     - [15:0], 1/64 GeV
+     - 320
+   * - 0x04
+     - HT_THR
+     - [15:0], 0.25 GeV
+     - 120
+   * - 0x08
+     - EG_SEED_THR
+     - [15:0], 1/64 GeV
+     - 128
+   * - 0x0C
+     - EG_CLUS_THR
+     - [15:0], 1/64 GeV
+     - 32
+   * - 0x10
+     - EG_CUTS
+     - [2:0] EG_HOE_MAX, [8] EG_SHAPE_EN
+     - 2, 0
+   * - 0x14
+     - EG_ISO
+     - [15:0] EG_ISO_BASE (1/64 GeV), [23:16] EG_ISO_SLOPE
+     - 256, 26
+   * - 0x18
+     - TAU_CLUS_THR
+     - [15:0], 1/64 GeV
+     - 32
+   * - 0x1C
+     - TAU_ISO
+     - [15:0] TAU_ISO_BASE (1/64 GeV), [23:16] TAU_ISO_SLOPE
+     - 512, 26
+
+RAM windows
+~~~~~~~~~~~
+
+A calibration row has N_PHI/32 mask words followed by eight gain words. Mask
+word w holds the mask bits of phi 32w to 32w + 31, bit 1 meaning a dead tower.
+Gain word N_PHI/32 + m holds gain 2m in bits [9:0] and gain 2m + 1 in bits
+[25:16]. A jet gain row has the eight gain words only, at w = 0 to 7. Unused
+bits read as zero and are ignored on write. Each stored word carries a parity
+bit written by the block. While CTRL.PARITY_TEST is set, writes store the
+wrong parity, so you can test the parity fallback.
+
+Banks and arming
+----------------
+
+Thresholds, calibration rows and jet gain rows exist in two banks. The live
+bank (STATUS.LIVE_BANK) serves new events. Every event carries the bank that
+was live at its reference edge, and every unit takes its thresholds and rows
+from that bank. APB writes and reads the idle bank.
+
+To change the configuration, you write the idle bank and then write ARM with
+an orbit number that is still ahead. The write sets STATUS.ARM_PENDING and
+STATUS.IDLE_LOCKED. At the strobe edge where the orbit counter advances to the
+armed orbit, the banks swap: LIVE_BANK flips, ARM_PENDING clears and
+IRQ_STATUS.SWAP is set. Events with E_k at or after that edge use the new bank.
+During the first event on the new bank, the block copies every calibration and
+jet gain row it reads into the idle bank. When the last word of that event's
+frame is sent, the live thresholds are copied into the idle bank, IDLE_LOCKED
+clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge is
+still refused. Each armed update therefore builds on the one before.
+
+Writing 1 to ARM_CANCEL while ARM_PENDING is set clears the arm and the lock
+at once, and the idle bank keeps what you wrote. After the swap, a cancel has
+no effect. The bank pointer, a pending arm and the lock survive a soft reset.
+A soft reset during the lock restarts the copy with the next event on the live
+bank, and the lock ends with that event's frame.
+
+After rst_n, bank 0 is live and both banks hold the reset thresholds, but the
+RAM rows are undefined. To load both banks, write the rows and thresholds,
+arm, and wait for UNLOCK.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - APB write to the idle bank while a swap is pending, old events drain or
+       the copy runs
+     - PSLVERR, nothing written
+   * - APB access to a RAM window while the datapath reads it
+     - cannot happen: the datapath reads the live bank, APB reaches the idle
+       bank, and the idle bank is locked while the datapath uses it
+   * - ARM for an orbit already started or passed
+     - PSLVERR, no arm
+   * - ARM write completing at the edge where the orbit counter advances to
+       the named orbit
+     - PSLVERR, because the orbit is no longer ahead
+   * - resync during an event
+     - the event finishes normally, later slot matches obey the drain rule
+   * - orbit marker and event start at the same edge
+     - the event gets bunch 0 of the new orbit and, if that orbit was armed,
+       the new bank; lanes waiting to lock lock on this event
+   * - soft reset and an APB access at the next edge
+     - the access is served normally
+   * - two register writes to the same address
+     - APB serialises them, the later one wins

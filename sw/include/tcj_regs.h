@@ -1,0 +1,100 @@
+/* Tisdale-CJT register map */
+
+#ifndef TCJ_REGS_H
+#define TCJ_REGS_H
+
+/* Control and status */
+#define TCJ_ID              0x000u
+#define TCJ_ID_VALUE        0x54434A01u
+#define TCJ_BUILD           0x004u
+#define TCJ_BUILD_N_ETA(v)   ((v) & 0xFFu)
+#define TCJ_BUILD_N_PHI(v)   (((v) >> 8) & 0xFFu)
+#define TCJ_BUILD_JET_WIN(v) (((v) >> 16) & 0xFu)
+#define TCJ_BUILD_N_JET(v)   (((v) >> 20) & 0x1Fu)
+#define TCJ_CTRL            0x008u
+#define TCJ_CTRL_SOFT_RESET  (1u << 0)
+#define TCJ_CTRL_PARITY_TEST (1u << 1)
+#define TCJ_CTRL_CNT_CLEAR   (1u << 2)
+#define TCJ_STATUS          0x00Cu
+#define TCJ_STATUS_LIVE_BANK   (1u << 0)
+#define TCJ_STATUS_ARM_PENDING (1u << 1)
+#define TCJ_STATUS_IDLE_LOCKED (1u << 2)
+#define TCJ_STATUS_SYNCED      (1u << 3)
+#define TCJ_ORBIT_LENGTH    0x010u
+#define TCJ_ORBIT_LENGTH_RESET 3564u
+#define TCJ_SLOT            0x014u
+#define TCJ_BUNCH           0x018u
+#define TCJ_ORBIT           0x01Cu
+#define TCJ_ARM             0x020u
+#define TCJ_ARM_CANCEL      0x024u
+#define TCJ_IRQ_STATUS      0x028u
+#define TCJ_IRQ_ENABLE      0x02Cu
+#define TCJ_IRQ_LANE         (1u << 0)
+#define TCJ_IRQ_CRC          (1u << 1)
+#define TCJ_IRQ_CAL_PARITY   (1u << 2)
+#define TCJ_IRQ_JET_PARITY   (1u << 3)
+#define TCJ_IRQ_MARKER       (1u << 4)
+#define TCJ_IRQ_SWAP         (1u << 5)
+#define TCJ_IRQ_UNLOCK       (1u << 6)
+#define TCJ_IRQ_SLOT_DROP    (1u << 7)
+#define TCJ_LANE_LOCKED     0x030u
+#define TCJ_LANE_FAIL       0x034u
+#define TCJ_LANE_CRC        0x038u
+#define TCJ_TIMING          0x03Cu
+#define TCJ_TIMING_L(v)      ((v) & 0xFFu)
+#define TCJ_TIMING_F(v)      (((v) >> 8) & 0xFu)
+#define TCJ_TIMING_D_MIN(v)  (((v) >> 16) & 0xFFu)
+
+/* Counters */
+#define TCJ_CNT_LANE_FAIL   0x040u
+#define TCJ_CNT_CRC         0x044u
+#define TCJ_CNT_CAL_PARITY  0x048u
+#define TCJ_CNT_JET_PARITY  0x04Cu
+#define TCJ_CNT_MARKER      0x050u
+#define TCJ_CNT_SLOT_DROP   0x054u
+#define TCJ_CNT_FRAMES      0x058u
+#define TCJ_LANE_CNT(l)     (0x100u + 4u * (l))
+
+/* Thresholds, idle bank (read-write) and live bank (read-only) */
+#define TCJ_THR_IDLE        0x200u
+#define TCJ_THR_LIVE        0x240u
+#define TCJ_JET_SEED_THR    0x00u
+#define TCJ_HT_THR          0x04u
+#define TCJ_EG_SEED_THR     0x08u
+#define TCJ_EG_CLUS_THR     0x0Cu
+#define TCJ_EG_CUTS         0x10u
+#define TCJ_EG_CUTS_SHAPE_EN (1u << 8)
+#define TCJ_EG_ISO          0x14u
+#define TCJ_TAU_CLUS_THR    0x18u
+#define TCJ_TAU_ISO         0x1Cu
+#define TCJ_ISO(base, slope) (((unsigned)(slope) << 16) | ((unsigned)(base) & 0xFFFFu))
+
+#define TCJ_JET_SEED_THR_RESET 320u
+#define TCJ_HT_THR_RESET       120u
+#define TCJ_EG_SEED_THR_RESET  128u
+#define TCJ_EG_CLUS_THR_RESET  32u
+#define TCJ_EG_CUTS_RESET      2u
+#define TCJ_EG_ISO_RESET       TCJ_ISO(256u, 26u)
+#define TCJ_TAU_CLUS_THR_RESET 32u
+#define TCJ_TAU_ISO_RESET      TCJ_ISO(512u, 26u)
+
+/* RAM windows of the idle bank */
+#define TCJ_CAL_ROW(r, w)   (0x1000u + 0x40u * (r) + 4u * (w))
+#define TCJ_JET_ROW(r, w)   (0x2000u + 0x20u * (r) + 4u * (w))
+#define TCJ_CAL_MASK_WORDS(n_phi) ((n_phi) / 32u)
+#define TCJ_CAL_GAIN_WORD(n_phi, g) ((n_phi) / 32u + (g) / 2u)
+#define TCJ_JET_GAIN_WORD(g) ((g) / 2u)
+#define TCJ_GAIN_SHIFT(g)   (16u * ((g) & 1u))
+#define TCJ_GAIN_UNITY      512u
+
+/* Event flags in the frame */
+#define TCJ_FLAG_LANE        (1u << 0)
+#define TCJ_FLAG_CRC         (1u << 1)
+#define TCJ_FLAG_CAL_PARITY  (1u << 2)
+#define TCJ_FLAG_JET_PARITY  (1u << 3)
+#define TCJ_FLAG_BUNCH       (1u << 4)
+#define TCJ_FLAG_RESYNC      (1u << 5)
+#define TCJ_FLAG_ET_SAT      (1u << 6)
+#define TCJ_FLAG_HT_SAT      (1u << 7)
+
+#endif
