@@ -25,18 +25,19 @@ interface tcj_cfg_if;
 
   // Refill of the idle RAM banks from the live ones
   logic refill_req;
+  logic parity_test;
   logic cal_refill_done;
   logic jet_refill_done;
 
   modport csr(
-      output thr, live_bank, soft_rst, orbit_length, slot, arm_pending, arm_orbit, refill_req,
+      output thr, live_bank, soft_rst, orbit_length, slot, arm_pending, arm_orbit, refill_req, parity_test,
       input swap, frame_done, frame_done_bank, cal_refill_done, jet_refill_done
   );
   modport ctl(
       input thr, live_bank, soft_rst, orbit_length, slot, arm_pending, arm_orbit,
       output swap, frame_done, frame_done_bank
   );
-  modport cal(input thr, live_bank, soft_rst, refill_req, output cal_refill_done);
-  modport jet(input thr, live_bank, soft_rst, refill_req, output jet_refill_done);
+  modport cal(input thr, live_bank, soft_rst, refill_req, parity_test, output cal_refill_done);
+  modport jet(input thr, live_bank, soft_rst, refill_req, parity_test, output jet_refill_done);
   modport unit(input thr, live_bank, soft_rst);
 endinterface

@@ -12,20 +12,21 @@ interface tcj_status_if;
   logic cal_parity;
   logic jet_parity;
 
-  // Timing
+  // Timing; orbit_advance is combinational, high when this edge advances the orbit
   logic marker_err;
   logic slot_drop;
   logic frame_sent;
   logic synced;
+  logic orbit_advance;
   logic [BUNCH_W-1:0] bunch;
   logic [ORBIT_W-1:0] orbit;
 
   modport rx(output lane_locked, lane_fail, lane_crc);
   modport cal(output cal_parity);
   modport jet(output jet_parity);
-  modport ctl(output marker_err, slot_drop, frame_sent, synced, bunch, orbit);
+  modport ctl(output marker_err, slot_drop, frame_sent, synced, orbit_advance, bunch, orbit);
   modport csr(
       input lane_locked, lane_fail, lane_crc, cal_parity, jet_parity,
-      input marker_err, slot_drop, frame_sent, synced, bunch, orbit
+      input marker_err, slot_drop, frame_sent, synced, orbit_advance, bunch, orbit
   );
 endinterface
