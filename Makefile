@@ -2,16 +2,72 @@
 
 SHELL := /bin/bash
 BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab unit-tests top-tests clean
+BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
+LINT_WAIVERS := rtl/lint/waivers.vlt
+
+.PHONY: all ci lint elab test unit-tests top-tests formal mutants clean
 all: lint elab test
 
-# Unit testbenches add themselves to UNIT_TESTS
+# Unit and top-level tests add themselves to these lists
 UNIT_TESTS :=
+TOP_TESTS :=
+FORMAL_TARGETS :=
+MUTANT_TARGETS :=
+# Known issues: targets that run in CI but whose failure is listed, not counted
+KNOWN_ISSUES :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+-include $(sort $(wildcard formal/*/formal.mk))
+-include mutants/mutants.mk
+
+# Lint every shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint $*: verilator -Wall"
+	@$(VERILATOR) --lint-only -Wall --timing $(LINT_WAIVERS) -f rtl/tcj_$*.f --top-module tcj_top
+	@echo "lint $*: slang"
+	@$(SLANG) --quiet --top tcj_top -f rtl/tcj_$*.f
+	@echo "lint $*: clean"
+
+# Elaborate the whole design in Yosys and reject latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang on the default build"
+	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: clean"
 
 unit-tests: $(UNIT_TESTS)
+top-tests: $(TOP_TESTS)
+test: unit-tests top-tests
+formal: $(FORMAL_TARGETS)
+mutants: $(MUTANT_TARGETS)
+
+# Run every CI step, keep going, and print the totals
+CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS)
+ci:
+	@pass=0; fail=0; known=0; failed=""; \
+	for step in $(CI_STEPS); do \
+	  echo "=== $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then \
+	    pass=$$((pass + 1)); echo "=== $$step: PASS"; \
+	  elif [[ " $(KNOWN_ISSUES) " == *" $$step "* ]]; then \
+	    known=$$((known + 1)); echo "=== $$step: FAIL (listed known issue)"; \
+	  else \
+	    fail=$$((fail + 1)); failed="$$failed $$step"; echo "=== $$step: FAIL"; \
+	  fi; \
+	done; \
+	[ -z "$$failed" ] || echo "failed steps:$$failed"; \
+	echo "known issues that failed as listed: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

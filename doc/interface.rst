@@ -914,3 +914,19 @@ Requests that meet
      - the access is served normally
    * - two register writes to the same address
      - APB serialises them, the later one wins
+
+Features not in this release
+----------------------------
+
+The spy buffers, playback and the triplication of the configuration are not
+built yet. The rules below bind them when they are.
+
+* The configuration registers, the bank pointer and a pending arm are kept in
+  three copies under continuous majority voting. Each copy sits in its own
+  instance whose hierarchy is kept through synthesis and layout, so the
+  copies are never merged, and a netlist test flips one copy and expects the
+  correction and a count.
+* Playback replaces the aligned and masked lane data, not the pins. It
+  switches only at event boundaries, and the lane state machines keep
+  following the pins while it runs, so played-back towers are delivered
+  whatever the lane states.

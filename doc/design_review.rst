@@ -1,0 +1,116 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and worked concrete cases through it. A second review of the plan
+followed. Each fault below was shown with a failing case, and the design now
+carries its fix. The last column names the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A lane locked at the edge of the deskew window slips one word later.
+       Its first-word flag then falls outside the window at every orbit
+       marker, so the lane never relocks and its towers stay zero.
+     - high
+     - Word 0 is accepted one cycle before, at or one cycle after the nominal
+       edge, and all lanes are read at nominal plus one. A lane at nominal
+       that slips one word either way relocks at the next marker.
+     - ``slip_early``, ``slip_late``, ``slip_out`` (top level)
+   * - The latency budget had one spare cycle in the default build only. A
+       11 × 11 window, 128 towers in phi and lanes that lock early each broke
+       D_MIN + 48.
+     - high
+     - Eta difference formed in the ring-sum tree, narrow annulus pieces,
+       CORDIC gain folded into the tables, normalisation by leading sign bits,
+       deskew read from the pin registers. The package computes the schedule
+       of every build and elaboration stops when it exceeds D_MIN + 48.
+     - ``latency`` (every build, lanes nominal and early)
+   * - With N_ETA = 16, total ET, HT and the candidate lists are ready more
+       than one event period before their frame, so a one-deep holding
+       register is overwritten. MET of one event and MHT of the previous one
+       reach the shared CORDIC in the same cycle.
+     - high
+     - Results wait in rings indexed by event tag with depths from the
+       package, checked by an overwrite assertion. MET and MHT enter the
+       CORDIC at fixed cycles that differ modulo N_ETA, checked at
+       elaboration.
+     - ``random`` on the N_ETA 16 build, framer assertions
+   * - Calibrated towers rounded to 0.5 GeV carry ±0.25 GeV each, which breaks
+       the MET and jet accuracy targets. Gains above one clipped towers at
+       510.
+     - high
+     - Calibrated ET has a 1/64 GeV LSB in 15 bits with gains below 2. Jets
+       keep fraction bits through pile-up subtraction and calibration and
+       report 0.25 GeV. Total ET is the exact sum.
+     - ``make accuracy``
+   * - A jet in the last eta rows of one event reaches the sums after the next
+       event's first strip. Accumulators cleared on the first strip put it
+       into the wrong event.
+     - high
+     - Every stream carries event tag, bank bit and first and last markers.
+       Each unit clears and closes its state on its own input stream.
+     - ``edge_jets_back_to_back``
+   * - A threshold armed in one bank silently reverts when a later update is
+       armed in the other bank. A write made after arming goes live early.
+     - high
+     - Writes to the idle bank get PSLVERR from arming until the swap, and
+       after it until the old events drain and the idle bank is refilled from
+       the live one. Bank pointer and pending arm survive the soft reset.
+     - ``arm_two_updates``, ``arm_lock_pslverr``, ``lut_write_armed``
+   * - A lost orbit marker leaves the orbit counter one orbit behind for
+       good. The soft reset cleared the counters.
+     - medium
+     - The orbit counter advances once per bunch-counter wrap, from a marker
+       or the flywheel. A missing marker is flagged. The soft reset keeps the
+       counters.
+     - ``marker_missing``, ``soft_reset_traffic``
+   * - The input spy held one event at N_ETA = 64, and an error-triggered
+       capture was overwritten before the event's flags were final.
+     - medium
+     - The spy records continuously and freezes once the selected event's
+       frame is complete.
+     - not built yet (spy and playback are a listed known issue)
+   * - An equal-ET plateau across phi zero gave two seeds, because ties were
+       broken by absolute tower index.
+     - high
+     - Ties in a strip are broken by the circular phi offset, lower eta wins
+       across strips, and a chain of equal towers that closes the whole ring
+       seeds its lowest phi.
+     - ``plateau_phi_zero`` (top level), jet and e/γ unit tests
+   * - Synthesis merges the three copies of a triplicated configuration bit,
+       leaving one flop and a voter that is a wire.
+     - high
+     - Each copy sits in its own instance with hierarchy kept through
+       synthesis and layout, and a netlist test flips one copy.
+     - not built yet (triplication is a listed known issue)
+   * - An ARM write that lands just after the named orbit has started waits
+       2^32 orbits, and the idle bank stays locked for days.
+     - high
+     - ARM is refused unless its orbit is still ahead after the completing
+       edge. ARM_CANCEL clears a pending arm.
+     - ``arm_late``, ``arm_cancel``, csr unit test
+   * - Two events back to back need one running eta sum each for several
+       centres, but the jet finder had one accumulator per phi.
+     - high
+     - Two accumulators per phi alternate by event, and the leaving ring sum
+       is the entering one delayed.
+     - ``edge_jets_back_to_back``, jet unit test
+   * - A late orbit marker advanced the orbit counter twice, once at the
+       flywheel wrap and again at the marker.
+     - medium
+     - A marker in the first half of the bunch count re-phases the counter
+       without advancing the orbit.
+     - ``marker_late``, ctl unit test
+   * - Playback passed through lane alignment, so unlocked or skewed lanes
+       zeroed the played-back towers.
+     - medium
+     - Playback is inserted after deskew and lane masking and switches at
+       event boundaries, while the lane state machines keep following the
+       pins.
+     - not built yet (rule in the specification)

@@ -1,0 +1,2 @@
+rtl/units/tcj_tx_chk.sv
+rtl/units/tcj_tx_bind.sv

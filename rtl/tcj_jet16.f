@@ -1,0 +1,2 @@
++define+TCJ_N_JET=16
+-f rtl/tcj_default.f

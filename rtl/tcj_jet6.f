@@ -1,0 +1,2 @@
++define+TCJ_N_JET=6
+-f rtl/tcj_default.f

@@ -1,0 +1,2 @@
++define+TCJ_JET_WIN=7
+-f rtl/tcj_default.f
