@@ -466,6 +466,52 @@ void test_saturation_and_faults() {
   expect_eq<int>(flagged_out.flags, tcjm::HARNESS_FLAGS, "only LANE, CRC, BUNCH and RESYNC pass");
 }
 
+void test_cluster_growth() {
+  section("cluster growth, cuts and isolation");
+  const tcjm::Build build;
+  tcjm::Bank bank = tcjm::unity_bank(build);
+  tcjm::EventIn in = empty_event(build);
+  put(in, build, 10, 30, 40, 2, 0);
+  put(in, build, 10, 31, 4);
+  put(in, build, 10, 32, 2);
+  put(in, build, 10, 28, 10);
+  put(in, build, 11, 31, 1);
+  put(in, build, 11, 32, 3);
+  put(in, build, 12, 30, 6);
+  put(in, build, 9, 33, 5);
+  const tcjm::EventOut out = tcjm::run_event(build, bank, in);
+
+  // e/gamma: E = 1280 + 128 + 64 + 32, annulus 608 above 256 + 152
+  const tcjm::Object* eg = find_at(out.all_eg, 10, 30);
+  check(eg != nullptr, "e/gamma seed at (10, 30)");
+  if (eg) {
+    expect_eq<int>(eg->et, 94, "grown e/gamma ET");
+    expect_eq<int>(eg->quality, 0, "e/gamma not isolated");
+  }
+
+  // Tau grows off the seed strip: E = 1600, annulus 672 within 512 + 162
+  const tcjm::Object* tau = find_at(out.all_tau, 10, 30);
+  check(tau != nullptr, "tau seed at (10, 30)");
+  if (tau) {
+    expect_eq<int>(tau->et, 100, "grown tau ET");
+    expect_eq<int>(tau->quality, 1, "tau isolated at the limit");
+  }
+  expect_eq<size_t>(out.all_tau.size(), 4, "four 3x3 seeds");
+  expect_eq<uint32_t>(frame_object(out, 0), out.eg[0].word(), "e/gamma list leads the frame");
+  check(out.eg[0].eta == 10 && out.eg[0].phi == 30, "largest e/gamma first");
+
+  // Shape and H/E cuts remove only the e/gamma candidate
+  bank.thr.eg_shape_en = true;
+  const tcjm::EventOut shaped = tcjm::run_event(build, bank, in);
+  check(find_at(shaped.all_eg, 10, 30) == nullptr, "shape cut drops the seed without EM bit");
+  check(find_at(shaped.all_tau, 10, 30) != nullptr, "tau kept under the shape cut");
+  bank.thr.eg_shape_en = false;
+  bank.thr.eg_hoe_max = 1;
+  const tcjm::EventOut hadronic = tcjm::run_event(build, bank, in);
+  check(find_at(hadronic.all_eg, 10, 30) == nullptr, "H/E cut drops the seed");
+  expect_eq<size_t>(hadronic.all_tau.size(), 4, "taus kept under the H/E cut");
+}
+
 // Sort key and random events
 void test_sort_and_random() {
   section("sort key");
@@ -488,8 +534,8 @@ void test_sort_and_random() {
   const double pi = std::acos(-1.0);
   for (int event = 0; event < 60; ++event) {
     tcjm::Build b;
-    b.n_eta = (event % 3 == 0) ? 16 : 32;
-    b.n_phi = (event % 4 == 0) ? 32 : 64;
+    b.n_eta = (event % 3 == 0) ? 16 : (event % 5 == 0 ? 64 : 32);
+    b.n_phi = (event % 4 == 0) ? 32 : (event % 7 == 0 ? 128 : 64);
     b.jet_win = 7 + 2 * (event % 3);
     b.n_jet = 6 + event % 11;
     tcjm::Bank bank = tcjm::unity_bank(b);
@@ -565,6 +611,7 @@ int main() {
   test_plateau_across_phi_zero();
   test_equal_strip();
   test_saturation_and_faults();
+  test_cluster_growth();
   test_sort_and_random();
   std::printf("test_model: %d checks, %d failures: %s\n", checks, failures, failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
