@@ -516,18 +516,18 @@ void test_cluster_growth() {
 void test_sort_and_random() {
   section("sort key");
   const tcjm::Build build;
-  tcjm::Object a, b;
-  a.valid = b.valid = true;
-  a.et = b.et = 100;
-  a.eta = 3;
-  a.phi = 60;
-  b.eta = 4;
-  b.phi = 0;
-  check(tcjm::object_before(a, b, 64) && !tcjm::object_before(b, a, 64), "equal ET, lower index first");
-  b.et = 101;
-  check(tcjm::object_before(b, a, 64), "higher ET first");
+  tcjm::Object first, second;
+  first.valid = second.valid = true;
+  first.et = second.et = 100;
+  first.eta = 3;
+  first.phi = 60;
+  second.eta = 4;
+  second.phi = 0;
+  check(tcjm::object_before(first, second, 64) && !tcjm::object_before(second, first, 64), "equal ET, lower index first");
+  second.et = 101;
+  check(tcjm::object_before(second, first, 64), "higher ET first");
   tcjm::Object empty;
-  check(tcjm::object_before(a, empty, 64) && !tcjm::object_before(empty, a, 64), "empty entries last");
+  check(tcjm::object_before(first, empty, 64) && !tcjm::object_before(empty, first, 64), "empty entries last");
 
   section("random events");
   std::mt19937_64 rng(2024);
