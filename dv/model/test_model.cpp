@@ -400,6 +400,15 @@ void test_equal_strip() {
   expect_eq<int>(count_at(even_out.all_jets, 7, 0), 1, "jet seed at phi 0");
   expect_eq<size_t>(even_out.all_tau.size(), 32, "every alternate tower seeds a 3x3 cluster");
 
+  // The closed ring cannot see a tie more than h away in the strip below, so both win
+  section("closed ring above a short run");
+  tcjm::EventIn ring = in;
+  for (int phi = 10; phi <= 12; ++phi) put(ring, build, 6, phi, 10);
+  const tcjm::EventOut ring_out = tcjm::run_event(build, bank, ring);
+  expect_eq<size_t>(ring_out.all_jets.size(), 2, "two jet seeds");
+  expect_eq<int>(count_at(ring_out.all_jets, 6, 10), 1, "jet seed at the start of the run");
+  expect_eq<int>(count_at(ring_out.all_jets, 7, 0), 1, "jet seed at the ring's lowest phi");
+
   section("plateau over two strips");
   tcjm::EventIn block = empty_event(build);
   for (int eta = 12; eta <= 13; ++eta) {
