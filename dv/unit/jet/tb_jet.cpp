@@ -1,0 +1,606 @@
+// Jet finder unit test
+
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_jet_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kEta = TB_N_ETA;
+constexpr int kPhi = TB_N_PHI;
+constexpr int kWin = TB_JET_WIN;
+constexpr int kHalf = (kWin - 1) / 2;
+constexpr int kSlots = kPhi / 4;
+constexpr int kLatency = kHalf + 15;
+constexpr int kTowerBits = 20;
+constexpr int kSlotBits = 33;
+constexpr int kBins = 16;
+constexpr int kFlagJetParity = 3;
+
+// Bit access on Verilator wide ports
+template <class Wide>
+void set_bits(Wide& wide, int lsb, int width, uint32_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1u) {
+      wide[bit / 32] |= mask;
+    } else {
+      wide[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <class Wide>
+uint32_t get_bits(const Wide& wide, int lsb, int width) {
+  uint32_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= ((wide[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+// Model of the specification
+
+struct Event {
+  std::string name;
+  int tag = 0;
+  int bank = 0;
+  std::vector<int> et;
+  std::vector<int> sat;
+  int at(int eta, int phi) const {
+    if (eta < 0 || eta >= kEta) return 0;
+    return et[eta * kPhi + ((phi % kPhi) + kPhi) % kPhi];
+  }
+  int sat_at(int eta, int phi) const {
+    if (eta < 0 || eta >= kEta) return 0;
+    return sat[eta * kPhi + ((phi % kPhi) + kPhi) % kPhi];
+  }
+};
+
+struct Slot {
+  bool valid = false;
+  uint32_t et = 0;
+  uint32_t eta = 0;
+  uint32_t phi = 0;
+  uint32_t quality = 0;
+  bool operator==(const Slot& other) const {
+    return valid == other.valid && et == other.et && eta == other.eta && phi == other.phi &&
+           quality == other.quality;
+  }
+};
+
+struct Gains {
+  int gain[2][kEta][kBins];
+  bool bad[2][kEta];
+};
+
+int tower_bin(int e) {
+  if (e == 511) return 15;
+  if (e < 4) return 0;
+  int p = 8;
+  while (!((e >> p) & 1)) p--;
+  return 2 * p - 3 + ((e >> (p - 1)) & 1);
+}
+
+int rows_inside(int ce, int half) {
+  int low = ce - half < 0 ? 0 : ce - half;
+  int high = ce + half > kEta - 1 ? kEta - 1 : ce + half;
+  return high - low + 1;
+}
+
+// Ring closure: every tower of value v has a v at offset -h..-1, and cp is the lowest v
+bool closure(const Event& ev, int ce, int cp) {
+  int v = ev.at(ce, cp);
+  int lowest = -1;
+  for (int q = 0; q < kPhi; q++) {
+    if (ev.at(ce, q) != v) continue;
+    if (lowest < 0) lowest = q;
+    bool left = false;
+    for (int d = 1; d <= kHalf; d++) left = left || ev.at(ce, q - d) == v;
+    if (!left) return false;
+  }
+  return lowest == cp;
+}
+
+bool is_seed(const Event& ev, int ce, int cp, int thr) {
+  int v = ev.at(ce, cp);
+  if (v < 1 || v < thr) return false;
+  bool closed = closure(ev, ce, cp);
+  for (int e = ce - kHalf; e <= ce + kHalf; e++) {
+    for (int d = -kHalf; d <= kHalf; d++) {
+      if (e == ce && d == 0) continue;
+      int u = ev.at(e, cp + d);
+      bool beats = v > u || (v == u && (e > ce || (e == ce && d > 0)));
+      if (!beats && v == u && e == ce && d < 0 && closed) beats = true;
+      if (!beats) return false;
+    }
+  }
+  return true;
+}
+
+Slot jet_of(const Event& ev, int ce, int cp, const Gains& gains) {
+  int64_t s = 0;
+  int64_t box = 0;
+  bool saturated = false;
+  for (int e = ce - kHalf - 1; e <= ce + kHalf + 1; e++) {
+    for (int d = -kHalf - 1; d <= kHalf + 1; d++) {
+      int u = ev.at(e, cp + d);
+      box += u;
+      if (e >= ce - kHalf && e <= ce + kHalf && d >= -kHalf && d <= kHalf) {
+        s += u;
+        saturated = saturated || ev.sat_at(e, cp + d);
+      }
+    }
+  }
+  int64_t a = box - s;
+  int64_t n_j = int64_t(kWin) * rows_inside(ce, kHalf);
+  int64_t n_a = int64_t(kWin + 2) * rows_inside(ce, kHalf + 1) - n_j;
+  int64_t k = (2048 * n_j + n_a) / (2 * n_a);
+  int64_t p = (a * k) >> 8;
+  int64_t e_pu = 4 * s - p;
+  if (e_pu < 0) e_pu = 0;
+  int64_t x = e_pu >> 8;
+  int bin = tower_bin(int(x > 511 ? 511 : x));
+  int64_t g = gains.bad[ev.bank][ce] ? 512 : gains.gain[ev.bank][ce][bin];
+  int64_t et = (e_pu * g + 16384) >> 15;
+  if (et > 65535) et = 65535;
+  Slot slot;
+  slot.valid = true;
+  slot.et = saturated ? 65535 : uint32_t(et);
+  slot.eta = ce;
+  slot.phi = cp;
+  slot.quality = (saturated ? 1u : 0u) | ((ce - kHalf < 0 || ce + kHalf > kEta - 1) ? 2u : 0u);
+  return slot;
+}
+
+struct Centre {
+  int event = 0;
+  int eta = 0;
+  std::vector<Slot> slots;
+};
+
+// Seeds of one centre, compacted into slots of four phi positions
+bool model_centre(const Event& ev, int ce, int thr, const Gains& gains, std::vector<Slot>& slots) {
+  bool ok = true;
+  slots.assign(kSlots, Slot());
+  for (int cp = 0; cp < kPhi; cp++) {
+    if (!is_seed(ev, ce, cp, thr)) continue;
+    if (slots[cp / 4].valid) {
+      std::printf("MODEL ERROR: two seeds in one group of four, event %s eta %d phi %d\n",
+                  ev.name.c_str(), ce, cp);
+      ok = false;
+    }
+    slots[cp / 4] = jet_of(ev, ce, cp, gains);
+  }
+  return ok;
+}
+
+// Stimulus
+
+struct Cycle {
+  int event = -1;
+  int strip = 0;
+  bool soft_reset = false;
+};
+
+class Bench {
+ public:
+  Bench() : rng_(20251220u) {
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb_jet_top>(context_.get());
+  }
+
+  int run();
+
+ private:
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_jet_top> top_;
+  long cycle_ = 0;
+  long errors_ = 0;
+  long checked_centres_ = 0;
+  long checked_seeds_ = 0;
+  Gains gains_{};
+  int thr_[2] = {320, 96};
+  std::vector<Event> events_;
+  std::vector<Cycle> schedule_;
+  std::map<long, Centre> expect_;
+  std::map<long, int> expect_flag_;
+  std::map<long, bool> expect_refill_;
+  std::map<int, int> seeds_seen_;
+  int next_tag_ = 0;
+
+  int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  void tick();
+  void check_outputs();
+  void fail(const char* what) {
+    if (errors_ < 20) std::printf("ERROR at cycle %ld: %s\n", cycle_, what);
+    errors_++;
+  }
+  void ram_write(int bank, int row, int word, uint32_t data, bool bad_parity);
+  void load_gains();
+  Event blank(const std::string& name, int bank);
+  Event random_event(const std::string& name, int bank, int jets, bool coarse);
+  void add_jet(Event& ev, int ce, int cp, int peak);
+  int queue_event(const Event& ev);
+  void queue_gap(int cycles);
+  void queue_soft_reset();
+  void run_schedule(bool refill);
+};
+
+void Bench::tick() {
+  top_->clk = 0;
+  top_->eval();
+  top_->clk = 1;
+  top_->eval();
+  check_outputs();
+  cycle_++;
+}
+
+void Bench::check_outputs() {
+  auto found = expect_.find(cycle_);
+  if (found == expect_.end()) {
+    if (top_->cand_valid) fail("centre output where none was expected");
+  } else {
+    const Centre& centre = found->second;
+    const Event& ev = events_[centre.event];
+    char what[160];
+    if (!top_->cand_valid) {
+      std::snprintf(what, sizeof what, "missing centre %d of event %s", centre.eta, ev.name.c_str());
+      fail(what);
+    } else {
+      if (top_->cand_centre != uint32_t(centre.eta)) fail("centre index");
+      if (top_->cand_first != (centre.eta == 0)) fail("first marker");
+      if (top_->cand_last != (centre.eta == kEta - 1)) fail("last marker");
+      if (top_->cand_tag != uint32_t(ev.tag)) fail("tag");
+      if (top_->cand_bank != uint32_t(ev.bank)) fail("bank");
+      for (int j = 0; j < kSlots; j++) {
+        int lsb = j * kSlotBits;
+        Slot got;
+        got.et = get_bits(top_->cand_slot, lsb, 16);
+        got.eta = get_bits(top_->cand_slot, lsb + 16, 6);
+        got.phi = get_bits(top_->cand_slot, lsb + 22, 7);
+        got.quality = get_bits(top_->cand_slot, lsb + 29, 3);
+        got.valid = get_bits(top_->cand_slot, lsb + 32, 1);
+        Slot want = centre.slots[j];
+        if (!want.valid) want = Slot();
+        if (got.valid) seeds_seen_[centre.event]++;
+        if (want.valid) checked_seeds_++;
+        if (!(got == want)) {
+          std::snprintf(what, sizeof what,
+                        "event %s centre %d slot %d: got v%d et %u eta %u phi %u q%u, want v%d et %u eta %u phi %u q%u",
+                        ev.name.c_str(), centre.eta, j, got.valid, got.et, got.eta, got.phi, got.quality,
+                        want.valid, want.et, want.eta, want.phi, want.quality);
+          fail(what);
+        }
+      }
+    }
+    checked_centres_++;
+    expect_.erase(found);
+  }
+
+  // Gain parity posts
+  auto flag = expect_flag_.find(cycle_);
+  if (flag == expect_flag_.end()) {
+    if (top_->flag_valid || top_->jet_parity) fail("parity post where none was expected");
+  } else {
+    if (!top_->flag_valid || !top_->jet_parity) fail("missing parity post");
+    if (top_->flag_tag != uint32_t(flag->second)) fail("parity post tag");
+    if (top_->flag_flags != (1u << kFlagJetParity)) fail("parity post flags");
+    expect_flag_.erase(flag);
+  }
+
+  // Refill completion
+  bool refill_due = expect_refill_.count(cycle_) != 0;
+  if (bool(top_->refill_done) != refill_due) fail("refill done pulse");
+  expect_refill_.erase(cycle_);
+}
+
+void Bench::ram_write(int bank, int row, int word, uint32_t data, bool bad_parity) {
+  top_->live_bank = !bank;
+  top_->parity_test = bad_parity;
+  top_->ram_req = 1;
+  top_->ram_we = 1;
+  top_->ram_row = row;
+  top_->ram_word = word;
+  top_->ram_wdata = data;
+  tick();
+  top_->ram_req = 0;
+  int wait = 0;
+  while (!top_->ram_ack && wait < 8) {
+    tick();
+    wait++;
+  }
+  if (!top_->ram_ack) fail("gain window write not acknowledged");
+  tick();
+  top_->parity_test = 0;
+}
+
+void Bench::load_gains() {
+  for (int bank = 0; bank < 2; bank++) {
+    for (int row = 0; row < kEta; row++) {
+      bool bad = bank == 1 && (row % 11 == 3);
+      gains_.bad[bank][row] = bad;
+      for (int bin = 0; bin < kBins; bin++) {
+        gains_.gain[bank][row][bin] = (row == 5 && bank == 0) ? 1023 : uniform(300, 1023);
+      }
+      for (int word = 0; word < 8; word++) {
+        uint32_t data = uint32_t(gains_.gain[bank][row][2 * word]) |
+                        (uint32_t(gains_.gain[bank][row][2 * word + 1]) << 16);
+        ram_write(bank, row, word, data, bad && word == 2);
+      }
+    }
+  }
+  top_->live_bank = 0;
+}
+
+Event Bench::blank(const std::string& name, int bank) {
+  Event ev;
+  ev.name = name;
+  ev.bank = bank;
+  ev.et.assign(kEta * kPhi, 0);
+  ev.sat.assign(kEta * kPhi, 0);
+  return ev;
+}
+
+void Bench::add_jet(Event& ev, int ce, int cp, int peak) {
+  for (int e = ce - 3; e <= ce + 3; e++) {
+    for (int d = -3; d <= 3; d++) {
+      if (e < 0 || e >= kEta) continue;
+      int distance = (e - ce) * (e - ce) + d * d;
+      int value = peak / (1 + distance) + uniform(0, 40);
+      int& cell = ev.et[e * kPhi + ((cp + d) % kPhi + kPhi) % kPhi];
+      cell = std::min(32767, cell + value);
+    }
+  }
+}
+
+Event Bench::random_event(const std::string& name, int bank, int jets, bool coarse) {
+  Event ev = blank(name, bank);
+  for (int i = 0; i < kEta * kPhi; i++) {
+    if (uniform(0, 99) < 35) ev.et[i] = coarse ? 64 * uniform(0, 3) : uniform(0, 500);
+  }
+  for (int j = 0; j < jets; j++) add_jet(ev, uniform(0, kEta - 1), uniform(0, kPhi - 1), uniform(500, 24000));
+  if (coarse) {
+    for (int i = 0; i < kEta * kPhi; i++) ev.et[i] = (ev.et[i] / 1024) * 1024;
+  }
+  return ev;
+}
+
+int Bench::queue_event(const Event& source) {
+  Event ev = source;
+  ev.tag = next_tag_;
+  next_tag_ = (next_tag_ + 1) % 8;
+  events_.push_back(ev);
+  int index = int(events_.size()) - 1;
+  for (int e = 0; e < kEta; e++) schedule_.push_back(Cycle{index, e, false});
+  return index;
+}
+
+void Bench::queue_gap(int cycles) {
+  for (int i = 0; i < cycles; i++) schedule_.push_back(Cycle{});
+}
+
+void Bench::queue_soft_reset() {
+  Cycle cycle;
+  cycle.soft_reset = true;
+  schedule_.push_back(cycle);
+}
+
+// Drive the queued strips and check every centre at its own cycle
+void Bench::run_schedule(bool refill) {
+  long start = cycle_;
+  std::vector<int> done_events;
+  for (size_t i = 0; i < schedule_.size(); i++) {
+    const Cycle& slot = schedule_[i];
+    long sample = start + long(i);
+    top_->soft_rst = slot.soft_reset;
+    top_->strip_valid = slot.event >= 0;
+    top_->refill_req = refill;
+    if (slot.soft_reset) {
+      for (auto it = expect_.begin(); it != expect_.end();) {
+        if (it->first >= sample) {
+          it = expect_.erase(it);
+        } else {
+          ++it;
+        }
+      }
+      for (auto it = expect_flag_.begin(); it != expect_flag_.end();) {
+        if (it->first >= sample) {
+          it = expect_flag_.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    }
+    if (slot.event >= 0) {
+      const Event& ev = events_[slot.event];
+      int e = slot.strip;
+      top_->strip_first = e == 0;
+      top_->strip_last = e == kEta - 1;
+      top_->strip_eta = e;
+      top_->strip_tag = ev.tag;
+      top_->strip_bank = ev.bank;
+      for (int p = 0; p < kPhi; p++) {
+        uint32_t tower = uint32_t(ev.et[e * kPhi + p]) | (uint32_t(uniform(0, 15)) << 15) |
+                         (uint32_t(ev.sat[e * kPhi + p]) << 19);
+        set_bits(top_->strip_tower, p * kTowerBits, kTowerBits, tower);
+      }
+      Centre centre;
+      centre.event = slot.event;
+      centre.eta = e;
+      if (!model_centre(ev, e, thr_[ev.bank], gains_, centre.slots)) errors_++;
+      expect_[sample + kLatency - 1] = centre;
+      if (gains_.bad[ev.bank][e]) expect_flag_[sample + kLatency - 4] = ev.tag;
+      if (refill && e == kEta - 1) expect_refill_[sample + kHalf + 10] = true;
+    } else {
+      top_->strip_first = 0;
+      top_->strip_last = 0;
+      for (int p = 0; p < kPhi; p++) set_bits(top_->strip_tower, p * kTowerBits, kTowerBits, uint32_t(uniform(0, 0xFFFFF)));
+    }
+    tick();
+  }
+  top_->soft_rst = 0;
+  top_->strip_valid = 0;
+  top_->refill_req = 0;
+  for (int i = 0; i < kLatency + 4; i++) tick();
+  if (!expect_.empty()) fail("centres left unchecked");
+  if (!expect_flag_.empty()) fail("parity posts left unchecked");
+  if (!expect_refill_.empty()) fail("refill pulse left unchecked");
+  expect_.clear();
+  expect_flag_.clear();
+  expect_refill_.clear();
+  schedule_.clear();
+}
+
+int Bench::run() {
+  std::printf("tcj_jet unit test: N_ETA %d N_PHI %d JET_WIN %d, latency %d\n", kEta, kPhi, kWin, kLatency);
+
+  // Reset from random state
+  top_->rst_n = 0;
+  top_->seed_thr_0 = thr_[0];
+  top_->seed_thr_1 = thr_[1];
+  for (int i = 0; i < 4; i++) tick();
+  top_->rst_n = 1;
+  tick();
+  load_gains();
+  std::printf("  loaded gain rows of both banks (%d cycles)\n", int(cycle_));
+
+  // Directed shapes
+  int straddle = -1;
+  {
+    Event ev = blank("straddle", 0);
+    add_jet(ev, kEta / 2, 0, 12000);
+    add_jet(ev, 3, kPhi - 1, 6000);
+    straddle = queue_event(ev);
+  }
+  int plateau = -1;
+  {
+    Event ev = blank("plateau", 0);
+    for (int e = 10; e <= 12; e++)
+      for (int d = -3; d <= 1; d++) ev.et[e * kPhi + (d + kPhi) % kPhi] = 5000;
+    plateau = queue_event(ev);
+  }
+  int strip_ring = -1;
+  {
+    Event ev = blank("equal strip", 0);
+    for (int p = 0; p < kPhi; p++) ev.et[7 * kPhi + p] = 2500;
+    strip_ring = queue_event(ev);
+  }
+  int flat = -1;
+  {
+    Event ev = blank("equal event", 0);
+    for (auto& value : ev.et) value = 777;
+    flat = queue_event(ev);
+  }
+  {
+    Event ev = random_event("saturated", 0, 3, false);
+    for (int i = 0; i < 6; i++) {
+      int index = uniform(0, kEta * kPhi - 1);
+      ev.et[index] = 32000 + uniform(0, 767);
+      ev.sat[index] = 1;
+    }
+    queue_event(ev);
+  }
+  {
+    Event ev = blank("eta edges", 0);
+    add_jet(ev, 0, 5, 9000);
+    add_jet(ev, 1, kPhi / 2, 15000);
+    add_jet(ev, kEta - 1, 20 % kPhi, 11000);
+    add_jet(ev, kEta - 2, kPhi - 9, 20000);
+    queue_event(ev);
+  }
+  {
+    Event ev = blank("full scale", 0);
+    for (auto& value : ev.et) value = 32767;
+    ev.et[9 * kPhi + 4] = 0;
+    queue_event(ev);
+  }
+  {
+    Event ev = random_event("pile-up", 0, 0, false);
+    for (auto& value : ev.et) value = 3000 + uniform(0, 2000);
+    add_jet(ev, kEta / 2, kPhi / 2, 8000);
+    queue_event(ev);
+  }
+  {
+    Event ev = blank("last rows", 0);
+    add_jet(ev, kEta - 1, 10 % kPhi, 22000);
+    add_jet(ev, kEta - 2, 30 % kPhi, 18000);
+    add_jet(ev, kEta - 3, kPhi - 4, 16000);
+    queue_event(ev);
+    Event next = random_event("after last rows", 1, 4, false);
+    add_jet(next, 0, 12 % kPhi, 20000);
+    add_jet(next, 1, 40 % kPhi, 14000);
+    queue_event(next);
+  }
+  run_schedule(false);
+  std::printf("  directed events: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_,
+              errors_);
+  if (seeds_seen_[plateau] != 1) fail("plateau across phi zero must give exactly one seed");
+  if (seeds_seen_[strip_ring] != 1) fail("equal strip must give exactly one seed");
+  if (seeds_seen_[flat] != 1) fail("equal event must give exactly one seed");
+  if (seeds_seen_[straddle] < 1) fail("jet across phi zero not found");
+  std::printf("  seeds: plateau %d, equal strip %d, equal event %d, straddle %d\n", seeds_seen_[plateau],
+              seeds_seen_[strip_ring], seeds_seen_[flat], seeds_seen_[straddle]);
+
+  // Random back-to-back events on both banks, with gaps and tie-rich events
+  for (int i = 0; i < 24; i++) {
+    int bank = uniform(0, 1);
+    bool coarse = uniform(0, 3) == 0;
+    queue_event(random_event(coarse ? "random coarse" : "random", bank, uniform(0, 8), coarse));
+    if (uniform(0, 5) == 0) queue_gap(uniform(1, 40));
+  }
+  run_schedule(false);
+  std::printf("  random events: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_,
+              errors_);
+
+  // Soft reset in mid-event, then events again at once
+  queue_event(random_event("before reset", 0, 4, false));
+  {
+    Event ev = random_event("cut by reset", 1, 4, false);
+    queue_event(ev);
+    schedule_.resize(schedule_.size() - kEta / 2);
+  }
+  queue_soft_reset();
+  queue_event(random_event("after reset", 1, 5, false));
+  queue_event(random_event("after reset 2", 0, 5, false));
+  run_schedule(false);
+  std::printf("  soft reset: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_, errors_);
+
+  // Refill bank 0 from bank 1 during one event, then run bank 0 on the copied rows
+  top_->live_bank = 1;
+  queue_event(random_event("refill", 1, 6, false));
+  run_schedule(true);
+  for (int row = 0; row < kEta; row++) {
+    gains_.bad[0][row] = gains_.bad[1][row];
+    for (int bin = 0; bin < kBins; bin++) gains_.gain[0][row][bin] = gains_.gain[1][row][bin];
+  }
+  queue_event(random_event("on refilled bank", 0, 8, false));
+  queue_event(random_event("on refilled bank 2", 0, 8, false));
+  run_schedule(false);
+  top_->live_bank = 0;
+  std::printf("  refill: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_, errors_);
+
+  bool pass = errors_ == 0 && checked_seeds_ > 0;
+  std::printf("%s: tcj_jet W%d N_PHI %d N_ETA %d, %ld centres, %ld seeds, %ld errors\n", pass ? "PASS" : "FAIL", kWin,
+              kPhi, kEta, checked_centres_, checked_seeds_, errors_);
+  return pass ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench;
+  int status = bench.run();
+  return status;
+}

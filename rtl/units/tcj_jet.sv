@@ -1,0 +1,273 @@
+// Sliding-window jet finder
+
+module tcj_jet
+  import tcj_pkg::*;
+  import tcj_jet_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    tcj_cfg_if.jet cfg,
+    tcj_ram_if.slave ram,
+    tcj_cal_strip_if.sink strip,
+    tcj_cand_if.source cand,
+    tcj_flag_if.source flag,
+    tcj_status_if.jet status
+);
+
+  if (UNIT_LAT != JET_LAT) begin : g_latency_check
+    $error("tcj_jet: built latency %0d differs from JET_LAT %0d", UNIT_LAT, JET_LAT);
+  end
+  if (N_PHI % 4 != 0 || HALF < 3 || HALF > 5) begin : g_window_check
+    $error("tcj_jet: needs JET_WIN 7, 9 or 11 and N_PHI a multiple of four");
+  end
+
+  logic clear;
+
+  assign clear = !rst_n || cfg.soft_rst;
+
+  // Event select, alternating so that two events can share the running sums
+  logic event_sel;
+  strip_ctl_t strip_ctl;
+
+  always_comb begin
+    strip_ctl.valid = strip.valid;
+    strip_ctl.first = strip.first;
+    strip_ctl.last  = strip.last;
+    strip_ctl.sel   = (strip.valid && strip.first) ? !event_sel : event_sel;
+    strip_ctl.bank  = strip.bank;
+    strip_ctl.tag   = strip.tag;
+    strip_ctl.eta   = strip.eta;
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      event_sel <= 1'b0;
+    end else begin
+      event_sel <= strip_ctl.sel;
+    end
+  end
+
+  // Strip records by age
+  strip_ctl_t [CTL_DEPTH-1:0] ctl;
+
+  always_ff @(posedge clk) begin
+    ctl[0] <= strip_ctl;
+    for (int k = 1; k < CTL_DEPTH; k++) ctl[k] <= ctl[k-1];
+    if (clear) begin
+      for (int k = 0; k < CTL_DEPTH; k++) ctl[k].valid <= 1'b0;
+    end
+  end
+
+  // Tower fields
+  logic [N_PHI-1:0][CET_W-1:0] et;
+  logic [N_PHI-1:0] sat;
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      et[p]  = strip.tower[p].et;
+      sat[p] = strip.tower[p].sat;
+    end
+  end
+
+  // Ring sums of the window and of the annulus outer strips
+  lo_t [N_PHI-1:0] ring_lo;
+  hi_t [N_PHI-1:0] ring_hi;
+  lo_t [N_PHI-1:0] outer_lo;
+  hi_t [N_PHI-1:0] outer_hi;
+
+  tcj_jet_ring #(
+      .LEN(WIN)
+  ) u_ring (
+      .clk(clk),
+      .et(et),
+      .sum_lo(ring_lo),
+      .sum_hi(ring_hi)
+  );
+
+  tcj_jet_ring #(
+      .LEN(RING_W)
+  ) u_outer (
+      .clk(clk),
+      .et(et),
+      .sum_lo(outer_lo),
+      .sum_hi(outer_hi)
+  );
+
+  // Window and annulus sums over eta
+  lo_t [N_PHI-1:0] sum_lo;
+  hi_t [N_PHI-1:0] sum_hi;
+  lo_t [N_PHI-1:0] annulus_lo;
+  hi_t [N_PHI-1:0] annulus_hi;
+
+  tcj_jet_eta u_eta (
+      .clk(clk),
+      .et(et),
+      .ring_lo(ring_lo),
+      .ring_hi(ring_hi),
+      .outer_lo(outer_lo),
+      .outer_hi(outer_hi),
+      .ctl(ctl),
+      .sum_lo(sum_lo),
+      .sum_hi(sum_hi),
+      .annulus_lo(annulus_lo),
+      .annulus_hi(annulus_hi)
+  );
+
+  // Seeds
+  logic [N_BANKS-1:0][15:0] seed_thr;
+  logic [N_PHI-1:0] seed;
+  logic [N_PHI-1:0] window_sat;
+
+  always_comb begin
+    for (int b = 0; b < N_BANKS; b++) seed_thr[b] = cfg.thr[b].jet_seed_thr;
+  end
+
+  tcj_jet_seed u_seed (
+      .clk(clk),
+      .et(et),
+      .sat(sat),
+      .seed_thr(seed_thr),
+      .ctl(ctl),
+      .seed(seed),
+      .window_sat(window_sat)
+  );
+
+  // Slots and pile-up
+  logic [N_JET_SLOTS-1:0] slot_valid;
+  logic [N_JET_SLOTS-1:0][1:0] slot_offset;
+  logic [N_JET_SLOTS-1:0] slot_sat;
+  logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et;
+
+  tcj_jet_pu u_pu (
+      .clk(clk),
+      .seed(seed),
+      .window_sat(window_sat),
+      .sum_lo(sum_lo),
+      .sum_hi(sum_hi),
+      .annulus_lo(annulus_lo),
+      .annulus_hi(annulus_hi),
+      .ctl(ctl),
+      .slot_valid(slot_valid),
+      .slot_offset(slot_offset),
+      .slot_sat(slot_sat),
+      .slot_et(slot_et)
+  );
+
+  // Gain row of the centre, read ahead of its bin
+  logic read_valid;
+  logic read_first;
+  logic read_last;
+  logic read_bank;
+  logic [ETA_BITS-1:0] read_row;
+  logic refill_event;
+  logic refill_now;
+  logic refill_wr;
+  logic [N_BINS-1:0][GAIN_W-1:0] gain_row;
+  logic gain_bad;
+  logic unused_mask;
+
+  assign read_valid = ctl[9+HALF].valid;
+  assign read_first = ctl[9+HALF].first;
+  assign read_last  = ctl[9+HALF].last;
+  assign read_bank  = ctl[9+HALF].bank;
+  assign read_row   = ctl[9+HALF].eta;
+  assign refill_now = read_first ? (cfg.refill_req && (read_bank == cfg.live_bank)) : refill_event;
+  assign refill_wr  = read_valid && refill_now;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      refill_event <= 1'b0;
+      cfg.jet_refill_done <= 1'b0;
+    end else begin
+      if (read_valid && read_first) refill_event <= refill_now;
+      if (read_valid && read_last) refill_event <= 1'b0;
+      cfg.jet_refill_done <= refill_wr && read_last;
+    end
+  end
+
+  tcj_lut_banks #(
+      .ROWS(N_ETA),
+      .MASK_WORDS(0)
+  ) u_gain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(read_valid),
+      .rd_bank(read_bank),
+      .rd_row(read_row),
+      .rd_mask(unused_mask),
+      .rd_gain(gain_row),
+      .rd_parity_err(gain_bad),
+      .refill_wr(refill_wr),
+      .idle_bank(!cfg.live_bank),
+      .parity_test(cfg.parity_test),
+      .ram(ram)
+  );
+
+  // Calibrated slots
+  slot_t [N_JET_SLOTS-1:0] slot;
+
+  tcj_jet_cal u_cal (
+      .clk(clk),
+      .slot_valid(slot_valid),
+      .slot_offset(slot_offset),
+      .slot_sat(slot_sat),
+      .slot_et(slot_et),
+      .gain_row(gain_row),
+      .gain_bad(gain_bad),
+      .ctl(ctl),
+      .slot(slot)
+  );
+
+  // Centre stream
+  // verilator lint_off UNUSEDSIGNAL
+  // The output takes every field but the event select
+  strip_ctl_t out_ctl;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign out_ctl = ctl[13+HALF];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      cand.valid <= 1'b0;
+      cand.first <= 1'b0;
+      cand.last  <= 1'b0;
+    end else begin
+      cand.valid <= out_ctl.valid;
+      cand.first <= out_ctl.valid && out_ctl.first;
+      cand.last  <= out_ctl.valid && out_ctl.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand.centre <= out_ctl.eta;
+    cand.tag <= out_ctl.tag;
+    cand.bank <= out_ctl.bank;
+  end
+
+  assign cand.slot = slot;
+
+  // Gain parity, posted per centre
+  logic gain_valid;
+  logic [TAG_W-1:0] gain_tag;
+  logic parity_event;
+
+  assign gain_valid = ctl[10+HALF].valid;
+  assign gain_tag = ctl[10+HALF].tag;
+  assign parity_event = gain_valid && gain_bad;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      flag.valid <= 1'b0;
+      status.jet_parity <= 1'b0;
+    end else begin
+      flag.valid <= parity_event;
+      status.jet_parity <= parity_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flag.tag   <= gain_tag;
+    flag.flags <= parity_event ? flags_t'(1 << FLAG_JET_PARITY) : '0;
+  end
+
+endmodule

@@ -1,0 +1,47 @@
+// Jet carry-save reduction
+
+module tcj_jet_csa
+  import tcj_jet_pkg::*;
+#(
+    parameter  int N_IN   = 3,
+    parameter  int WIDTH  = 16,
+    parameter  int LEVELS = 1,
+    localparam int N_OUT  = csa_rows_after(N_IN, LEVELS)
+) (
+    input  logic [ N_IN-1:0][WIDTH-1:0] rows,
+    output logic [N_OUT-1:0][WIDTH-1:0] reduced
+);
+
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    localparam int Count = csa_rows_after(N_IN, l);
+    logic [Count-1:0][WIDTH-1:0] row;
+
+    if (l == 0) begin : g_input
+      assign row = rows;
+    end else begin : g_compress
+      localparam int Prev = csa_rows_after(N_IN, l - 1);
+      localparam int Groups = Prev / 3;
+
+      // Full adders on each group of three
+      for (genvar g = 0; g < Groups; g++) begin : g_group
+        logic [WIDTH-1:0] a;
+        logic [WIDTH-1:0] b;
+        logic [WIDTH-1:0] c;
+
+        assign a = g_level[l-1].row[3*g];
+        assign b = g_level[l-1].row[3*g+1];
+        assign c = g_level[l-1].row[3*g+2];
+        assign row[2*g] = a ^ b ^ c;
+        assign row[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+
+      // Pass the rows left over
+      for (genvar r = 0; r < Prev % 3; r++) begin : g_pass
+        assign row[2*Groups+r] = g_level[l-1].row[3*Groups+r];
+      end
+    end
+  end
+
+  assign reduced = g_level[LEVELS].row;
+
+endmodule

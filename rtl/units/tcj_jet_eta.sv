@@ -1,0 +1,244 @@
+// Jet eta running sums
+
+module tcj_jet_eta
+  import tcj_pkg::*;
+  import tcj_jet_pkg::*;
+(
+    input logic clk,
+    input logic [N_PHI-1:0][CET_W-1:0] et,
+    input lo_t [N_PHI-1:0] ring_lo,
+    input hi_t [N_PHI-1:0] ring_hi,
+    input lo_t [N_PHI-1:0] outer_lo,
+    input hi_t [N_PHI-1:0] outer_hi,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only some ages of the strip record are read here
+    input strip_ctl_t [CTL_DEPTH-1:0] ctl,
+    // verilator lint_on UNUSEDSIGNAL
+    output lo_t [N_PHI-1:0] sum_lo,
+    output hi_t [N_PHI-1:0] sum_hi,
+    output lo_t [N_PHI-1:0] annulus_lo,
+    output hi_t [N_PHI-1:0] annulus_hi
+);
+
+  localparam int PairLine = WIN + 3;
+
+  function automatic int wrap(input int phi);
+    return (phi + 2 * N_PHI) % N_PHI;
+  endfunction
+
+  function automatic logic owned(input strip_ctl_t record, input logic sel);
+    // verilator lint_off UNUSEDSIGNAL
+    // Ownership reads the valid and select fields only
+    strip_ctl_t copy;
+    // verilator lint_on UNUSEDSIGNAL
+    copy = record;
+    return copy.valid && (copy.sel == sel);
+  endfunction
+
+  function automatic logic clears(input strip_ctl_t record, input logic sel);
+    // verilator lint_off UNUSEDSIGNAL
+    // Clearing reads the valid, first and select fields only
+    strip_ctl_t copy;
+    // verilator lint_on UNUSEDSIGNAL
+    copy = record;
+    return copy.valid && copy.first && (copy.sel == sel);
+  endfunction
+
+  // Pair at the annulus sides and the strip delay lines
+  lo_t [PairLine-1:0][N_PHI-1:0] side;
+  lo_t [WIN:1][N_PHI-1:0] ring_lo_q;
+  hi_t [WIN:1][N_PHI-1:0] ring_hi_q;
+  lo_t [WIN:0][N_PHI-1:0] ring_lo_at;
+  hi_t [WIN:0][N_PHI-1:0] ring_hi_at;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      side[0][p] <= LO_W'(et[wrap(p-HALF-1)]) + LO_W'(et[wrap(p+HALF+1)]);
+    end
+    for (int j = 1; j < PairLine; j++) side[j] <= side[j-1];
+    ring_lo_q[1] <= ring_lo;
+    ring_hi_q[1] <= ring_hi;
+    for (int j = 2; j <= WIN; j++) begin
+      ring_lo_q[j] <= ring_lo_q[j-1];
+      ring_hi_q[j] <= ring_hi_q[j-1];
+    end
+  end
+
+  always_comb begin
+    ring_lo_at[0] = ring_lo;
+    ring_hi_at[0] = ring_hi;
+    for (int j = 1; j <= WIN; j++) begin
+      ring_lo_at[j] = ring_lo_q[j];
+      ring_hi_at[j] = ring_hi_q[j];
+    end
+  end
+
+  // Side terms, one per accumulator
+  lo_t  [1:0][N_PHI-1:0] side_term_lo;
+  logic [1:0][N_PHI-1:0] side_term_carry;
+  hi_t  [1:0][N_PHI-1:0] side_term_hi;
+
+  lo_t  [1:0][N_PHI-1:0] side_enter;
+  lo_t  [1:0][N_PHI-1:0] side_leave;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      side_enter[a] = owned(ctl[1], 1'(a)) ? side[1] : '0;
+      side_leave[a] = owned(ctl[1+WIN], 1'(a)) ? side[WIN+1] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        {side_term_carry[a][p], side_term_lo[a][p]} <=
+            (LO_W + 1)'(side_enter[a][p]) + {1'b0, ~side_leave[a][p]} + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        side_term_hi[a][p] <= HI_W'('1) + HI_W'(side_term_carry[a][p]);
+      end
+    end
+  end
+
+  // Side accumulators
+  lo_t  [1:0][N_PHI-1:0] side_acc_lo;
+  logic [1:0][N_PHI-1:0] side_acc_carry;
+  hi_t  [1:0][N_PHI-1:0] side_acc_hi;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        {side_acc_carry[a][p], side_acc_lo[a][p]} <= (LO_W + 1)
+            '(clears(ctl[2], 1'(a)) ? '0 : side_acc_lo[a][p]) + (LO_W + 1)'(side_term_lo[a][p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        side_acc_hi[a][p] <= (clears(ctl[3], 1'(a)) ? '0 : side_acc_hi[a][p]) + side_term_hi[a][p] +
+            HI_W'(side_acc_carry[a][p]);
+      end
+    end
+  end
+
+  // Lower outer strip: ring sum plus its own side pair
+  lo_t  [N_PHI-1:0] lower_lo;
+  logic [N_PHI-1:0] lower_carry;
+  hi_t  [N_PHI-1:0] lower_hi;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      {lower_carry[p], lower_lo[p]} <= (LO_W + 1)'(ring_lo_at[WIN-1][p]) + (LO_W + 1)'(side[WIN+2][p]);
+      lower_hi[p] <= ring_hi_at[WIN-1][p] + HI_W'(lower_carry[p]);
+    end
+  end
+
+  // Sides of the centre's event plus the lower outer strip
+  lo_t [N_PHI-1:0] base_lo;
+  logic [N_PHI-1:0] base_carry;
+  hi_t [N_PHI-1:0] base_hi;
+  logic centre_sel_lo;
+  logic centre_sel_hi;
+  logic lower_owned_lo;
+  logic lower_owned_hi;
+
+  assign centre_sel_lo  = ctl[3+HALF].sel;
+  assign centre_sel_hi  = ctl[4+HALF].sel;
+  assign lower_owned_lo = owned(ctl[3+WIN], centre_sel_lo);
+  assign lower_owned_hi = owned(ctl[4+WIN], centre_sel_hi);
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      {base_carry[p], base_lo[p]} <= (LO_W + 1)'(side_acc_lo[centre_sel_lo][p])
+          + (LO_W + 1)'(lower_owned_lo ? lower_lo[p] : '0);
+      base_hi[p] <= side_acc_hi[centre_sel_hi][p] + (lower_owned_hi ? lower_hi[p] : '0) + HI_W'(base_carry[p]);
+    end
+  end
+
+  // Annulus: add the upper outer strip, which arrived one cycle after the window
+  logic [N_PHI-1:0] annulus_carry;
+  logic upper_owned_lo;
+  logic upper_owned_hi;
+
+  assign upper_owned_lo = owned(ctl[3], ctl[4+HALF].sel);
+  assign upper_owned_hi = owned(ctl[4], ctl[5+HALF].sel);
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      {annulus_carry[p], annulus_lo[p]} <= (LO_W + 1)'(base_lo[p])
+          + (LO_W + 1)'(upper_owned_lo ? outer_lo[p] : '0);
+      annulus_hi[p] <= base_hi[p] + (upper_owned_hi ? outer_hi[p] : '0) + HI_W'(annulus_carry[p]);
+    end
+  end
+
+  // Window terms, one per accumulator
+  lo_t  [1:0][N_PHI-1:0] term_lo;
+  logic [1:0][N_PHI-1:0] term_carry;
+  hi_t  [1:0][N_PHI-1:0] term_hi;
+
+  lo_t  [1:0][N_PHI-1:0] enter_lo;
+  lo_t  [1:0][N_PHI-1:0] leave_lo;
+  hi_t  [1:0][N_PHI-1:0] enter_hi;
+  hi_t  [1:0][N_PHI-1:0] leave_hi;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      enter_lo[a] = owned(ctl[3], 1'(a)) ? ring_lo_at[0] : '0;
+      leave_lo[a] = owned(ctl[3+WIN], 1'(a)) ? ring_lo_at[WIN] : '0;
+      enter_hi[a] = owned(ctl[4], 1'(a)) ? ring_hi_at[0] : '0;
+      leave_hi[a] = owned(ctl[4+WIN], 1'(a)) ? ring_hi_at[WIN] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        {term_carry[a][p], term_lo[a][p]} <=
+            (LO_W + 1)'(enter_lo[a][p]) + {1'b0, ~leave_lo[a][p]} + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        term_hi[a][p] <= enter_hi[a][p] + ~leave_hi[a][p] + HI_W'(term_carry[a][p]);
+      end
+    end
+  end
+
+  // Window accumulators
+  lo_t  [1:0][N_PHI-1:0] acc_lo;
+  logic [1:0][N_PHI-1:0] acc_carry;
+  hi_t  [1:0][N_PHI-1:0] acc_hi;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        {acc_carry[a][p], acc_lo[a][p]} <= (LO_W + 1)'(clears(ctl[4], 1'(a)) ? '0 : acc_lo[a][p]) +
+            (LO_W + 1)'(term_lo[a][p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < N_PHI; p++) begin
+        acc_hi[a][p] <= (clears(ctl[5], 1'(a)) ? '0 : acc_hi[a][p]) + term_hi[a][p] +
+            HI_W'(acc_carry[a][p]);
+      end
+    end
+  end
+
+  // Window sum of the centre's event
+  assign sum_lo = acc_lo[ctl[5+HALF].sel];
+  assign sum_hi = acc_hi[ctl[6+HALF].sel];
+
+endmodule

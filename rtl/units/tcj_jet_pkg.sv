@@ -1,0 +1,87 @@
+// Jet finder definitions
+
+package tcj_jet_pkg;
+  import tcj_pkg::*;
+
+  // Window
+  localparam int WIN = JET_WIN;
+  localparam int HALF = JET_H;
+  localparam int RING_W = WIN + 2;
+
+  // Wide sums are carried as a 16-bit low slice and a high slice one cycle behind
+  localparam int LO_W = 16;
+  localparam int HI_W = 8;
+  typedef logic [LO_W-1:0] lo_t;
+  typedef logic [HI_W-1:0] hi_t;
+
+  // Pile-up and calibration arithmetic
+  localparam int K_W = 12;
+  localparam int Q_W = 34;
+  localparam int E_W = 24;
+  localparam int PROD_W = 34;
+  localparam int BIN_IN_W = 16;
+
+  // Strip record carried along the pipeline
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic sel;
+    logic bank;
+    logic [TAG_W-1:0] tag;
+    logic [ETA_BITS-1:0] eta;
+  } strip_ctl_t;
+
+  // Centre c leaves the output register h + 14 cycles after strip c is sampled
+  localparam int UNIT_LAT = HALF + 15;
+  localparam int CTL_DEPTH = HALF + 14;
+
+  // Rows of a window of half-width h around eta ce that lie inside the event
+  function automatic int rows_inside(input int ce, input int half);
+    int low;
+    int high;
+    low  = (ce - half < 0) ? 0 : ce - half;
+    high = (ce + half > N_ETA - 1) ? N_ETA - 1 : ce + half;
+    return high - low + 1;
+  endfunction
+
+  // Jet over annulus area ratio, 10 fraction bits, rounded
+  function automatic logic [K_W-1:0] pileup_k(input int ce);
+    int jet_towers;
+    int annulus_towers;
+    jet_towers = WIN * rows_inside(ce, HALF);
+    annulus_towers = RING_W * rows_inside(ce, HALF + 1) - jet_towers;
+    return K_W'((2048 * jet_towers + annulus_towers) / (2 * annulus_towers));
+  endfunction
+
+  function automatic int pileup_k_max();
+    int k_max;
+    k_max = 0;
+    for (int ce = 0; ce < N_ETA; ce++) begin
+      int jet_towers;
+      int annulus_towers;
+      int k;
+      jet_towers = WIN * rows_inside(ce, HALF);
+      annulus_towers = RING_W * rows_inside(ce, HALF + 1) - jet_towers;
+      k = (2048 * jet_towers + annulus_towers) / (2 * annulus_towers);
+      if (k > k_max) k_max = k;
+    end
+    return k_max;
+  endfunction
+
+  // Rows left after a number of 3:2 carry-save levels
+  function automatic int csa_rows_after(input int count, input int levels);
+    int left;
+    left = count;
+    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
+    return left;
+  endfunction
+
+  // Bin of a whole-GeV jet ET, clamped to the raw tower range
+  function automatic logic [BIN_W-1:0] jet_bin(input logic [BIN_IN_W-1:0] whole);
+    logic [RAW_ET_W-1:0] clamped;
+    clamped = (whole > BIN_IN_W'(RAW_ET_SAT)) ? RAW_ET_SAT : whole[RAW_ET_W-1:0];
+    return et_bin(clamped);
+  endfunction
+
+endpackage

@@ -1,0 +1,193 @@
+// Jet seed test
+
+module tcj_jet_seed
+  import tcj_pkg::*;
+  import tcj_jet_pkg::*;
+(
+    input logic clk,
+    input logic [N_PHI-1:0][CET_W-1:0] et,
+    input logic [N_PHI-1:0] sat,
+    input logic [N_BANKS-1:0][15:0] seed_thr,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only some ages of the strip record are read here
+    input strip_ctl_t [CTL_DEPTH-1:0] ctl,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [N_PHI-1:0] seed,
+    output logic [N_PHI-1:0] window_sat
+);
+
+  localparam int Span = 2 * HALF + 1;
+
+  typedef logic [CET_W-1:0] et_t;
+
+  function automatic int wrap(input int phi);
+    return (phi + 2 * N_PHI) % N_PHI;
+  endfunction
+
+  function automatic et_t max2(input et_t a, input et_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic owned(input strip_ctl_t record, input logic sel);
+    // verilator lint_off UNUSEDSIGNAL
+    // Ownership reads the valid and select fields only
+    strip_ctl_t copy;
+    // verilator lint_on UNUSEDSIGNAL
+    copy = record;
+    return copy.valid && (copy.sel == sel);
+  endfunction
+
+  // Pairs, and equal neighbours for the ring closure
+  et_t [N_PHI-1:0] max_2;
+  et_t [N_PHI-1:0] et_0;
+  logic [N_PHI-1:0] sat_0;
+  logic [N_PHI-1:0] has_left;
+  logic [HALF-1:0][N_PHI-1:0] same_as;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      logic left_tie;
+      left_tie = 1'b0;
+      for (int d = 1; d <= HALF; d++) left_tie |= (et[p] == et[wrap(p-d)]);
+      max_2[p]    <= max2(et[p], et[wrap(p+1)]);
+      has_left[p] <= left_tie;
+      for (int i = 0; i < HALF; i++) same_as[i][p] <= (et[p] == et[i]);
+    end
+    et_0  <= et;
+    sat_0 <= sat;
+  end
+
+  // Quads, ring closure and ring saturation
+  et_t  [N_PHI-1:0] max_4;
+  et_t  [N_PHI-1:0] max_2_q;
+  et_t  [N_PHI-1:0] et_1;
+  logic [N_PHI-1:0] closure_1;
+  logic [N_PHI-1:0] ring_sat_1;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      logic any_sat;
+      any_sat = 1'b0;
+      for (int d = -HALF; d <= HALF; d++) any_sat |= sat_0[wrap(p+d)];
+      max_4[p] <= max2(max_2[p], max_2[wrap(p+2)]);
+      ring_sat_1[p] <= any_sat;
+    end
+    closure_1 <= '0;
+    for (int i = 0; i < HALF; i++) begin
+      closure_1[i] <= &(~same_as[i] | has_left) && !(|(same_as[i] & N_PHI'((1 << i) - 1)));
+    end
+    max_2_q <= max_2;
+    et_1 <= et_0;
+  end
+
+  // Side maxima over offsets -h..-1 and 1..h, and runs of eight
+  et_t  [N_PHI-1:0] left_max;
+  et_t  [N_PHI-1:0] right_max;
+  et_t  [N_PHI-1:0] max_8;
+  et_t  [N_PHI-1:0] window_7;
+  et_t  [N_PHI-1:0] et_2;
+  logic [N_PHI-1:0] closure_2;
+  logic [N_PHI-1:0] ring_sat_2;
+
+  function automatic et_t side_max(input int start);
+    case (HALF)
+      3: return max2(max_2_q[wrap(start)], max_2_q[wrap(start+1)]);
+      4: return max_4[wrap(start)];
+      default: return max2(max_4[wrap(start)], max_4[wrap(start+1)]);
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      left_max[p]  <= side_max(p - HALF);
+      right_max[p] <= side_max(p + 1);
+      max_8[p]     <= max2(max_4[p], max_4[wrap(p+4)]);
+      window_7[p]  <= max2(max_4[wrap(p-3)], max_4[p]);
+    end
+    et_2 <= et_1;
+    closure_2 <= closure_1;
+    ring_sat_2 <= ring_sat_1;
+  end
+
+  // Full-window maximum and the test within the strip
+  et_t [N_PHI-1:0] full_max;
+  logic [N_PHI-1:0] own_ok;
+  et_t [N_PHI-1:0] et_3;
+  logic [N_PHI-1:0] ring_sat_3;
+  logic [15:0] thr_2;
+
+  assign thr_2 = seed_thr[ctl[2].bank];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      case (WIN)
+        7: full_max[p] <= window_7[p];
+        9: full_max[p] <= max2(max_8[wrap(p-4)], max_8[wrap(p-3)]);
+        default: full_max[p] <= max2(max_8[wrap(p-5)], max_8[wrap(p-2)]);
+      endcase
+      own_ok[p] <= (et_2[p] >= right_max[p])
+          && (closure_2[p] ? (et_2[p] >= left_max[p]) : (et_2[p] > left_max[p]))
+          && (16'(et_2[p]) >= thr_2) && (et_2[p] != '0);
+    end
+    et_3 <= et_2;
+    ring_sat_3 <= ring_sat_2;
+  end
+
+  // Strip lines for the eta window
+  et_t  [Span-1:1][N_PHI-1:0] full_max_q;
+  logic [Span-1:1][N_PHI-1:0] ring_sat_q;
+  et_t  [  HALF:1][N_PHI-1:0] et_q;
+  logic [  HALF:1][N_PHI-1:0] own_ok_q;
+
+  always_ff @(posedge clk) begin
+    full_max_q[1] <= full_max;
+    ring_sat_q[1] <= ring_sat_3;
+    et_q[1] <= et_3;
+    own_ok_q[1] <= own_ok;
+    for (int j = 2; j < Span; j++) begin
+      full_max_q[j] <= full_max_q[j-1];
+      ring_sat_q[j] <= ring_sat_q[j-1];
+    end
+    for (int j = 2; j <= HALF; j++) begin
+      et_q[j] <= et_q[j-1];
+      own_ok_q[j] <= own_ok_q[j-1];
+    end
+  end
+
+  // Centre against the strips above and below, of its own event only
+  logic centre_valid;
+  logic centre_sel;
+  logic [Span-1:0] strip_owned;
+  et_t [Span-1:0][N_PHI-1:0] strip_max;
+  logic [Span-1:0][N_PHI-1:0] strip_sat;
+
+  assign centre_valid = ctl[3+HALF].valid;
+  assign centre_sel   = ctl[3+HALF].sel;
+
+  always_comb begin
+    strip_max[0] = full_max;
+    strip_sat[0] = ring_sat_3;
+    for (int j = 1; j < Span; j++) begin
+      strip_max[j] = full_max_q[j];
+      strip_sat[j] = ring_sat_q[j];
+    end
+    for (int j = 0; j < Span; j++) strip_owned[j] = owned(ctl[3+j], centre_sel);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      logic beats;
+      logic any_sat;
+      beats   = centre_valid && own_ok_q[HALF][p];
+      any_sat = 1'b0;
+      for (int j = 0; j < Span; j++) begin
+        if (j < HALF) beats &= !strip_owned[j] || (et_q[HALF][p] >= strip_max[j][p]);
+        if (j > HALF) beats &= !strip_owned[j] || (et_q[HALF][p] > strip_max[j][p]);
+        any_sat |= strip_owned[j] && strip_sat[j][p];
+      end
+      seed[p] <= beats;
+      window_sat[p] <= any_sat;
+    end
+  end
+
+endmodule
