@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Testbench case runner
+
+set -u
+binary=$1
+logs=$2
+jobs=$3
+shift 3
+
+if [ ! -x "$binary" ]; then
+  echo "tb: $binary is missing"
+  exit 1
+fi
+mkdir -p "$logs"
+
+# Run one case given as name:seed or name:seed:events
+run_case() {
+  local binary=$1 logs=$2 spec=$3
+  local name seed events log args
+  IFS=: read -r name seed events <<< "$spec"
+  log="$logs/$name-$seed.log"
+  args=("+test=$name" "+seed=$seed")
+  [ -n "${events:-}" ] && args+=("+events=$events")
+  echo "run  $name seed $seed"
+  if "$binary" "${args[@]}" > "$log" 2>&1; then
+    echo "PASS $name seed $seed"
+    echo pass > "$log.result"
+  else
+    echo "FAIL $name seed $seed (log $log)"
+    grep -m 4 -E "^MISMATCH|^CHECK FAILED|aborted|assertion|%Error" "$log" | sed 's/^/     /'
+    echo fail > "$log.result"
+  fi
+  grep -E "^(LATENCY|DEAD TIME)" "$log" | sed 's/^/     /'
+}
+export -f run_case
+
+rm -f "$logs"/*.result
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_case "$0" "$1" "$2"' "$binary" "$logs" {}
+
+# Count the results
+passed=$(cat "$logs"/*.result 2>/dev/null | grep -c '^pass$')
+failed=$(( $# - passed ))
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,58 @@
+# Top-level testbench
+
+TB_DIR := dv/tb
+TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp
+TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
+TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
+TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
+TB_TESTS := random back_to_back phi_wrap plateau saturation lane_slip valid_drop crc_error \
+	arm_traffic arm_successive bank_lock arm_past marker_late marker_early marker_missing \
+	resync_drain marker_event_edge reset_hard reset_soft parity edge_jets registers latency dead_time
+TB_RANDOM_SEEDS ?= 2 3
+TB_CORNER_CASES ?= random:1:60 back_to_back:1:40 latency:1
+TB_JOBS ?= 2
+TB_VERILATOR ?= verilator
+TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtcj_top \
+	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath sw/include) -I$(abspath $(TB_DIR))"
+
+TOP_TESTS += test-top
+.PHONY: test-top test-corners tb-force
+
+# Build one top; every build reads its parameters back from the BUILD register
+$(BUILD)/top-%/Vtcj_tb: tb-force
+	@test -f rtl/tcj_$*.f || { echo "tb: rtl/tcj_$*.f is missing, the $* top cannot be built"; exit 1; }
+	@for source in $(TB_MODEL_SRCS); do \
+	  test -f $$source || { echo "tb: $$source is missing, the testbench cannot be built"; exit 1; }; \
+	done
+	@mkdir -p $(BUILD)/top-$*
+	@echo "tb: verilating the $* top (log in $(BUILD)/top-$*/build.log)"
+	@$(TB_VERILATOR) $(TB_VFLAGS) -f rtl/tcj_$*.f -Mdir $(BUILD)/top-$*/obj -o Vtcj_tb \
+	  $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) > $(BUILD)/top-$*/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/top-$*/build.log; echo "tb: the $* top does not build"; exit 1; }
+	@cp $(BUILD)/top-$*/obj/Vtcj_tb $@
+	@echo "tb: built $@"
+
+tb-force:
+
+# Default build: every directed test, the random regression, latency and dead time
+test-top: $(BUILD)/top-default/Vtcj_tb
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) \
+	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS))
+
+# Corner builds: a short regression and the latency on each
+test-corners:
+	@failed=""; \
+	for corner in $(TB_CORNERS); do \
+	  echo "=== corner $$corner"; \
+	  if $(MAKE) --no-print-directory $(BUILD)/top-$$corner/Vtcj_tb && \
+	     bash $(TB_DIR)/run_tests.sh $(BUILD)/top-$$corner/Vtcj_tb $(BUILD)/top-$$corner/logs $(TB_JOBS) \
+	       $(TB_CORNER_CASES); then \
+	    echo "=== corner $$corner: PASS"; \
+	  else \
+	    echo "=== corner $$corner: FAIL"; failed="$$failed $$corner"; \
+	  fi; \
+	done; \
+	[ -z "$$failed" ] || { echo "corners failed:$$failed"; exit 1; }; \
+	echo "every corner passed"

@@ -1,0 +1,1266 @@
+// Top-level tests
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "tcj_bench.h"
+#include "tcj_evgen.h"
+#include "tcj_regs.h"
+#include "tcj_tests.h"
+
+namespace tcjtb {
+
+namespace {
+
+using Towers = std::vector<tcjm::RawTower>;
+
+// Tower helpers
+
+Towers blank(const Bench& b) { return Towers(b.build.n_towers()); }
+
+int wrap_phi(const Bench& b, int phi) { return ((phi % b.build.n_phi) + b.build.n_phi) % b.build.n_phi; }
+
+void put(Towers& towers, const Bench& b, int eta, int phi, int et, int hoe = 0, int em = 1) {
+  if (eta < 0 || eta >= b.build.n_eta) return;
+  tcjm::RawTower& tower = towers[eta * b.build.n_phi + wrap_phi(b, phi)];
+  tower.et = static_cast<uint16_t>(std::min(et, 511));
+  tower.hoe = static_cast<uint8_t>(hoe);
+  tower.em = static_cast<uint8_t>(em);
+}
+
+// Place a peaked deposit whose centre is the unique maximum
+void blob(Towers& towers, const Bench& b, int eta, int phi, int core, int radius) {
+  for (int de = -radius; de <= radius; ++de)
+    for (int dp = -radius; dp <= radius; ++dp) {
+      int distance = std::max(std::abs(de), std::abs(dp));
+      int et = core >> (distance + 1);
+      if (distance == 0) et = core;
+      if (et > 0) put(towers, b, eta + de, phi + dp, et, 1, 0);
+    }
+}
+
+bool default_build(const Bench& b) {
+  return b.build.n_eta == 32 && b.build.n_phi == 64 && b.build.jet_win == 9 && b.build.n_jet == 12;
+}
+
+void standard_start(Bench& b, bool random_leads = false, bool random_bank = true) {
+  b.bring_up(72, 0, random_leads);
+  BankImage image = random_bank ? b.random_image(b.rng, true) : b.unity_image();
+  b.note("loading both banks through the idle bank and an arm");
+  b.load_both_banks(image);
+  b.clear_status();
+  b.note("banks loaded, live bank %d, lanes locked 0x%x", b.live_bank(), b.lane_locked_mask());
+}
+
+// Read a register that changes with traffic and check it lies in a range
+void expect_between(Bench& b, uint32_t addr, uint32_t low, uint32_t high, const char* name) {
+  ApbResult result = b.apb_read(addr, false);
+  if (result.error || result.rdata < low || result.rdata > high) {
+    Mismatch m;
+    m.what = std::string(name) + " within range";
+    m.expected = std::to_string(low) + ".." + std::to_string(high);
+    m.seen = result.error ? "PSLVERR" : std::to_string(result.rdata);
+    b.fail(m);
+  }
+}
+
+void random_gen(Bench& b) {
+  b.gen.pileup_mean_gev = 0.2 + (b.rng() % 14) * 0.1;
+  b.gen.n_jets = static_cast<int>(b.rng() % 6);
+  b.gen.n_eg = static_cast<int>(b.rng() % 4);
+  b.gen.n_tau = static_cast<int>(b.rng() % 3);
+  b.gen.jet_et_min = 10;
+  b.gen.jet_et_max = 60 + static_cast<double>(b.rng() % 200);
+  b.gen.saturate_all = false;
+}
+
+// Random regression
+
+void test_random(Bench& b) {
+  b.bring_up(40 + static_cast<int>(b.rng() % 161), static_cast<int>(b.rng() % (8)), true);
+  b.note("loading random banks");
+  b.load_both_banks(b.random_image(b.rng, false));
+  b.clear_status();
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_gen(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+
+  long total = b.options.events > 0 ? b.options.events : 200;
+  long done = 0;
+  int updates = 0;
+  while (done < total) {
+    long chunk = std::min<long>(25, total - done);
+    b.run_events(chunk);
+    done += chunk;
+
+    // Update part of the idle bank during traffic and arm it
+    if (!b.idle_locked() && !b.arm_pending()) {
+      BankImage image = b.image_of_bank(b.live_bank() ^ 1);
+      BankImage fresh = b.random_image(b.rng, b.rng() % 2);
+      image.thr = fresh.thr;
+      for (int i = 0; i < 4; ++i) {
+        int row = static_cast<int>(b.rng() % b.build.n_eta);
+        image.cal[row] = fresh.cal[row];
+        image.jet[row] = fresh.jet[row];
+        for (size_t w = 0; w < image.cal[row].size(); ++w) b.apb_write(TCJ_CAL_ROW(row, w), image.cal[row][w]);
+        for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(row, w), image.jet[row][w]);
+      }
+      for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
+      b.arm_ahead(1 + static_cast<int>(b.rng() % 2));
+      ++updates;
+    }
+    b.note("%ld of %ld events, %ld frames checked, %d bank updates armed", done, total, b.frames_checked(), updates);
+  }
+  b.drain();
+  b.check(b.frames_checked() > total / 2, "frames were checked");
+}
+
+// Back-to-back events whose results all differ
+
+void test_back_to_back(Bench& b) {
+  standard_start(b);
+  tcjm::EventOut previous;
+  bool have_previous = false;
+  ++b.source_epoch;
+  b.source = [&](const Event& e) {
+    for (int attempt = 0; attempt < 20; ++attempt) {
+      b.gen.pileup_mean_gev = 0.3 + (b.rng() % 10) * 0.1;
+      b.gen.n_jets = 2 + static_cast<int>(b.rng() % 4);
+      b.gen.n_eg = 1 + static_cast<int>(b.rng() % 3);
+      b.gen.n_tau = 1 + static_cast<int>(b.rng() % 2);
+      b.gen.jet_et_max = 80 + static_cast<double>(b.rng() % 150);
+      Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+      tcjm::EventIn in;
+      in.tower = towers;
+      in.bunch = e.bunch;
+      in.orbit = e.orbit;
+      tcjm::EventOut out = tcjm::run_event(b.build, b.model_bank(b.live_bank()), in);
+      bool differs = !have_previous ||
+                     (out.et_total != previous.et_total && out.ht != previous.ht && out.met != previous.met &&
+                      out.mht != previous.mht && out.jet[0].word() != previous.jet[0].word() &&
+                      out.eg[0].word() != previous.eg[0].word() && out.tau[0].word() != previous.tau[0].word());
+      if (differs || attempt == 19) {
+        previous = out;
+        have_previous = true;
+        return towers;
+      }
+    }
+    return Towers();
+  };
+
+  const tcjm::EventOut* last_seen = nullptr;
+  tcjm::EventOut last_copy;
+  long pairs = 0, same = 0;
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) {
+      last_seen = nullptr;
+      return;
+    }
+    if (last_seen) {
+      ++pairs;
+      const tcjm::EventOut& now = e.expected;
+      bool differs = now.et_total != last_copy.et_total && now.ht != last_copy.ht && now.met != last_copy.met &&
+                     now.mht != last_copy.mht && now.jet[0].word() != last_copy.jet[0].word() &&
+                     now.eg[0].word() != last_copy.eg[0].word() && now.tau[0].word() != last_copy.tau[0].word();
+      if (!differs) ++same;
+    }
+    last_copy = e.expected;
+    last_seen = &last_copy;
+  };
+  long total = b.options.events > 0 ? b.options.events : 120;
+  b.run_events(total);
+  b.drain();
+  b.note("%ld consecutive pairs compared, %ld with a shared result", pairs, same);
+  b.check(pairs > total / 2, "back-to-back pairs were formed");
+  b.check(same == 0, "every result differs between consecutive events");
+}
+
+// A jet straddling phi zero
+
+void test_phi_wrap(Bench& b) {
+  standard_start(b);
+  const int n_phi = b.build.n_phi;
+  struct Placement {
+    int eta, phi;
+  };
+  std::vector<Placement> placements = {{8, 0}, {12, n_phi - 1}, {16, 1}, {20, n_phi - 2}};
+  long count = 0, hits = 0;
+  ++b.source_epoch;
+  b.source = [&](const Event& e) {
+    Towers towers = blank(b);
+    const Placement& place = placements[e.index % placements.size()];
+    int eta = place.eta % b.build.n_eta;
+    blob(towers, b, eta, place.phi, 240, 4);
+    // An e/γ cluster across phi zero in another strip
+    int eg_eta = (eta + b.build.n_eta / 2) % b.build.n_eta;
+    put(towers, b, eg_eta, 0, 60, 0, 1);
+    put(towers, b, eg_eta, n_phi - 1, 30, 0, 1);
+    put(towers, b, eg_eta, 1, 20, 0, 1);
+    return towers;
+  };
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
+    ++count;
+    const Placement& place = placements[e.index % placements.size()];
+    const tcjm::Object& jet = e.expected.jet[0];
+    if (jet.valid && jet.phi == wrap_phi(b, place.phi) && jet.eta == place.eta % b.build.n_eta) ++hits;
+    int eg_eta = (place.eta % b.build.n_eta + b.build.n_eta / 2) % b.build.n_eta;
+    bool at_zero = false, beside = false;
+    for (auto& tau : e.expected.all_tau)
+      if (tau.eta == eg_eta) {
+        at_zero = at_zero || tau.phi == 0;
+        beside = beside || tau.phi == n_phi - 1 || tau.phi == 1;
+      }
+    b.check(at_zero && !beside, "cluster seed at phi 0 with its neighbours across the wrap");
+  };
+  b.run_events(24);
+  b.drain();
+  b.note("%ld clean events, %ld with the leading jet at the placed seed across phi zero", count, hits);
+  b.check(count > 8 && hits == count, "leading jet at the placed seed in every event");
+}
+
+// Equal-ET plateaus and ties
+
+void test_plateau(Bench& b) {
+  standard_start(b);
+  const int n_phi = b.build.n_phi;
+  const int h = (b.build.jet_win - 1) / 2;
+  const int strip = 10 % b.build.n_eta;
+  const int eg_strip = 5 % b.build.n_eta;
+  long checked = 0;
+  ++b.source_epoch;
+  b.source = [&](const Event& e) {
+    Towers towers = blank(b);
+    switch (e.index % 4) {
+      case 0:
+        for (int phi = n_phi - 5; phi <= n_phi; ++phi) put(towers, b, strip, phi, 100);
+        break;
+      case 1:
+        for (int phi = 0; phi < n_phi; ++phi) put(towers, b, strip, phi, 100);
+        break;
+      case 2:
+        for (int phi = n_phi - 2; phi <= n_phi; ++phi) put(towers, b, eg_strip, phi, 40, 0, 1);
+        break;
+      default:
+        blob(towers, b, 6 % b.build.n_eta, 10, 200, 2);
+        blob(towers, b, 6 % b.build.n_eta, 10 + n_phi / 2, 200, 2);
+        blob(towers, b, (b.build.n_eta - 8), 40 % n_phi, 200, 2);
+        break;
+    }
+    return towers;
+  };
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
+    ++checked;
+    auto in_rows = [&](const std::vector<tcjm::Object>& list, int low, int high) {
+      int count = 0;
+      for (auto& object : list)
+        if (object.eta >= low && object.eta <= high) ++count;
+      return count;
+    };
+    switch (e.index % 4) {
+      case 0:
+      case 1:
+        b.check(in_rows(e.expected.all_jets, strip - h - 1, strip + h + 1) == 1, "one jet seed on the plateau");
+        break;
+      case 2:
+        b.check(in_rows(e.expected.all_tau, eg_strip - 1, eg_strip + 1) == 1, "one e/γ seed on the plateau");
+        break;
+      default: {
+        const auto& jets = e.expected.jet;
+        for (size_t i = 1; i < jets.size(); ++i)
+          if (jets[i].valid && jets[i - 1].et == jets[i].et)
+            b.check(jets[i - 1].eta * n_phi + jets[i - 1].phi < jets[i].eta * n_phi + jets[i].phi,
+                    "equal jets sorted by lower tower index");
+        break;
+      }
+    }
+  };
+  b.run_events(32);
+  b.drain();
+  b.note("%ld plateau and tie events checked", checked);
+  b.check(checked >= 16, "plateau events were checked");
+}
+
+// Saturated towers into jets and sums
+
+void test_saturation(Bench& b) {
+  standard_start(b);
+  long flagged = 0, checked = 0;
+  ++b.source_epoch;
+  b.source = [&](const Event& e) {
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    switch (e.index % 4) {
+      case 0:
+        put(towers, b, 9 % b.build.n_eta, 17, 511);
+        break;
+      case 1:
+        for (int i = 0; i < 12; ++i)
+          put(towers, b, static_cast<int>(b.rng() % b.build.n_eta), static_cast<int>(b.rng() % b.build.n_phi), 511);
+        break;
+      case 2:
+        for (auto& tower : towers) tower.et = 510;
+        break;
+      default:
+        for (auto& tower : towers) tower.et = 511;
+        break;
+    }
+    return towers;
+  };
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known) return;
+    ++checked;
+    if (e.expected.flags & tcjm::FLAG_ET_SAT) ++flagged;
+  };
+  b.run_events(16);
+
+  // Raise every gain to the top so the total ET field overflows
+  BankImage image = b.image_of_bank(b.live_bank() ^ 1);
+  for (auto& row : image.cal)
+    for (size_t w = b.build.n_phi / 32; w < row.size(); ++w) row[w] = 1023u | (1023u << 16);
+  for (auto& row : image.jet)
+    for (auto& word : row) word = 1023u | (1023u << 16);
+  b.note("loading gain 1023 everywhere");
+  b.load_idle_bank(image);
+  b.arm_ahead(1);
+  b.wait_unlock();
+  b.run_events(16);
+  b.drain();
+  b.note("%ld events checked, %ld with FLAG_ET_SAT", checked, flagged);
+  b.check(flagged >= 12, "saturation reached the sums");
+}
+
+// Lane slips
+
+void run_past_event(Bench& b, long index) {
+  b.run_until_event_started(index);
+  b.run(b.build.n_eta + 3);
+}
+
+void wait_markers(Bench& b, int count) {
+  for (int i = 0; i < count; ++i) b.run_until_edge(b.next_marker_edge(b.edge()) + 1);
+}
+
+void test_lane_slip(Bench& b) {
+  standard_start(b);
+  const int lanes = b.n_lanes;
+  const int later = 1 % lanes, earlier = 5 % lanes, outside = 7 % lanes;
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_LANE);
+
+  // Slip one lane a word later
+  long k = b.quiet_event(b.next_event_index() + 2);
+  b.note("lane %d slips one word later from event %ld", later, k);
+  b.set_lead_from(k, later, b.lane_lead(later) + 1);
+  run_past_event(b, k);
+  b.check(b.lane_state(later) == LaneState::Failed, "late lane failed");
+  b.check(b.event(k) && (b.event(k)->flags & tcjm::FLAG_LANE), "event of the slip flagged");
+  b.run(8);
+  b.check(b.irq_pin(), "irq raised by the lane failure");
+  wait_markers(b, 1);
+  b.run_events(2);
+  b.check(b.lane_state(later) == LaneState::Locked && b.lane_lead(later) == 1, "late lane relocked one cycle late");
+  b.run(3 * b.build.n_eta);
+  b.expect_read(TCJ_LANE_LOCKED, b.lane_locked_mask(), (1u << later));
+  b.expect_read(TCJ_LANE_FAIL, 1u << later, 1u << later);
+  b.expect_read(TCJ_CNT_LANE_FAIL, 1);
+  b.expect_read(TCJ_LANE_CNT(later), 1);
+
+  // Slip another lane a word earlier
+  k = b.quiet_event(b.next_event_index() + 2);
+  b.note("lane %d slips one word earlier from event %ld", earlier, k);
+  b.set_lead_from(k, earlier, b.lane_lead(earlier) - 1);
+  run_past_event(b, k);
+  b.check(b.lane_state(earlier) == LaneState::Failed, "early lane failed");
+  b.check(b.event(k - 1) && (b.event(k - 1)->flags & tcjm::FLAG_LANE), "event before the early slip flagged");
+  wait_markers(b, 1);
+  b.run_events(2);
+  b.check(b.lane_state(earlier) == LaneState::Locked && b.lane_lead(earlier) == -1,
+          "early lane relocked one cycle early");
+
+  // Move a lane out of the window for two orbits, then back
+  k = b.quiet_event(b.next_event_index() + 2);
+  b.note("lane %d leaves the window from event %ld", outside, k);
+  b.set_lead_from(k, outside, 2);
+  b.run_until_event_started(k + 1);
+  wait_markers(b, 2);
+  b.run_events(2);
+  b.check(b.lane_state(outside) == LaneState::Failed, "lane outside the window stays failed");
+  b.check(b.event(b.next_event_index() - 3) && (b.event(b.next_event_index() - 3)->flags & tcjm::FLAG_LANE),
+          "events flagged while the lane is out of the window");
+  b.run(3 * b.build.n_eta);
+  b.expect_read(TCJ_LANE_LOCKED, 0, 1u << outside);
+  k = b.quiet_event(b.next_event_index() + 1);
+  b.set_lead_from(k, outside, 0);
+  wait_markers(b, 1);
+  b.run_events(3);
+  b.check(b.lane_state(outside) == LaneState::Locked, "lane back in the window relocks");
+  b.drain();
+  b.run(3 * b.build.n_eta);
+  b.expect_read(TCJ_CNT_LANE_FAIL, b.counter(TCJ_CNT_LANE_FAIL));
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_LANE, TCJ_IRQ_LANE);
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_LANE);
+  b.run(2);
+  b.check(!b.irq_pin(), "irq cleared with the status bit");
+}
+
+// Valid drop
+
+void test_valid_drop(Bench& b) {
+  standard_start(b);
+  const int lane = 2 % b.n_lanes, other = 3 % b.n_lanes;
+  long k = b.quiet_event(b.next_event_index() + 2);
+  b.note("lane %d drops valid at word 5 of event %ld, lane %d at word 0", lane, k, other);
+  b.drop_valid(k, lane, 5);
+  b.drop_valid(k, other, 0);
+  run_past_event(b, k + 1);
+  const Event* e = b.event(k);
+  b.check(e && ((e->zero[lane] & 0x1F) == 0) && ((e->zero[lane] >> 5) & 1), "lane zero from the dropped word only");
+  b.check(e && (e->flags & tcjm::FLAG_LANE), "event flagged");
+  wait_markers(b, 1);
+  b.run_events(2);
+  b.check(b.lane_state(lane) == LaneState::Locked && b.lane_state(other) == LaneState::Locked,
+          "lanes relock at the next marker");
+  b.drain();
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_CNT_LANE_FAIL, 2);
+  b.expect_read(TCJ_LANE_FAIL, (1u << lane) | (1u << other));
+}
+
+// CRC error
+
+void test_crc_error(Bench& b) {
+  standard_start(b);
+  const int lane = 4 % b.n_lanes;
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_CRC);
+  long k = b.quiet_event(b.next_event_index() + 2, 2);
+  b.note("lane %d sends a bad CRC with event %ld", lane, k);
+  b.corrupt_crc(k, lane);
+  run_past_event(b, k);
+  const Event* e = b.event(k);
+  b.check(e && (e->flags & tcjm::FLAG_CRC) && e->zero[lane] == 0, "CRC event flagged and keeps its towers");
+  b.run_events(2);
+  const Event* after = b.event(k + 1);
+  b.check(after && (after->flags & tcjm::FLAG_LANE) && !(after->flags & tcjm::FLAG_CRC),
+          "lane zero from the next event");
+  b.check(b.irq_pin(), "irq raised by the CRC mismatch");
+  wait_markers(b, 1);
+  b.run_events(2);
+  b.check(b.lane_state(lane) == LaneState::Locked, "lane relocks after the CRC failure");
+  b.drain();
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_CNT_CRC, 1);
+  b.expect_read(TCJ_LANE_CRC, 1u << lane);
+  b.expect_read(TCJ_LANE_CNT(lane), 0x00010001u);
+  b.apb_write(TCJ_IRQ_STATUS, 0xFF);
+  b.run(2);
+  b.check(!b.irq_pin(), "irq cleared");
+}
+
+// Bank changes armed during traffic
+
+void place_gain_probes(Bench& b, Towers& towers, int cal_row, int jet_row) {
+  blob(towers, b, cal_row, 20 % b.build.n_phi, 200, 2);
+  blob(towers, b, jet_row, 45 % b.build.n_phi, 220, 3);
+}
+
+void test_arm_traffic(Bench& b) {
+  standard_start(b, false, false);
+  const int cal_row = 5 % b.build.n_eta, jet_row = 7 % b.build.n_eta;
+  ++b.source_epoch;
+  b.source = [&](const Event&) {
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    place_gain_probes(b, towers, cal_row, jet_row);
+    return towers;
+  };
+  b.run_events(4);
+
+  // Write a LUT row pair and a threshold, then arm
+  const int mask_words = b.build.n_phi / 32;
+  for (int m = 0; m < 8; ++m) {
+    b.apb_write(TCJ_CAL_ROW(cal_row, mask_words + m), 768u | (768u << 16));
+    b.apb_write(TCJ_JET_ROW(jet_row, m), 360u | (360u << 16));
+  }
+  b.apb_write(TCJ_THR_IDLE + TCJ_JET_SEED_THR, 900);
+  const tcjm::Bank banks[2] = {b.model_bank(0), b.model_bank(1)};
+  uint32_t target = b.arm_ahead(1);
+  b.note("armed for orbit %u", target);
+
+  long before = -1, first_new = -1;
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known) return;
+    const tcjm::Bank& other = banks[e.bank ^ 1];
+    tcjm::EventIn in;
+    in.tower = e.towers;
+    in.bunch = e.bunch;
+    in.orbit = e.orbit;
+    in.flags = e.flags;
+    tcjm::EventOut alternative = tcjm::run_event(b.build, other, in);
+    bool differs = alternative.frame != e.expected.frame;
+    if (e.edge < b.last_swap_edge() || b.last_swap_edge() == 0) {
+      before = e.index;
+      b.check(differs, "the old bank and the new bank give different frames");
+    } else if (first_new < 0) {
+      first_new = e.index;
+      b.check(differs, "the first event on the new bank differs from the old bank");
+      b.check(e.orbit == target, "first event on the new bank is in the armed orbit");
+    }
+  };
+  b.wait_unlock();
+  b.run_events(4);
+  b.drain();
+  b.note("last event on the old bank %ld, first on the new bank %ld", before, first_new);
+  b.check(first_new == before + 1, "the switch happens between consecutive events");
+  b.expect_read(TCJ_THR_LIVE + TCJ_JET_SEED_THR, 900);
+}
+
+// Two successive armed updates
+
+void test_arm_successive(Bench& b) {
+  standard_start(b, false, false);
+  const int row = 7 % b.build.n_eta;
+  ++b.source_epoch;
+  b.source = [&](const Event&) {
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    place_gain_probes(b, towers, row, row);
+    return towers;
+  };
+
+  // First update: thresholds only
+  b.note("first update: thresholds");
+  b.apb_write(TCJ_THR_IDLE + TCJ_JET_SEED_THR, 700);
+  b.apb_write(TCJ_THR_IDLE + TCJ_EG_SEED_THR, 300);
+  b.arm_ahead(1);
+  b.wait_unlock();
+  b.run_events(2);
+
+  // Second update: one calibration row only
+  b.note("second update: calibration row %d", row);
+  const int mask_words = b.build.n_phi / 32;
+  for (int m = 0; m < 8; ++m) b.apb_write(TCJ_CAL_ROW(row, mask_words + m), 640u | (640u << 16));
+  b.arm_ahead(1);
+  b.wait_unlock();
+  b.run_events(3);
+
+  // The live bank holds both updates
+  b.expect_read(TCJ_THR_LIVE + TCJ_JET_SEED_THR, 700);
+  b.expect_read(TCJ_THR_LIVE + TCJ_EG_SEED_THR, 300);
+  b.expect_read(TCJ_THR_IDLE + TCJ_JET_SEED_THR, 700);
+  for (int m = 0; m < 8; ++m) b.expect_read(TCJ_CAL_ROW(row, mask_words + m), 640u | (640u << 16));
+  b.drain();
+}
+
+// Writes refused while the idle bank is locked
+
+void test_bank_lock(Bench& b) {
+  standard_start(b);
+  b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 77);
+  uint32_t target = b.arm_ahead(2);
+  b.note("armed for orbit %u, probing the lock", target);
+
+  // While the arm is pending
+  b.expect_error(true, TCJ_THR_IDLE + TCJ_HT_THR, 11);
+  b.expect_read(TCJ_THR_IDLE + TCJ_HT_THR, 77);
+  b.expect_error(true, TCJ_CAL_ROW(1, 0), 0x5);
+  b.expect_error(false, TCJ_CAL_ROW(1, 0));
+  b.expect_error(true, TCJ_JET_ROW(2, 1), 0x5);
+  b.expect_error(true, TCJ_ARM, target + 5);
+  b.expect_read(TCJ_ARM, target);
+  b.expect_read(TCJ_STATUS, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED,
+                TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+
+  // Right after the swap, while old events drain
+  int live = b.live_bank();
+  while (b.live_bank() == live) b.step();
+  b.note("swap seen, probing during drain");
+  b.expect_error(true, TCJ_THR_IDLE + TCJ_HT_THR, 12);
+  b.expect_error(false, TCJ_JET_ROW(0, 0));
+
+  // During the copy event
+  while (b.unlock_edge_prediction() == 0) b.step();
+  uint64_t unlock = b.unlock_edge_prediction();
+  b.note("copy event found, lock ends at edge %llu", static_cast<unsigned long long>(unlock));
+  b.run_until_edge(unlock - 12);
+  b.expect_error(true, TCJ_CAL_ROW(3, 0), 0x9);
+
+  // At the unlock edge the access is still refused, one edge later it is taken
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_THR_IDLE + TCJ_HT_THR;
+  request.wdata = 13;
+  ApbResult at_unlock = b.apb_at(request, unlock);
+  b.check(at_unlock.error && at_unlock.edge == unlock, "write completing at the unlock edge refused");
+  request.wdata = 14;
+  ApbResult after = b.apb_at(request, unlock + 2);
+  b.check(!after.error, "write after the unlock edge taken");
+  b.expect_read(TCJ_THR_IDLE + TCJ_HT_THR, 14);
+  b.expect_read(TCJ_THR_LIVE + TCJ_HT_THR, 77);
+  b.run_events(3);
+  b.drain();
+}
+
+// ARM for passed orbits, the boundary edge and cancel
+
+void test_arm_past(Bench& b) {
+  standard_start(b);
+  b.note("ARM for the current and past orbits");
+  b.expect_error(true, TCJ_ARM, b.orbit());
+  b.expect_error(true, TCJ_ARM, b.orbit() - 1);
+  b.expect_error(true, TCJ_ARM, b.orbit() - 1000);
+
+  // ARM completing at the edge where the orbit starts
+  uint64_t marker = b.next_marker_edge(b.edge() + 6);
+  uint32_t target = b.orbit() + 1;
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_ARM;
+  request.wdata = target;
+  ApbResult boundary = b.apb_at(request, marker);
+  b.check(boundary.error, "ARM completing as its orbit starts is refused");
+  b.note("ARM at the boundary edge %llu answered %s", static_cast<unsigned long long>(boundary.edge),
+         boundary.error ? "PSLVERR" : "OKAY");
+
+  // ARM completing one edge before the orbit starts
+  marker = b.next_marker_edge(b.edge() + 6);
+  request.wdata = b.orbit() + 1;
+  int live = b.live_bank();
+  ApbResult early = b.apb_at(request, marker - 1);
+  b.check(!early.error, "ARM one edge before its orbit is taken");
+  b.run_until_edge(marker + 4);
+  b.check(b.live_bank() != live, "banks swapped at the armed orbit");
+  b.expect_read(TCJ_STATUS, b.live_bank() ? TCJ_STATUS_LIVE_BANK : 0, TCJ_STATUS_LIVE_BANK);
+  b.wait_unlock();
+
+  // Cancel a pending arm
+  b.note("cancel a pending arm");
+  b.apb_write(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 55);
+  live = b.live_bank();
+  uint32_t cancelled = b.arm_ahead(2);
+  b.apb_write(TCJ_ARM_CANCEL, 1);
+  b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+  while (b.orbit() != cancelled + 1) b.step();
+  b.check(b.live_bank() == live, "no swap after a cancel");
+  b.expect_read(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 55);
+  b.apb_write(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 56);
+  b.expect_read(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 56);
+
+  // Cancel after the swap has no effect
+  b.note("cancel after the swap");
+  b.arm_ahead(1);
+  while (b.live_bank() == live) b.step();
+  b.apb_write(TCJ_ARM_CANCEL, 1);
+  b.expect_read(TCJ_STATUS, TCJ_STATUS_IDLE_LOCKED, TCJ_STATUS_IDLE_LOCKED);
+  b.expect_error(true, TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 57);
+  b.wait_unlock();
+  b.expect_read(TCJ_THR_LIVE + TCJ_EG_CLUS_THR, 56);
+  b.apb_write(TCJ_ARM_CANCEL, 1);
+  b.run_events(2);
+  b.drain();
+}
+
+// Orbit marker faults
+
+void marker_fault(Bench& b, const char* kind, int expected_errors) {
+  standard_start(b);
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_MARKER);
+  wait_markers(b, 1);
+  b.run(8);
+  uint32_t orbit_before = b.orbit();
+  std::string name = kind;
+  if (name == "late")
+    b.shift_next_marker(3);
+  else if (name == "early")
+    b.shift_next_marker(-5);
+  else
+    b.drop_next_marker();
+  b.note("%s marker in orbit %u", kind, orbit_before);
+
+  // Run across the fault and the next good marker; a dropped marker leaves one marker to wait for
+  b.run_until_edge(b.next_marker_edge(b.edge()) + 1);
+  uint32_t after_fault = b.orbit();
+  b.run(8);
+  b.check(b.irq_pin(), "irq raised by the marker error");
+  if (name != "missing") wait_markers(b, 1);
+  uint32_t after_good = b.orbit();
+  b.note("orbit %u before, %u after the fault, %u after the next good marker", orbit_before, after_fault, after_good);
+  b.check(after_good == orbit_before + 2, "orbit counter advanced once for the faulty orbit");
+  b.check(b.counter(TCJ_CNT_MARKER) == static_cast<uint32_t>(expected_errors), "marker errors counted");
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_CNT_MARKER, static_cast<uint32_t>(expected_errors));
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_MARKER, TCJ_IRQ_MARKER);
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_MARKER);
+  b.run(2);
+  b.check(!b.irq_pin(), "irq cleared");
+
+  // Read the orbit counter away from a boundary
+  b.run_until_edge(b.next_marker_edge(b.edge()) + 12);
+  b.expect_read(TCJ_ORBIT, b.orbit());
+  b.run_events(4);
+  b.drain();
+}
+
+void test_marker_late(Bench& b) { marker_fault(b, "late", 2); }
+void test_marker_early(Bench& b) { marker_fault(b, "early", 1); }
+void test_marker_missing(Bench& b) { marker_fault(b, "missing", 1); }
+
+// Resync and the drain rule
+
+void test_resync_drain(Bench& b) {
+  standard_start(b);
+  const int n = b.build.n_eta;
+  auto resync_in_event = [&](int offset, int expected_drops) {
+    long k = b.quiet_event(b.next_event_index() + 2);
+    uint64_t start = b.predict_event_edge(k);
+    uint32_t drops_before = b.counter(TCJ_CNT_SLOT_DROP);
+    b.note("resync at word %d of event %ld", offset, k);
+    b.run_until_edge(start - 4);
+    b.schedule_resync(start + offset);
+    b.run_until_edge(start + 3 * n + n / 2 + 4);
+    uint32_t drops = b.counter(TCJ_CNT_SLOT_DROP) - drops_before;
+    b.note("%u slot matches dropped", drops);
+    b.check(drops == static_cast<uint32_t>(expected_drops), "slot matches dropped by the drain rule");
+    const Event* resumed = b.event(b.next_event_index() - 2);
+    b.check(resumed != nullptr, "events resume");
+    wait_markers(b, 1);
+    b.run_events(2);
+  };
+  resync_in_event(5, 2);
+  resync_in_event(n - 7, 1);
+
+  // Move the slot and resync
+  b.apb_write(TCJ_SLOT, 5 % (n / 2));
+  b.run(4);
+  b.schedule_resync(b.queued_edge() + 3);
+  b.run(4 * n);
+  wait_markers(b, 1);
+  b.run_events(3);
+
+  // Resync at the edge of a slot match suppresses it
+  long k = b.quiet_event(b.next_event_index() + 2);
+  uint64_t start = b.predict_event_edge(k);
+  b.run_until_edge(start - 4);
+  b.schedule_resync(start);
+  b.run(4);
+  const Event* suppressed = b.event(k);
+  b.check(!suppressed || suppressed->edge != start || !suppressed->started, "slot match at the resync edge suppressed");
+  wait_markers(b, 1);
+  b.run_events(3);
+  b.drain();
+  b.run(n);
+  b.expect_read(TCJ_CNT_SLOT_DROP, b.counter(TCJ_CNT_SLOT_DROP));
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_SLOT_DROP, TCJ_IRQ_SLOT_DROP);
+}
+
+// Orbit marker and event start at one edge
+
+void test_marker_event_edge(Bench& b) {
+  // An orbit of a whole number of rotations puts every marker on a slot match
+  b.bring_up(0, 0, false);
+  const int n = b.build.n_eta;
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+
+  // Unlock the lanes with a resync that keeps the event phase
+  long k = b.next_event_index() + 1;
+  b.run_until_edge(b.predict_event_edge(k) - 4);
+  b.schedule_resync(b.predict_event_edge(k) - 1);
+  b.run(4);
+
+  // Arm a different bank for the orbit that the next marker starts
+  BankImage image = b.random_image(b.rng, true);
+  for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
+  for (int eta = 0; eta < n; eta += 3)
+    for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), image.jet[eta][w]);
+  uint32_t target = b.arm_ahead(1);
+  uint64_t marker = b.next_marker_edge(b.edge());
+  b.note("next marker at edge %llu starts orbit %u", static_cast<unsigned long long>(marker), target);
+  b.run_until_edge(marker + 2);
+  const Event* at_marker = nullptr;
+  for (long index = b.next_event_index() - 3; index < b.next_event_index(); ++index) {
+    const Event* e = b.event(index);
+    if (e && e->edge == marker && e->started) at_marker = e;
+  }
+  b.check(at_marker != nullptr, "an event starts at the marker edge");
+  if (at_marker) {
+    b.check(at_marker->bunch == 0 && at_marker->orbit == target, "event at the marker has bunch 0 of the new orbit");
+    b.check(at_marker->bank == b.live_bank(), "event at the marker uses the new bank");
+    long index = at_marker->index;
+    run_past_event(b, index);
+    const Event* e = b.event(index);
+    bool all_locked = e != nullptr;
+    for (int lane = 0; e && lane < b.n_lanes; ++lane) all_locked = all_locked && e->zero[lane] == 0;
+    b.check(all_locked, "lanes waiting to lock lock on the event at the marker");
+  }
+  b.wait_unlock();
+  b.run_events(3);
+  b.drain();
+}
+
+// Resets in mid-traffic
+
+uint64_t edge_inside_frame(Bench& b, int word) {
+  for (int guard = 0; guard < 4000; ++guard) {
+    b.step();
+    for (long index = b.next_event_index() - 6; index < b.next_event_index(); ++index) {
+      const Event* e = b.event(index);
+      if (e && e->finalized && e->started && !e->dropped &&
+          e->edge + b.build.frame_l() + word == b.edge() + 2)
+        return b.edge() + 2;
+    }
+  }
+  return b.edge();
+}
+
+void test_reset_hard(Bench& b) {
+  standard_start(b);
+  b.apb_write(TCJ_IRQ_ENABLE, 0xFF);
+  for (int round = 0; round < 2; ++round) {
+    edge_inside_frame(b, 2 + round);
+    int hold = 3 + static_cast<int>(b.rng() % 7);
+    b.note("rst_n low for %d edges inside a frame", hold);
+    b.hold_apb_during_reset(true);
+    b.set_rst_n(false);
+    b.run(hold + 1);
+    b.hold_apb_during_reset(false);
+    b.set_rst_n(true);
+    uint64_t release = b.queued_edge();
+    ApbRequest request;
+    request.addr = TCJ_ID;
+    ApbResult first = b.apb_at(request, release + 1);
+    b.check(!first.error && first.rdata == TCJ_ID_VALUE && first.edge == release + 1,
+            "APB access in the first cycle after rst_n");
+
+    // Reset values
+    b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_LIVE_BANK | TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+    b.expect_read(TCJ_ORBIT_LENGTH, TCJ_ORBIT_LENGTH_RESET);
+    b.expect_read(TCJ_IRQ_ENABLE, 0);
+    b.expect_read(TCJ_THR_LIVE + TCJ_JET_SEED_THR, TCJ_JET_SEED_THR_RESET);
+    b.expect_read(TCJ_THR_IDLE + TCJ_TAU_ISO, TCJ_TAU_ISO_RESET);
+    b.expect_read(TCJ_CNT_FRAMES, 0, 0xFFFFFFFFu);
+    b.expect_read(TCJ_LANE_LOCKED, 0);
+
+    // Restore the orbit length and run on
+    b.apb_write(TCJ_ORBIT_LENGTH, 72);
+    b.run(2);
+    b.schedule_resync(b.queued_edge() + 1);
+    b.run(4);
+    b.apb_write(TCJ_IRQ_ENABLE, 0xFF);
+    wait_markers(b, 2);
+    b.run_events(6);
+  }
+  b.drain();
+}
+
+void test_reset_soft(Bench& b) {
+  standard_start(b);
+
+  // Soft reset while a frame is on the output lanes
+  for (int round = 0; round < 2; ++round) {
+    edge_inside_frame(b, 1 + round);
+    ApbResult reset = b.apb_write(TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+    b.note("soft reset written at edge %llu", static_cast<unsigned long long>(reset.edge));
+    ApbRequest request;
+    request.addr = TCJ_STATUS;
+    ApbResult next = b.apb_at(request, reset.edge + 2);
+    b.check(!next.error && next.edge == reset.edge + 2, "APB access right after the soft reset");
+    b.expect_read(TCJ_CTRL, 0, TCJ_CTRL_SOFT_RESET);
+    b.expect_read(TCJ_ORBIT_LENGTH, 72);
+    b.check(b.lane_locked_mask() == 0, "lanes unlocked by the soft reset");
+    wait_markers(b, 1);
+    b.run_events(4);
+  }
+
+  // Soft reset during the copy restarts it
+  b.note("soft reset during the bank copy");
+  b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 99);
+  b.arm_ahead(1);
+  while (b.unlock_edge_prediction() == 0) b.step();
+  b.run(4);
+  b.apb_write(TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+  b.run(4);
+  b.check(b.idle_locked(), "lock kept through the soft reset");
+  b.expect_read(TCJ_STATUS, TCJ_STATUS_IDLE_LOCKED, TCJ_STATUS_IDLE_LOCKED);
+  b.wait_unlock();
+  b.expect_read(TCJ_THR_IDLE + TCJ_HT_THR, 99);
+  for (int eta = 0; eta < b.build.n_eta; eta += 5) b.expect_read(TCJ_JET_ROW(eta, 3), b.image_of_bank(b.live_bank()).jet[eta][3]);
+  wait_markers(b, 1);
+  b.run_events(4);
+  b.drain();
+}
+
+// Parity errors
+
+void test_parity(Bench& b) {
+  standard_start(b, false, false);
+  const int cal_row = 3 % b.build.n_eta, jet_row = 9 % b.build.n_eta;
+  const int mask_words = b.build.n_phi / 32;
+  ++b.source_epoch;
+  b.source = [&](const Event&) {
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    blob(towers, b, cal_row, 12, 150, 1);
+    blob(towers, b, jet_row, 30 % b.build.n_phi, 240, 3);
+    return towers;
+  };
+
+  // Store two rows with the wrong parity
+  b.note("writing row %d of the calibration and row %d of the jet gains with PARITY_TEST", cal_row, jet_row);
+  b.apb_write(TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
+  b.expect_read(TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
+  for (int w = 0; w < mask_words; ++w) b.apb_write(TCJ_CAL_ROW(cal_row, w), 0x00F0F00Fu);
+  for (int m = 0; m < 8; ++m) {
+    b.apb_write(TCJ_CAL_ROW(cal_row, mask_words + m), 900u | (300u << 16));
+    b.apb_write(TCJ_JET_ROW(jet_row, m), 300u | (900u << 16));
+  }
+  b.apb_write(TCJ_CTRL, 0);
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_CAL_PARITY | TCJ_IRQ_JET_PARITY);
+  b.arm_ahead(1);
+  b.wait_unlock();
+  b.apb_write(TCJ_CTRL, TCJ_CTRL_CNT_CLEAR);
+  uint64_t cleared = b.edge();
+
+  long flagged = 0, flagged_after = 0;
+  uint64_t good_from = UINT64_MAX;
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known) return;
+    bool both = (e.expected.flags & tcjm::FLAG_CAL_PARITY) && (e.expected.flags & tcjm::FLAG_JET_PARITY);
+    bool any = (e.expected.flags & (tcjm::FLAG_CAL_PARITY | tcjm::FLAG_JET_PARITY)) != 0;
+    if (e.edge >= good_from && any) ++flagged_after;
+    if (e.edge < good_from && both) ++flagged;
+  };
+  b.run_events(8);
+  b.check(b.irq_pin(), "irq raised by the parity errors");
+
+  // Compare the counters with the events read since the clear
+  uint64_t now = b.edge();
+  long surely = 0, possibly = 0;
+  for (long index = b.next_event_index() - 40; index < b.next_event_index(); ++index) {
+    const Event* e = b.event(index);
+    if (!e || !e->started || e->dropped) continue;
+    if (e->edge > cleared + 2 && e->edge + b.build.frame_l() + b.build.frame_words() < now) ++surely;
+    if (e->edge + 2 > cleared && e->edge < now) ++possibly;
+  }
+  expect_between(b, TCJ_CNT_CAL_PARITY, static_cast<uint32_t>(surely), static_cast<uint32_t>(possibly + 1),
+                 "CNT_CAL_PARITY");
+  expect_between(b, TCJ_CNT_JET_PARITY, static_cast<uint32_t>(surely), static_cast<uint32_t>(possibly + 1),
+                 "CNT_JET_PARITY");
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_CAL_PARITY | TCJ_IRQ_JET_PARITY, TCJ_IRQ_CAL_PARITY | TCJ_IRQ_JET_PARITY);
+
+  // Rewrite both rows with good parity
+  b.note("rewriting both rows with good parity");
+  for (int w = 0; w < mask_words; ++w) b.apb_write(TCJ_CAL_ROW(cal_row, w), 0);
+  for (int m = 0; m < 8; ++m) {
+    b.apb_write(TCJ_CAL_ROW(cal_row, mask_words + m), 512u | (512u << 16));
+    b.apb_write(TCJ_JET_ROW(jet_row, m), 512u | (512u << 16));
+  }
+  b.arm_ahead(1);
+  while (b.arm_pending()) b.step();
+  good_from = b.last_swap_edge();
+  b.wait_unlock();
+  b.run_events(4);
+  b.drain();
+  b.note("%ld events flagged with both parity errors, %ld flagged after the rewrite", flagged, flagged_after);
+  b.check(flagged >= 6, "parity flags seen on the events of the bad bank");
+  b.check(flagged_after == 0, "no parity flag after the rows were rewritten");
+}
+
+// Large jets in the last rows followed by a different event
+
+void test_edge_jets(Bench& b) {
+  standard_start(b);
+  const int n = b.build.n_eta;
+  b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 8);
+  b.arm_ahead(1);
+  b.wait_unlock();
+  long pairs = 0, differ = 0;
+  uint32_t last_ht = 0;
+  bool have = false;
+  ++b.source_epoch;
+  b.source = [&](const Event& e) {
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    if (e.index % 2 == 0) {
+      blob(towers, b, n - 1, 10, 400, 4);
+      blob(towers, b, n - 2, 40 % b.build.n_phi, 380, 4);
+      blob(towers, b, n - 3, 25 % b.build.n_phi, 300, 3);
+    } else {
+      blob(towers, b, 2, 50 % b.build.n_phi, 120, 2);
+    }
+    return towers;
+  };
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) {
+      have = false;
+      return;
+    }
+    if (have) {
+      ++pairs;
+      if (e.expected.ht != last_ht) ++differ;
+    }
+    last_ht = e.expected.ht;
+    have = true;
+  };
+  b.run_events(24);
+  b.drain();
+  b.note("%ld consecutive pairs, %ld with different HT", pairs, differ);
+  b.check(pairs >= 10 && differ == pairs, "HT differs between the edge-jet events and the next ones");
+}
+
+// Register map
+
+void test_registers(Bench& b) {
+  b.bring_up(72, 0, false);
+  const int n = b.build.n_eta;
+  b.note("reset values");
+  b.expect_read(TCJ_ID, TCJ_ID_VALUE);
+  b.expect_read(TCJ_CTRL, 0);
+  b.expect_read(TCJ_ARM, 0);
+  b.expect_read(TCJ_IRQ_ENABLE, 0);
+  b.expect_read(TCJ_SLOT, 0);
+  for (int i = 0; i < 8; ++i) {
+    static const uint32_t reset[8] = {TCJ_JET_SEED_THR_RESET, TCJ_HT_THR_RESET,  TCJ_EG_SEED_THR_RESET,
+                                      TCJ_EG_CLUS_THR_RESET,  TCJ_EG_CUTS_RESET, TCJ_EG_ISO_RESET,
+                                      TCJ_TAU_CLUS_THR_RESET, TCJ_TAU_ISO_RESET};
+    b.expect_read(TCJ_THR_IDLE + 4 * i, reset[i]);
+    b.expect_read(TCJ_THR_LIVE + 4 * i, reset[i]);
+  }
+
+  b.note("writes to read-only registers");
+  const uint32_t read_only[] = {TCJ_ID,      TCJ_BUILD,          TCJ_STATUS,     TCJ_BUNCH,
+                                TCJ_ORBIT,   TCJ_LANE_LOCKED,    TCJ_TIMING,     TCJ_CNT_LANE_FAIL,
+                                TCJ_CNT_CRC, TCJ_CNT_CAL_PARITY, TCJ_CNT_FRAMES, TCJ_LANE_CNT(0),
+                                TCJ_THR_LIVE, TCJ_THR_LIVE + 0x1C};
+  for (uint32_t addr : read_only) b.expect_error(true, addr, 0xFFFFFFFFu);
+  b.expect_read(TCJ_ID, TCJ_ID_VALUE);
+  b.expect_read(TCJ_THR_LIVE, TCJ_JET_SEED_THR_RESET);
+
+  b.note("unaligned and unmapped addresses");
+  const uint32_t unmapped[] = {0x002,
+                               0x201,
+                               0x05C,
+                               0x0FC,
+                               0x100u + 4u * b.n_lanes,
+                               0x220,
+                               0x23C,
+                               0x260,
+                               0xFFC,
+                               static_cast<uint32_t>(TCJ_CAL_ROW(0, b.build.n_phi / 32 + 8)),
+                               TCJ_CAL_ROW(0, 15),
+                               static_cast<uint32_t>(TCJ_CAL_ROW(n, 0)),
+                               static_cast<uint32_t>(TCJ_JET_ROW(n, 0)),
+                               0x3000,
+                               0xFFFC};
+  for (uint32_t addr : unmapped) {
+    b.expect_error(false, addr);
+    b.expect_error(true, addr, 0x1234);
+  }
+
+  b.note("byte strobes and field masks");
+  b.apb_write(TCJ_THR_IDLE + TCJ_EG_ISO, 0xFFFFFFFFu);
+  b.apb_write(TCJ_THR_IDLE + TCJ_EG_ISO, 0x00000000u, 0x2);
+  b.apb_write(TCJ_THR_IDLE + TCJ_TAU_ISO, 0x12345678u, 0x5);
+  b.apb_write(TCJ_THR_IDLE + TCJ_EG_CUTS, 0xFFFFFFFFu);
+  for (int i = 0; i < 8; ++i) b.apb_read(TCJ_THR_IDLE + 4 * i);
+  b.apb_write(TCJ_IRQ_ENABLE, 0xFFFFFFFFu);
+  b.expect_read(TCJ_IRQ_ENABLE, 0xFF);
+  b.apb_write(TCJ_IRQ_ENABLE, 0);
+
+  b.note("orbit length and slot limits");
+  b.expect_error(true, TCJ_ORBIT_LENGTH, 0);
+  b.expect_error(true, TCJ_ORBIT_LENGTH, 1);
+  b.apb_write(TCJ_ORBIT_LENGTH, 2);
+  b.expect_read(TCJ_ORBIT_LENGTH, 2);
+  b.apb_write(TCJ_ORBIT_LENGTH, 72);
+  b.expect_error(true, TCJ_SLOT, static_cast<uint32_t>(n / 2));
+  b.apb_write(TCJ_SLOT, static_cast<uint32_t>(n / 2 - 1));
+  b.expect_read(TCJ_SLOT, static_cast<uint32_t>(n / 2 - 1));
+  b.apb_write(TCJ_SLOT, 0);
+
+  b.note("RAM windows");
+  b.expect_error(true, TCJ_CAL_ROW(0, 0), 1, 0x7);
+  b.expect_error(true, TCJ_JET_ROW(0, 0), 1, 0x1);
+  for (int eta = 0; eta < n; ++eta) {
+    for (int w = 0; w < b.build.n_phi / 32 + 8; ++w) b.apb_write(TCJ_CAL_ROW(eta, w), static_cast<uint32_t>(b.rng()));
+    for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), static_cast<uint32_t>(b.rng()));
+  }
+  for (int eta = 0; eta < n; ++eta) {
+    for (int w = 0; w < b.build.n_phi / 32 + 8; ++w) b.apb_read(TCJ_CAL_ROW(eta, w));
+    for (int w = 0; w < 8; ++w) b.apb_read(TCJ_JET_ROW(eta, w));
+  }
+
+  b.note("interrupt pin");
+  b.apb_write(TCJ_IRQ_STATUS, 0xFF);
+  b.arm_ahead(1);
+  b.wait_unlock();
+  b.run(4);
+  b.check(!b.irq_pin(), "irq low while disabled");
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_SWAP);
+  b.run(2);
+  b.check(b.irq_pin(), "irq high with SWAP enabled");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP);
+  b.run(2);
+  b.check(!b.irq_pin(), "irq low after SWAP is cleared");
+  b.expect_read(TCJ_STATUS, TCJ_STATUS_SYNCED, TCJ_STATUS_SYNCED);
+  b.expect_read(TCJ_TIMING, static_cast<uint32_t>(b.reg_l | (b.reg_f << 8) | (b.reg_d_min << 16)));
+  b.run_events(3);
+  b.drain();
+}
+
+// Latency with lanes at nominal and one cycle early
+
+void test_latency(Bench& b) {
+  standard_start(b);
+  auto measure = [&](long events) {
+    size_t from = b.latencies().size();
+    b.run_events(events);
+    b.drain();
+    long low = 1 << 30, high = 0;
+    for (size_t i = from; i < b.latencies().size(); ++i) {
+      low = std::min(low, b.latencies()[i]);
+      high = std::max(high, b.latencies()[i]);
+    }
+    return std::make_pair(low, high);
+  };
+  auto nominal = measure(24);
+
+  // Move every lane one cycle early and let them relock
+  long k = b.quiet_event(b.next_event_index() + 2);
+  for (int lane = 0; lane < b.n_lanes; ++lane) b.set_lead_from(k, lane, -1);
+  b.run_until_event_started(k + 1);
+  wait_markers(b, 1);
+  b.run_events(2);
+  bool all_early = true;
+  for (int lane = 0; lane < b.n_lanes; ++lane)
+    all_early = all_early && b.lane_state(lane) == LaneState::Locked && b.lane_lead(lane) == -1;
+  b.check(all_early, "every lane relocked one cycle early");
+  auto early = measure(24);
+
+  int limit = b.build.d_min() + 48;
+  std::printf("LATENCY build %dx%d W%d J%d: nominal lanes %ld..%ld cycles, lanes one cycle early %ld..%ld cycles, "
+              "limit D_MIN+48 = %d%s\n",
+              b.build.n_eta, b.build.n_phi, b.build.jet_win, b.build.n_jet, nominal.first, nominal.second,
+              early.first, early.second, limit, default_build(b) ? " and 64" : "");
+  b.check(nominal.second > 0 && early.second > 0, "latency measured");
+  b.check(nominal.second <= limit && early.second <= limit, "latency within D_MIN + 48");
+  if (default_build(b)) b.check(nominal.second <= 64 && early.second <= 64, "latency within 64 cycles");
+}
+
+// Zero dead time
+
+void test_dead_time(Bench& b) {
+  standard_start(b);
+  long total = b.options.events > 0 ? b.options.events : 10000;
+  long lane_flags = 0, objects_expected = 0, objects_seen = 0, off_slot = 0;
+  b.gen.saturate_all = true;
+  ++b.source_epoch;
+  b.source = [&](const Event&) { return tcjm::generate_event(b.build, b.gen, b.rng); };
+  b.run_events(4);
+  b.drain();
+  long frames_before = b.frames_checked();
+  long failures_before = b.failures();
+  b.on_frame = [&](const Event& e) {
+    if (e.flags & tcjm::FLAG_LANE) ++lane_flags;
+    if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
+    if (!e.data_known) return;
+    for (int w = 0; w + 1 < b.build.frame_words(); ++w)
+      for (int k = 0; k < 4; ++k)
+        for (int half = 0; half < 2; ++half) {
+          if ((e.expected.frame[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_expected;
+          if ((e.frame_seen[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_seen;
+        }
+  };
+  long done = 0;
+  while (done < total) {
+    long chunk = std::min<long>(1000, total - done);
+    b.run_events(chunk);
+    done += chunk;
+    b.note("%ld of %ld saturated events", done, total);
+  }
+  b.drain();
+  long frames = b.frames_checked() - frames_before;
+  long mismatches = b.failures() - failures_before;
+  std::printf("DEAD TIME build %dx%d: %ld consecutive saturated events, %ld frames, %ld off their slot, "
+              "%ld of %ld objects delivered, %ld lane-flagged, %ld mismatches\n",
+              b.build.n_eta, b.build.n_phi, total, frames, off_slot, objects_seen, objects_expected, lane_flags,
+              mismatches);
+  b.check(frames >= total, "a frame for every event");
+  b.check(off_slot == 0 && lane_flags == 0, "every frame on time with every lane delivering");
+  b.check(objects_seen == objects_expected && objects_expected > 0, "no candidate dropped");
+}
+
+// Accuracy dump
+
+void test_accuracy(Bench& b) {
+  if (!b.dump_file) {
+    b.check(false, "accuracy needs +dump=FILE");
+    return;
+  }
+  b.bring_up(72, 0, false);
+  BankImage image = b.random_image(b.rng, true);
+  for (int i = 0; i < 8; ++i) image.thr[i] = 0;
+  image.thr[5] = TCJ_ISO(0, 0);
+  image.thr[7] = TCJ_ISO(0, 0);
+  for (auto& row : image.cal)
+    for (int w = 0; w < b.build.n_phi / 32; ++w) row[w] = 0;
+  b.load_both_banks(image);
+  b.clear_status();
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_gen(b);
+    b.gen.n_jets = 1 + static_cast<int>(b.rng() % 5);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+  long total = b.options.events > 0 ? b.options.events : 200;
+  long dumped = 0;
+  b.on_frame = [&](const Event& e) {
+    if (e.data_known && !(e.flags & tcjm::FLAG_LANE)) ++dumped;
+  };
+  long done = 0;
+  while (done < total) {
+    long chunk = std::min<long>(100, total - done);
+    b.run_events(chunk);
+    done += chunk;
+    b.note("%ld of %ld accuracy events", done, total);
+  }
+  b.drain();
+  b.note("%ld events dumped", dumped);
+  b.check(dumped > 0, "events were dumped");
+}
+
+}  // namespace
+
+const std::map<std::string, TestFunction>& test_table() {
+  static const std::map<std::string, TestFunction> table = {
+      {"random", test_random},
+      {"back_to_back", test_back_to_back},
+      {"phi_wrap", test_phi_wrap},
+      {"plateau", test_plateau},
+      {"saturation", test_saturation},
+      {"lane_slip", test_lane_slip},
+      {"valid_drop", test_valid_drop},
+      {"crc_error", test_crc_error},
+      {"arm_traffic", test_arm_traffic},
+      {"arm_successive", test_arm_successive},
+      {"bank_lock", test_bank_lock},
+      {"arm_past", test_arm_past},
+      {"marker_late", test_marker_late},
+      {"marker_early", test_marker_early},
+      {"marker_missing", test_marker_missing},
+      {"resync_drain", test_resync_drain},
+      {"marker_event_edge", test_marker_event_edge},
+      {"reset_hard", test_reset_hard},
+      {"reset_soft", test_reset_soft},
+      {"parity", test_parity},
+      {"edge_jets", test_edge_jets},
+      {"registers", test_registers},
+      {"latency", test_latency},
+      {"dead_time", test_dead_time},
+      {"accuracy", test_accuracy},
+  };
+  return table;
+}
+
+}  // namespace tcjtb
