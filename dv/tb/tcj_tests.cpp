@@ -226,7 +226,7 @@ void test_phi_wrap(Bench& b) {
 
 // Equal-ET plateaus and ties
 
-void test_plateau(Bench& b) {
+void test_plateau_phi_zero(Bench& b) {
   standard_start(b);
   const int n_phi = b.build.n_phi;
   const int h = (b.build.jet_win - 1) / 2;
@@ -346,66 +346,85 @@ void wait_markers(Bench& b, int count) {
   for (int i = 0; i < count; ++i) b.run_until_edge(b.next_marker_edge(b.edge()) + 1);
 }
 
-void test_lane_slip(Bench& b) {
+void test_slip_late(Bench& b) {
   standard_start(b);
-  const int lanes = b.n_lanes;
-  const int later = 1 % lanes, earlier = 5 % lanes, outside = 7 % lanes;
+  const int lane = 1 % b.n_lanes;
   b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_LANE);
-
-  // Slip one lane a word later
   long k = b.quiet_event(b.next_event_index() + 2);
-  b.note("lane %d slips one word later from event %ld", later, k);
-  b.set_lead_from(k, later, b.lane_lead(later) + 1);
+  b.note("lane %d slips one word later from event %ld", lane, k);
+  b.set_lead_from(k, lane, b.lane_lead(lane) + 1);
   run_past_event(b, k);
-  b.check(b.lane_state(later) == LaneState::Failed, "late lane failed");
-  b.check(b.event(k) && (b.event(k)->flags & tcjm::FLAG_LANE), "event of the slip flagged");
-  b.run(8);
+  b.check(b.lane_state(lane) == LaneState::Failed, "late lane failed");
+  b.check(b.event(k) && (b.event(k)->flags & tcjm::FLAG_LANE) && b.event(k)->zero[lane] != 0,
+          "event of the slip flagged with the lane zeroed");
   b.check(b.irq_pin(), "irq raised by the lane failure");
   wait_markers(b, 1);
   b.run_events(2);
-  b.check(b.lane_state(later) == LaneState::Locked && b.lane_lead(later) == 1, "late lane relocked one cycle late");
-  b.run(3 * b.build.n_eta);
-  b.expect_read(TCJ_LANE_LOCKED, b.lane_locked_mask(), (1u << later));
-  b.expect_read(TCJ_LANE_FAIL, 1u << later, 1u << later);
-  b.expect_read(TCJ_CNT_LANE_FAIL, 1);
-  b.expect_read(TCJ_LANE_CNT(later), 1);
-
-  // Slip another lane a word earlier
-  k = b.quiet_event(b.next_event_index() + 2);
-  b.note("lane %d slips one word earlier from event %ld", earlier, k);
-  b.set_lead_from(k, earlier, b.lane_lead(earlier) - 1);
-  run_past_event(b, k);
-  b.check(b.lane_state(earlier) == LaneState::Failed, "early lane failed");
-  b.check(b.event(k - 1) && (b.event(k - 1)->flags & tcjm::FLAG_LANE), "event before the early slip flagged");
-  wait_markers(b, 1);
+  b.check(b.lane_state(lane) == LaneState::Locked && b.lane_lead(lane) == 1, "late lane relocked one cycle late");
   b.run_events(2);
-  b.check(b.lane_state(earlier) == LaneState::Locked && b.lane_lead(earlier) == -1,
-          "early lane relocked one cycle early");
-
-  // Move a lane out of the window for two orbits, then back
-  k = b.quiet_event(b.next_event_index() + 2);
-  b.note("lane %d leaves the window from event %ld", outside, k);
-  b.set_lead_from(k, outside, 2);
-  b.run_until_event_started(k + 1);
-  wait_markers(b, 2);
-  b.run_events(2);
-  b.check(b.lane_state(outside) == LaneState::Failed, "lane outside the window stays failed");
-  b.check(b.event(b.next_event_index() - 3) && (b.event(b.next_event_index() - 3)->flags & tcjm::FLAG_LANE),
-          "events flagged while the lane is out of the window");
-  b.run(3 * b.build.n_eta);
-  b.expect_read(TCJ_LANE_LOCKED, 0, 1u << outside);
-  k = b.quiet_event(b.next_event_index() + 1);
-  b.set_lead_from(k, outside, 0);
-  wait_markers(b, 1);
-  b.run_events(3);
-  b.check(b.lane_state(outside) == LaneState::Locked, "lane back in the window relocks");
   b.drain();
-  b.run(3 * b.build.n_eta);
-  b.expect_read(TCJ_CNT_LANE_FAIL, b.counter(TCJ_CNT_LANE_FAIL));
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_LANE_LOCKED, b.lane_locked_mask());
+  b.expect_read(TCJ_LANE_FAIL, 1u << lane);
+  b.expect_read(TCJ_CNT_LANE_FAIL, 1);
+  b.expect_read(TCJ_LANE_CNT(lane), 1);
   b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_LANE, TCJ_IRQ_LANE);
   b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_LANE);
+  b.apb_write(TCJ_LANE_FAIL, 1u << lane);
   b.run(2);
   b.check(!b.irq_pin(), "irq cleared with the status bit");
+  b.expect_read(TCJ_LANE_FAIL, 0);
+}
+
+void test_slip_early(Bench& b) {
+  standard_start(b);
+  const int lane = 5 % b.n_lanes;
+  long k = b.quiet_event(b.next_event_index() + 2);
+  b.note("lane %d slips one word earlier from event %ld", lane, k);
+  b.set_lead_from(k, lane, b.lane_lead(lane) - 1);
+  run_past_event(b, k);
+  b.check(b.lane_state(lane) == LaneState::Failed, "early lane failed");
+  const Event* before = b.event(k - 1);
+  b.check(before && (before->flags & tcjm::FLAG_LANE) && before->zero[lane] == (1ull << (b.build.n_eta - 1)),
+          "event before the early slip loses its last word only");
+  wait_markers(b, 1);
+  b.run_events(2);
+  b.check(b.lane_state(lane) == LaneState::Locked && b.lane_lead(lane) == -1, "early lane relocked one cycle early");
+  b.run_events(2);
+  b.drain();
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_LANE_LOCKED, b.lane_locked_mask());
+  b.expect_read(TCJ_CNT_LANE_FAIL, 1);
+}
+
+void test_slip_out(Bench& b) {
+  standard_start(b);
+  const int lane = 7 % b.n_lanes;
+  long k = b.quiet_event(b.next_event_index() + 2);
+  b.note("lane %d leaves the window from event %ld", lane, k);
+  b.set_lead_from(k, lane, 2);
+  run_past_event(b, k);
+  wait_markers(b, 2);
+  b.run_events(2);
+  b.check(b.lane_state(lane) == LaneState::Failed, "lane outside the window stays failed");
+  const Event* recent = b.event(b.next_event_index() - 4);
+  b.check(recent && (recent->flags & tcjm::FLAG_LANE) && recent->zero[lane] != 0,
+          "events flagged while the lane is out of the window");
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_LANE_LOCKED, 0, 1u << lane);
+  b.expect_read(TCJ_CNT_LANE_FAIL, 1);
+
+  // Bring the lane back into the window
+  k = b.quiet_event(b.next_event_index() + 1);
+  b.note("lane %d returns to the window from event %ld", lane, k);
+  b.set_lead_from(k, lane, 0);
+  run_past_event(b, k);
+  wait_markers(b, 1);
+  b.run_events(3);
+  b.check(b.lane_state(lane) == LaneState::Locked, "lane back in the window relocks");
+  b.drain();
+  b.run(2 * b.build.n_eta);
+  b.expect_read(TCJ_LANE_LOCKED, b.lane_locked_mask());
 }
 
 // Valid drop
@@ -468,7 +487,7 @@ void place_gain_probes(Bench& b, Towers& towers, int cal_row, int jet_row) {
   blob(towers, b, jet_row, 45 % b.build.n_phi, 220, 3);
 }
 
-void test_arm_traffic(Bench& b) {
+void test_lut_write_armed(Bench& b) {
   standard_start(b, false, false);
   const int cal_row = 5 % b.build.n_eta, jet_row = 7 % b.build.n_eta;
   ++b.source_epoch;
@@ -520,7 +539,7 @@ void test_arm_traffic(Bench& b) {
 
 // Two successive armed updates
 
-void test_arm_successive(Bench& b) {
+void test_arm_two_updates(Bench& b) {
   standard_start(b, false, false);
   const int row = 7 % b.build.n_eta;
   ++b.source_epoch;
@@ -556,7 +575,7 @@ void test_arm_successive(Bench& b) {
 
 // Writes refused while the idle bank is locked
 
-void test_bank_lock(Bench& b) {
+void test_arm_lock_pslverr(Bench& b) {
   standard_start(b);
   b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 77);
   uint32_t target = b.arm_ahead(2);
@@ -605,40 +624,47 @@ void test_bank_lock(Bench& b) {
 
 // ARM for passed orbits, the boundary edge and cancel
 
-void test_arm_past(Bench& b) {
+void test_arm_late(Bench& b) {
   standard_start(b);
   b.note("ARM for the current and past orbits");
   b.expect_error(true, TCJ_ARM, b.orbit());
   b.expect_error(true, TCJ_ARM, b.orbit() - 1);
   b.expect_error(true, TCJ_ARM, b.orbit() - 1000);
+  b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
 
-  // ARM completing at the edge where the orbit starts
+  // ARM completing at the edge where its orbit starts
   uint64_t marker = b.next_marker_edge(b.edge() + 6);
-  uint32_t target = b.orbit() + 1;
   ApbRequest request;
   request.write = true;
   request.addr = TCJ_ARM;
-  request.wdata = target;
+  request.wdata = b.orbit() + 1;
   ApbResult boundary = b.apb_at(request, marker);
+  b.note("ARM for orbit %u completing at the marker edge %llu answered %s", request.wdata,
+         static_cast<unsigned long long>(boundary.edge), boundary.error ? "PSLVERR" : "OKAY");
   b.check(boundary.error, "ARM completing as its orbit starts is refused");
-  b.note("ARM at the boundary edge %llu answered %s", static_cast<unsigned long long>(boundary.edge),
-         boundary.error ? "PSLVERR" : "OKAY");
+  b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
 
-  // ARM completing one edge before the orbit starts
+  // ARM completing one edge before its orbit starts
   marker = b.next_marker_edge(b.edge() + 6);
   request.wdata = b.orbit() + 1;
   int live = b.live_bank();
   ApbResult early = b.apb_at(request, marker - 1);
   b.check(!early.error, "ARM one edge before its orbit is taken");
   b.run_until_edge(marker + 4);
-  b.check(b.live_bank() != live, "banks swapped at the armed orbit");
+  b.check(b.live_bank() != live && b.last_swap_edge() == marker, "banks swapped at the armed orbit");
   b.expect_read(TCJ_STATUS, b.live_bank() ? TCJ_STATUS_LIVE_BANK : 0, TCJ_STATUS_LIVE_BANK);
   b.wait_unlock();
+  b.run_events(3);
+  b.drain();
+}
+
+void test_arm_cancel(Bench& b) {
+  standard_start(b);
 
   // Cancel a pending arm
   b.note("cancel a pending arm");
   b.apb_write(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 55);
-  live = b.live_bank();
+  int live = b.live_bank();
   uint32_t cancelled = b.arm_ahead(2);
   b.apb_write(TCJ_ARM_CANCEL, 1);
   b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
@@ -647,6 +673,10 @@ void test_arm_past(Bench& b) {
   b.expect_read(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 55);
   b.apb_write(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 56);
   b.expect_read(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 56);
+
+  // Cancel with nothing pending
+  b.apb_write(TCJ_ARM_CANCEL, 1);
+  b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
 
   // Cancel after the swap has no effect
   b.note("cancel after the swap");
@@ -657,8 +687,8 @@ void test_arm_past(Bench& b) {
   b.expect_error(true, TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 57);
   b.wait_unlock();
   b.expect_read(TCJ_THR_LIVE + TCJ_EG_CLUS_THR, 56);
-  b.apb_write(TCJ_ARM_CANCEL, 1);
-  b.run_events(2);
+  b.expect_read(TCJ_THR_IDLE + TCJ_EG_CLUS_THR, 56);
+  b.run_events(3);
   b.drain();
 }
 
@@ -815,7 +845,7 @@ uint64_t edge_inside_frame(Bench& b, int word) {
   return b.edge();
 }
 
-void test_reset_hard(Bench& b) {
+void test_hard_reset_traffic(Bench& b) {
   standard_start(b);
   b.apb_write(TCJ_IRQ_ENABLE, 0xFF);
   for (int round = 0; round < 2; ++round) {
@@ -855,7 +885,7 @@ void test_reset_hard(Bench& b) {
   b.drain();
 }
 
-void test_reset_soft(Bench& b) {
+void test_soft_reset_traffic(Bench& b) {
   standard_start(b);
 
   // Soft reset while a frame is on the output lanes
@@ -969,7 +999,7 @@ void test_parity(Bench& b) {
 
 // Large jets in the last rows followed by a different event
 
-void test_edge_jets(Bench& b) {
+void test_edge_jets_back_to_back(Bench& b) {
   standard_start(b);
   const int n = b.build.n_eta;
   b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 8);
@@ -1237,24 +1267,27 @@ const std::map<std::string, TestFunction>& test_table() {
       {"random", test_random},
       {"back_to_back", test_back_to_back},
       {"phi_wrap", test_phi_wrap},
-      {"plateau", test_plateau},
+      {"plateau_phi_zero", test_plateau_phi_zero},
       {"saturation", test_saturation},
-      {"lane_slip", test_lane_slip},
+      {"slip_late", test_slip_late},
+      {"slip_early", test_slip_early},
+      {"slip_out", test_slip_out},
       {"valid_drop", test_valid_drop},
       {"crc_error", test_crc_error},
-      {"arm_traffic", test_arm_traffic},
-      {"arm_successive", test_arm_successive},
-      {"bank_lock", test_bank_lock},
-      {"arm_past", test_arm_past},
+      {"lut_write_armed", test_lut_write_armed},
+      {"arm_two_updates", test_arm_two_updates},
+      {"arm_lock_pslverr", test_arm_lock_pslverr},
+      {"arm_late", test_arm_late},
+      {"arm_cancel", test_arm_cancel},
       {"marker_late", test_marker_late},
       {"marker_early", test_marker_early},
       {"marker_missing", test_marker_missing},
       {"resync_drain", test_resync_drain},
       {"marker_event_edge", test_marker_event_edge},
-      {"reset_hard", test_reset_hard},
-      {"reset_soft", test_reset_soft},
+      {"hard_reset_traffic", test_hard_reset_traffic},
+      {"soft_reset_traffic", test_soft_reset_traffic},
       {"parity", test_parity},
-      {"edge_jets", test_edge_jets},
+      {"edge_jets_back_to_back", test_edge_jets_back_to_back},
       {"registers", test_registers},
       {"latency", test_latency},
       {"dead_time", test_dead_time},
