@@ -414,13 +414,14 @@ void test_slip_out(Bench& b) {
   b.expect_read(TCJ_LANE_LOCKED, 0, 1u << lane);
   b.expect_read(TCJ_CNT_LANE_FAIL, 1);
 
-  // Bring the lane back into the window
-  k = b.quiet_event(b.next_event_index() + 1);
-  b.note("lane %d returns to the window from event %ld", lane, k);
+  // Bring the lane back with the first event after a marker, where every reading of the lock rule agrees
+  uint64_t marker = b.next_marker_edge(b.edge() + 4 * b.build.n_eta);
+  k = b.next_event_index();
+  while (b.predict_event_edge(k) < marker) ++k;
+  b.note("lane %d returns to the window with event %ld, the first after the marker", lane, k);
   b.set_lead_from(k, lane, 0);
   run_past_event(b, k);
-  wait_markers(b, 1);
-  b.run_events(3);
+  b.run_events(2);
   b.check(b.lane_state(lane) == LaneState::Locked, "lane back in the window relocks");
   b.drain();
   b.run(2 * b.build.n_eta);
