@@ -1,0 +1,111 @@
+Tisdale-CJT design
+==================
+
+Tisdale-CJT is a streaming pipeline on one 80 MHz clock. Every unit takes a new
+lane word set, strip or centre in every cycle, and events follow each other
+with no gap. There is no backpressure inside the datapath, so no timing depends
+on the data, and the frame of event k leaves at exactly E_k + L.
+
+.. code-block:: text
+
+    lanes --> tcj_rx --> tcj_perm --> tcj_cal --+--> tcj_jet --+--> tcj_sort (jets) ---+
+                                                |              |                       |
+                                                +--> tcj_egc --+--> tcj_sort (e/g) ----+
+                                                |              |    tcj_sort (tau) ----+--> tcj_tx --> frame
+                                                +--> tcj_sum <-+---------------------->+
+    tcj_ctl   timing, event schedule, event records, frame start
+    tcj_csr   APB4 registers, threshold banks, arming, RAM windows
+
+Every stream between units carries the event tag, the configuration bank and
+first and last markers. A unit clears its per-event state on the first item of
+its own input stream and closes it on the last, so events never mix, even
+where the jet centres of one event lag the strips of the next.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Latency
+   * - tcj_rx
+     - three-word deskew buffer per lane written from the pins, alignment
+       state machine, 64-bit parallel CRC-16, lane masking
+     - 2
+   * - tcj_perm
+     - reorderer built from the link map by elementary bit exchanges
+     - D_MIN
+   * - tcj_cal
+     - two-bank calibration rows with parity, per-tower gain select and
+       multiply
+     - 3
+   * - tcj_jet
+     - ring sums across phi, eta running sums in two accumulators per phi
+       alternating by event, seed test, annulus pile-up subtraction,
+       calibration
+     - h + 15
+   * - tcj_egc
+     - 3 × 3 seeds, e/γ and tau clusters with growth, cuts and isolation
+     - 10
+   * - tcj_sum
+     - total ET, HT, per-phi column sums and sine and cosine tables, one
+       pipelined vectoring CORDIC for MET and MHT
+     - MHT 21 after the last jet centre
+   * - tcj_sort
+     - per-centre bitonic network and a one-cycle rank merge into the running
+       top-N list
+     - bitonic stages + 2
+   * - tcj_tx
+     - holding rings by event tag, frame assembly, lane CRCs, registered
+       outputs
+     - 1
+   * - tcj_ctl
+     - bunch, orbit and rotation counters, event starts, resync drain, event
+       records, frame start, bank swap
+     -
+   * - tcj_csr
+     - APB4 slave, registers, counters, interrupt, bank lock and refill
+     -
+
+Every derived figure (D_MIN, the unit latencies, L, the frame length, slot
+counts and holding depths) comes from constant functions in ``tcj_pkg`` and is
+never typed in. Elaboration stops when the link map is not a bijection, when
+the reorderer's delay differs from D_MIN, or when the schedule exceeds
+D_MIN + 48.
+
+Reorderer
+---------
+
+The arrival order and the processing order are both permutations of the tower
+index bits, split into serial dimensions (the cycle) and parallel dimensions
+(lane and slot). The reorderer follows the bit-dimension permutation method
+adopted in "Partially Parallel Encoder Architecture for Polar Codes based on
+Bit-dimension Permutations" (sections 2.2 and 2.3). A constant function
+decomposes the map into elementary bit exchanges. A parallel-parallel exchange
+is wiring. A serial-parallel exchange of weight 2^k is a pair of 2^k-deep
+buffers and two multiplexers on one control, replicated over the other
+parallel dimensions. A serial-serial exchange of weights 2^j and 2^k is a
+buffer of 2^j − 2^k. Every exchange moves its two bits toward their targets
+and never past them, so the stage delays add up to D_MIN.
+
+Pipeline rules
+--------------
+
+Every adder stage holds at most one 16-bit carry-propagate add and one
+compare. Wider sums are split into 16-bit slices over consecutive stages,
+skewed so that a chain of adds pays the extra stage once. Multipliers are
+pipelined. Control state is reset by rst_n and by the soft reset. Datapath
+registers have no reset and are qualified by valid and the stream markers.
+RAMs sit behind ``tcj_ram_sp``, which maps arrays above 4,096 bits to IHP
+SG13G2 single-port macros when ``TCJ_SRAM_IHP`` is defined and uses a
+behavioural model otherwise.
+
+Assertions
+----------
+
+Each unit has a checker module bound to it, with concurrent assertions on its
+stream markers, handshakes and invariants. The framer checks that no held
+result is overwritten before its frame reads it and that every result of an
+event is present when the frame closes.
