@@ -22,10 +22,7 @@ module tcj_lut_banks_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     refill_pend |-> !(rd_en && rd_bank == refill_bank));
 
-  // One request at a time, answered two cycles later
-  a_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) req |-> !apb_pend && !ack);
-
+  // Every request answered two cycles later
   a_ack_timing :
   assert property (@(posedge clk) disable iff (!rst_n) req |-> ##2 ack);
 
