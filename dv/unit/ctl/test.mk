@@ -2,7 +2,7 @@
 
 UNIT_TESTS += test-ctl
 
-CTL_BUILDS := default eta16
+CTL_BUILDS ?= default eta16
 CTL_DEFINES_default :=
 CTL_DEFINES_eta16 := +define+TCJ_N_ETA=16
 CTL_SOURCES := rtl/tcj_pkg.sv rtl/if/tcj_flag_if.sv rtl/if/tcj_timing_if.sv \
@@ -20,6 +20,6 @@ test-ctl: $(foreach b,$(CTL_BUILDS),$(BUILD)/ctl/$(b)/Vtcj_ctl_tb)
 $(BUILD)/ctl/%/Vtcj_ctl_tb: $(CTL_SOURCES) dv/unit/ctl/test.mk
 	@echo "test-ctl: compiling build $*"
 	@mkdir -p $(BUILD)/ctl/$*
-	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --binary --timing --assert -O2 --unroll-count 4 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(CTL_DEFINES_$*) -Irtl \
 	  --top-module tcj_ctl_tb -Mdir $(BUILD)/ctl/$* -o Vtcj_ctl_tb $(CTL_SOURCES) >/dev/null
