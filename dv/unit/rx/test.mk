@@ -1,0 +1,28 @@
+# Input lane unit test
+
+UNIT_TESTS += test-rx
+
+RX_BUILDS ?= default phi32
+RX_DEFINES_default :=
+RX_DEFINES_eta16 := +define+TCJ_N_ETA=16
+RX_DEFINES_phi32 := +define+TCJ_N_PHI=32
+RX_DEFINES_phi128 := +define+TCJ_N_PHI=128
+RX_DEFINES_eta64 := +define+TCJ_N_ETA=64
+RX_SOURCES := rtl/tcj_pkg.sv rtl/tcj_crc_pkg.sv rtl/if/tcj_flag_if.sv rtl/if/tcj_timing_if.sv \
+  rtl/if/tcj_cfg_if.sv rtl/if/tcj_status_if.sv rtl/if/tcj_arrival_if.sv rtl/units/tcj_rx_lane.sv \
+  rtl/units/tcj_rx.sv rtl/units/tcj_rx_chk.sv dv/unit/rx/tcj_rx_tb.sv
+
+.PHONY: test-rx
+test-rx: $(foreach b,$(RX_BUILDS),$(BUILD)/rx/$(b)/Vtcj_rx_tb)
+	@for b in $(RX_BUILDS); do \
+	  echo "test-rx: build $$b"; \
+	  $(BUILD)/rx/$$b/Vtcj_rx_tb +verilator+seed+11 +verilator+rand+reset+2 || exit 1; \
+	done
+	@echo "test-rx: PASS"
+
+$(BUILD)/rx/%/Vtcj_rx_tb: $(RX_SOURCES) dv/unit/rx/test.mk
+	@echo "test-rx: compiling build $*"
+	@mkdir -p $(BUILD)/rx/$*
+	@$(VERILATOR) --binary --timing --assert -O2 --unroll-count 4 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique $(RX_DEFINES_$*) -Irtl \
+	  --top-module tcj_rx_tb -Mdir $(BUILD)/rx/$* -o Vtcj_rx_tb $(RX_SOURCES) >/dev/null

@@ -1,0 +1,168 @@
+// Input lanes
+
+module tcj_rx
+  import tcj_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [N_LANES*LANE_W-1:0] rx_data,
+    input logic [N_LANES-1:0] rx_valid,
+    input logic [N_LANES-1:0] rx_first,
+    input logic [N_LANES*16-1:0] rx_crc,
+    tcj_timing_if.sink timing,
+    tcj_cfg_if.unit cfg,
+    tcj_arrival_if.source arrival,
+    tcj_flag_if.source flag,
+    tcj_status_if.rx status
+);
+
+  localparam int TowerW = $bits(lane_tower_t);
+  localparam int RawW = $bits(raw_tower_t);
+  localparam int CrcW = tcj_crc_pkg::CRC_W;
+
+  // Sequence the event words. Word j is read in the cycle before edge E_k + j + 2, one
+  // edge after its latest allowed arrival.
+  logic reading;
+  logic [ETA_BITS-1:0] index;
+  logic [TAG_W-1:0] tag;
+  logic bank;
+  logic first_word;
+  logic last_word;
+
+  assign first_word = reading && (index == '0);
+  assign last_word  = reading && (index == ETA_BITS'(N_ETA - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.soft_rst) begin
+      reading <= 1'b0;
+      index   <= '0;
+    end else if (timing.ev_start) begin
+      reading <= 1'b1;
+      index   <= '0;
+    end else if (reading) begin
+      reading <= !last_word;
+      index   <= index + ETA_BITS'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (timing.ev_start) begin
+      tag  <= timing.ev_tag;
+      bank <= timing.ev_bank;
+    end
+  end
+
+  // Arm lock attempts for the first event that starts at or after a marker
+  logic lock_armed;
+  logic try_lock;
+  logic unlock;
+
+  assign unlock = timing.ev_start && timing.ev_resync;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.soft_rst) begin
+      lock_armed <= 1'b0;
+      try_lock   <= 1'b0;
+    end else begin
+      lock_armed <= !timing.ev_start && (lock_armed || timing.marker);
+      try_lock   <= timing.ev_start && (lock_armed || timing.marker);
+    end
+  end
+
+  // Align and check each lane
+  lane_word_t [N_LANES-1:0] word;
+  logic [N_LANES-1:0] masked;
+  logic [N_LANES-1:0] crc_error;
+  logic [N_LANES-1:0] fail;
+  logic [N_LANES-1:0] locked;
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_lane
+    tcj_rx_lane u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .soft_rst(cfg.soft_rst),
+        .pin_data(rx_data[l*LANE_W+:LANE_W]),
+        .pin_valid(rx_valid[l]),
+        .pin_first(rx_first[l]),
+        .pin_crc(rx_crc[l*CrcW+:CrcW]),
+        .unlock(unlock),
+        .reading(reading),
+        .first_word(first_word),
+        .last_word(last_word),
+        .try_lock(try_lock),
+        .word(word[l]),
+        .masked(masked[l]),
+        .crc_error(crc_error[l]),
+        .fail(fail[l]),
+        .locked(locked[l])
+    );
+  end
+
+  // Post the event flags after the last word. A lane masked anywhere in an event
+  // stays masked to its end, so the last word alone decides FLAG_LANE.
+  logic post;
+  flags_t post_flags;
+  logic [TAG_W-1:0] post_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.soft_rst) begin
+      post <= 1'b0;
+    end else begin
+      post <= last_word;
+    end
+  end
+
+  flags_t event_flags;
+
+  always_comb begin
+    event_flags = '0;
+    event_flags[FLAG_LANE] = |masked;
+    event_flags[FLAG_CRC] = |crc_error;
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_word) begin
+      post_tag   <= tag;
+      post_flags <= event_flags;
+    end
+  end
+
+  // Register the status pulses
+  logic [N_LANES-1:0] fail_pulse;
+  logic [N_LANES-1:0] crc_pulse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.soft_rst) begin
+      fail_pulse <= '0;
+      crc_pulse  <= '0;
+    end else begin
+      fail_pulse <= fail;
+      crc_pulse  <= crc_error;
+    end
+  end
+
+  // Drive the arrival stream without the spare bits
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int s = 0; s < TOWERS_PER_WORD; s++) begin
+        arrival.tower[l][s] = raw_tower_t'(word[l][s*TowerW+:RawW]);
+      end
+    end
+  end
+
+  assign arrival.valid = reading;
+  assign arrival.first = first_word;
+  assign arrival.last = last_word;
+  assign arrival.index = index;
+  assign arrival.tag = tag;
+  assign arrival.bank = bank;
+
+  assign flag.valid = post;
+  assign flag.tag = post_tag;
+  assign flag.flags = post_flags;
+
+  assign status.lane_locked = locked;
+  assign status.lane_fail = fail_pulse;
+  assign status.lane_crc = crc_pulse;
+
+endmodule
