@@ -6,13 +6,13 @@ package tcj_crc_pkg;
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
   localparam logic [CRC_W-1:0] CRC_INIT = 16'hFFFF;
 
-  // Dependence of each output bit on the old CRC and the data bits
+  // List the XOR terms of each output bit
   typedef struct packed {
     logic [CRC_W-1:0][CRC_W-1:0] on_crc;
     logic [CRC_W-1:0][63:0] on_data;
   } crc_matrix_t;
 
-  // Run the serial register on one-hot inputs to find the XOR terms
+  // Find the terms by running the serial register on one-hot inputs
   function automatic crc_matrix_t crc_matrix(input int data_w);
     crc_matrix_t matrix;
     logic [CRC_W-1:0] state;
@@ -37,7 +37,7 @@ package tcj_crc_pkg;
   localparam crc_matrix_t CRC_MATRIX_64 = crc_matrix(64);
   localparam crc_matrix_t CRC_MATRIX_48 = crc_matrix(48);
 
-  // One 64-bit word, bit 63 first
+  // Update with a 64-bit word, bit 63 first
   function automatic logic [CRC_W-1:0] crc16_update64(input logic [CRC_W-1:0] crc,
                                                       input logic [63:0] data);
     logic [CRC_W-1:0] next;
@@ -47,7 +47,7 @@ package tcj_crc_pkg;
     return next;
   endfunction
 
-  // Low 48 bits of a word, bit 47 first
+  // Update with 48 bits, bit 47 first
   function automatic logic [CRC_W-1:0] crc16_update48(input logic [CRC_W-1:0] crc,
                                                       input logic [47:0] data);
     logic [CRC_W-1:0] next;

@@ -34,7 +34,7 @@ module tcj_ctl
     $error("tcj_ctl has more events in flight than tags");
   end
 
-  // Live timing settings, loaded at rst_n and resync
+  // Load the live orbit length and slot
   logic [ BUNCH_W-1:0] last_bunch;
   logic [ BUNCH_W-1:0] half_bunch;
   logic [ROT_BITS-1:0] slot;
@@ -51,7 +51,6 @@ module tcj_ctl
     end
   end
 
-  // Counter state
   logic seen_strobe;
   logic synced;
   logic bunch_err;
@@ -83,7 +82,7 @@ module tcj_ctl
 
   assign bunch_next = (marker || !seen_strobe || at_last) ? '0 : bunch + BUNCH_W'(1);
 
-  // Increment the orbit in two 16-bit halves
+  // Count orbits in two 16-bit halves
   assign orbit_inc[HalfW-1:0] = orbit[HalfW-1:0] + HalfW'(1);
   assign orbit_inc[ORBIT_W-1:HalfW] = orbit[ORBIT_W-1:HalfW] + HalfW'(&orbit[HalfW-1:0]);
   assign orbit_next = advance ? orbit_inc : orbit;
@@ -104,7 +103,7 @@ module tcj_ctl
     end
   end
 
-  // Rotation, cleared by resync before any slot match at the same edge
+  // Count the rotation. A resync at a strobe edge clears it before the slot match.
   logic slot_match;
 
   assign slot_match = bx_strobe && !resync && (rotation == slot);
@@ -117,7 +116,7 @@ module tcj_ctl
     end
   end
 
-  // Drain after resync
+  // Hold new events back until the reorderer has drained
   logic draining;
   logic resync_pending;
   logic [DrainW-1:0] since_last;
@@ -150,14 +149,14 @@ module tcj_ctl
     end
   end
 
-  // Bank swap at the armed orbit
+  // Swap banks at the armed orbit
   logic swap;
   logic event_bank;
 
   assign swap = rst_n && advance && cfg.arm_pending && (orbit_inc == cfg.arm_orbit);
   assign event_bank = swap ? !cfg.live_bank : cfg.live_bank;
 
-  // Event counter and start pulse
+  // Start the event
   logic [TAG_W-1:0] next_tag;
   logic [TAG_W-1:0] start_tag;
   logic start_out;
@@ -182,7 +181,7 @@ module tcj_ctl
     end
   end
 
-  // Event records
+  // Keep one record per tag
   typedef struct packed {
     logic [BUNCH_W-1:0] bunch;
     logic [ORBIT_W-1:0] orbit;
@@ -214,7 +213,7 @@ module tcj_ctl
     end
   end
 
-  // Open a record at the start, or gather posts into it
+  // Open a record or gather posts into it
   always_ff @(posedge clk) begin
     for (int t = 0; t < N_TAGS; t++) begin
       if (event_start && next_tag == TAG_W'(t)) begin
@@ -249,7 +248,7 @@ module tcj_ctl
     end
   end
 
-  // Track records in use and the frame pulses
+  // Close records at the last frame word
   logic frame_start;
   logic frame_done;
 
@@ -276,7 +275,7 @@ module tcj_ctl
     end
   end
 
-  // Frame fields, including posts that arrive in the same cycle
+  // Take frame fields with same-cycle posts
   logic [TAG_W-1:0] frame_tag;
   logic [BUNCH_W-1:0] frame_bunch;
   logic [ORBIT_W-1:0] frame_orbit;
@@ -293,7 +292,7 @@ module tcj_ctl
     if (|done_hit) frame_done_bank <= record[done_hit_tag].bank;
   end
 
-  // Status pulses
+  // Register the status pulses
   logic marker_out;
   logic marker_err_out;
   logic slot_drop_out;
@@ -310,7 +309,7 @@ module tcj_ctl
     end
   end
 
-  // Outputs
+  // Drive the outputs
   assign timing.ev_start = start_out;
   assign timing.ev_tag = start_tag;
   assign timing.ev_bank = start_bank;

@@ -30,11 +30,11 @@ module tcj_ctl_chk
   endclocking
   default disable iff (!rst_n || soft_rst);
 
-  // Tags are never reused while their record is open
+  // Keep tags unique while open
   a_tag_free :
   assert property (event_start |-> !in_use[next_tag]);
 
-  // Each started event gets its frame start and its frame end on time
+  // Check the frame edges
   a_frame_start_due :
   assert property (ev_start |-> ##StartDelay frame_start);
 
@@ -44,14 +44,14 @@ module tcj_ctl_chk
   a_frame_open :
   assert property (frame_start |-> in_use[frame_tag]);
 
-  // Events are at least one period apart
+  // Space events by one period
   a_start_spacing :
   assert property (ev_start |=> !ev_start [* N_ETA - 1]);
 
   a_swap_on_advance :
   assert property (swap |-> orbit_advance);
 
-  // Posts go to open records only
+  // Post only to open records
   a_rx_post_open :
   assert property (rx_post |-> in_use[rx_post_tag]);
 
