@@ -14,7 +14,10 @@ module tcj_ram_sp #(
     output logic [WIDTH-1:0] rdata
 );
 
+  // Bits only decides the macro mapping, which the simulation build leaves out
+  /* verilator lint_off UNUSEDPARAM */
   localparam int Bits = DEPTH * WIDTH;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int MacroW = 64;
   localparam int MacroDepth = (DEPTH <= 64) ? 64 : 256;
   localparam int MacroAddrW = $clog2(MacroDepth);

@@ -38,6 +38,11 @@ module tcj_top
     output logic irq
 );
 
+  // Stop elaboration when the schedule misses the latency target
+  if (TOTAL_LAT > LATENCY_LIMIT) begin : g_latency_check
+    $error("latency schedule of %0d cycles exceeds D_MIN + 48 = %0d", TOTAL_LAT, LATENCY_LIMIT);
+  end
+
   tcj_timing_if timing ();
   tcj_cfg_if cfg ();
   tcj_status_if status ();
