@@ -1,0 +1,937 @@
+// Register block unit test
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vtb_csr_top.h"
+#include "tcj_regs.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kThrWords = 8;
+constexpr int kCounters = 7;
+constexpr uint32_t kThrFieldMask[kThrWords] = {0xFFFFu, 0xFFFFu,     0xFFFFu, 0xFFFFu,
+                                               0x0107u, 0x00FFFFFFu, 0xFFFFu, 0x00FFFFFFu};
+constexpr uint32_t kThrReset[kThrWords] = {
+    TCJ_JET_SEED_THR_RESET, TCJ_HT_THR_RESET,  TCJ_EG_SEED_THR_RESET,  TCJ_EG_CLUS_THR_RESET,
+    TCJ_EG_CUTS_RESET,      TCJ_EG_ISO_RESET,  TCJ_TAU_CLUS_THR_RESET, TCJ_TAU_ISO_RESET};
+constexpr uint32_t kCounterAddr[kCounters] = {TCJ_CNT_LANE_FAIL,  TCJ_CNT_CRC,
+                                               TCJ_CNT_CAL_PARITY, TCJ_CNT_JET_PARITY,
+                                               TCJ_CNT_MARKER,     TCJ_CNT_SLOT_DROP,
+                                               TCJ_CNT_FRAMES};
+
+int n_eta = 0;
+int n_phi = 0;
+int jet_win = 0;
+int n_jet = 0;
+int n_lanes = 0;
+uint32_t lane_mask = 0;
+
+Vtb_csr_top* top = nullptr;
+std::mt19937 rng(20261221);
+uint64_t cycle = 0;
+int errors = 0;
+int checks = 0;
+int accesses = 0;
+
+uint32_t rand_below(uint32_t n) { return std::uniform_int_distribution<uint32_t>(0, n - 1)(rng); }
+
+void check(const char* what, uint64_t expected, uint64_t seen) {
+  checks++;
+  if (expected == seen) return;
+  if (errors < 25) {
+    std::printf("  MISMATCH %s at cycle %llu: expected 0x%llx, seen 0x%llx\n", what,
+                static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(expected),
+                static_cast<unsigned long long>(seen));
+  }
+  errors++;
+}
+
+uint32_t strobe_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++) {
+    if ((strb >> b) & 1u) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+uint32_t merge(uint32_t old, uint32_t data, uint32_t strb) {
+  uint32_t mask = strobe_mask(strb);
+  return (old & ~mask) | (data & mask);
+}
+
+// Spec model of the register block
+enum class Lock { kOpen, kArmed, kRefill };
+
+struct Model {
+  bool parity_test = false;
+  uint32_t orbit_length = TCJ_ORBIT_LENGTH_RESET;
+  uint32_t slot = 0;
+  uint32_t irq_status = 0;
+  uint32_t irq_enable = 0;
+  uint32_t lane_fail = 0;
+  uint32_t lane_crc = 0;
+  std::array<std::array<uint32_t, kThrWords>, 2> thr{};
+  int live = 0;
+  Lock lock = Lock::kOpen;
+  uint32_t arm = 0;
+  bool cal_seen = false;
+  bool jet_seen = false;
+  std::array<uint64_t, kCounters> counter{};
+  std::vector<uint32_t> lane_cnt;
+
+  void reset() {
+    *this = Model();
+    for (auto& bank : thr) {
+      for (int w = 0; w < kThrWords; w++) bank[w] = kThrReset[w];
+    }
+    lane_cnt.assign(n_lanes, 0);
+  }
+  uint32_t status(bool synced) const {
+    return (live ? TCJ_STATUS_LIVE_BANK : 0u) | (lock == Lock::kArmed ? TCJ_STATUS_ARM_PENDING : 0u) |
+           (lock != Lock::kOpen ? TCJ_STATUS_IDLE_LOCKED : 0u) | (synced ? TCJ_STATUS_SYNCED : 0u);
+  }
+};
+
+Model model;
+
+// Environment: orbit counter, unit events and the RAM owners
+uint32_t env_orbit = 0;
+uint32_t env_bunch = 0;
+std::set<uint64_t> advance_edges;
+bool env_synced = false;
+uint32_t env_lane_locked = 0;
+
+struct Pulses {
+  uint32_t lane_fail = 0;
+  uint32_t lane_crc = 0;
+  bool cal_parity = false;
+  bool jet_parity = false;
+  bool marker_err = false;
+  bool slot_drop = false;
+  bool frame_sent = false;
+  bool frame_done = false;
+  int frame_done_bank = 0;
+  bool cal_refill_done = false;
+  bool jet_refill_done = false;
+};
+Pulses pulse;
+std::deque<Pulses> counted;
+
+struct RamSlave {
+  std::map<uint32_t, uint32_t> memory;
+  uint64_t ack_edge = 0;
+  uint32_t ack_data = 0;
+  int reads = 0;
+  int writes = 0;
+};
+RamSlave cal_slave;
+RamSlave jet_slave;
+int ram_delay = 2;
+
+bool in_rst_n = true;
+bool expect_soft_rst = false;
+bool soft_rst_due = false;
+int swaps = 0;
+int unlocks = 0;
+
+// APB completion to apply at the coming edge
+struct Completion {
+  bool valid = false;
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint32_t strb = 0;
+};
+Completion completion;
+
+bool adv_now(uint64_t edge) { return advance_edges.count(edge) != 0; }
+
+bool idle_thr_addr(uint32_t addr) { return addr >= TCJ_THR_IDLE && addr < TCJ_THR_IDLE + 32; }
+bool live_thr_addr(uint32_t addr) { return addr >= TCJ_THR_LIVE && addr < TCJ_THR_LIVE + 32; }
+
+bool cal_window(uint32_t addr) {
+  if (addr < 0x1000u || addr >= 0x2000u || (addr & 3u)) return false;
+  uint32_t row = (addr - 0x1000u) / 0x40u;
+  uint32_t word = ((addr - 0x1000u) % 0x40u) / 4u;
+  return row < static_cast<uint32_t>(n_eta) && word < static_cast<uint32_t>(n_phi / 32 + 8);
+}
+
+bool jet_window(uint32_t addr) {
+  if (addr < 0x2000u || addr >= 0x3000u || (addr & 3u)) return false;
+  uint32_t row = (addr - 0x2000u) / 0x20u;
+  return row < static_cast<uint32_t>(n_eta);
+}
+
+bool ram_page(uint32_t addr) { return addr >= 0x1000u && addr < 0x3000u; }
+
+uint32_t expected_timing() {
+  int d_min = n_eta / 2;
+  int frame = (12 + 8 + n_jet + 7) / 8 + 1;
+  int j = (jet_win - 1) / 2 + 15;
+  int t = 2 + d_min + 3 + j + 21 + 1;
+  int l = n_eta - 1 + t - (frame - 1);
+  return static_cast<uint32_t>(l) | (static_cast<uint32_t>(frame) << 8) |
+         (static_cast<uint32_t>(d_min) << 16);
+}
+
+uint32_t expected_build() {
+  return static_cast<uint32_t>(n_eta) | (static_cast<uint32_t>(n_phi) << 8) |
+         (static_cast<uint32_t>(jet_win) << 16) | (static_cast<uint32_t>(n_jet) << 20);
+}
+
+// Expected response of a register access completing at the coming edge
+struct Expect {
+  bool err = false;
+  uint32_t data = 0;
+};
+
+Expect model_register(bool write, uint32_t addr, uint32_t data, uint32_t strb, uint64_t edge) {
+  Expect e;
+  bool locked = model.lock != Lock::kOpen;
+  if (addr & 3u) return {true, 0};
+  if (ram_page(addr)) return {true, 0};
+  if (idle_thr_addr(addr)) {
+    int w = (addr - TCJ_THR_IDLE) / 4;
+    e.data = model.thr[model.live ^ 1][w];
+    e.err = write && locked;
+    return e;
+  }
+  if (live_thr_addr(addr)) return {write, write ? 0u : model.thr[model.live][(addr - TCJ_THR_LIVE) / 4]};
+  for (int c = 0; c < kCounters; c++) {
+    if (addr == kCounterAddr[c]) return {write, write ? 0u : static_cast<uint32_t>(model.counter[c])};
+  }
+  if (addr >= TCJ_LANE_CNT(0) && addr < TCJ_LANE_CNT(n_lanes)) {
+    return {write, write ? 0u : model.lane_cnt[(addr - TCJ_LANE_CNT(0)) / 4]};
+  }
+  switch (addr) {
+    case TCJ_ID:
+      return {write, write ? 0u : TCJ_ID_VALUE};
+    case TCJ_BUILD:
+      return {write, write ? 0u : expected_build()};
+    case TCJ_STATUS:
+      return {write, write ? 0u : model.status(env_synced)};
+    case TCJ_BUNCH:
+      return {write, write ? 0u : env_bunch};
+    case TCJ_ORBIT:
+      return {write, write ? 0u : env_orbit};
+    case TCJ_LANE_LOCKED:
+      return {write, write ? 0u : env_lane_locked};
+    case TCJ_TIMING:
+      return {write, write ? 0u : expected_timing()};
+    case TCJ_CTRL:
+      return {false, model.parity_test ? TCJ_CTRL_PARITY_TEST : 0u};
+    case TCJ_ORBIT_LENGTH:
+      return {write && (merge(model.orbit_length, data, strb) & 0xFFFu) < 2, model.orbit_length};
+    case TCJ_SLOT:
+      return {write && merge(model.slot, data, strb) >= static_cast<uint32_t>(n_eta / 2),
+              model.slot};
+    case TCJ_ARM: {
+      uint32_t orbit_after = env_orbit + (adv_now(edge) ? 1u : 0u);
+      int32_t ahead = static_cast<int32_t>(merge(model.arm, data, strb) - orbit_after);
+      return {write && (locked || ahead <= 0), model.arm};
+    }
+    case TCJ_ARM_CANCEL:
+      return {false, 0};
+    case TCJ_IRQ_STATUS:
+      return {false, model.irq_status};
+    case TCJ_IRQ_ENABLE:
+      return {false, model.irq_enable};
+    case TCJ_LANE_FAIL:
+      return {false, model.lane_fail};
+    case TCJ_LANE_CRC:
+      return {false, model.lane_crc};
+    default:
+      return {true, 0};
+  }
+}
+
+uint64_t saturate(uint64_t value, uint64_t limit) { return value > limit ? limit : value; }
+
+// Model of one edge: APB write, swap, unlock, soft reset and unit events
+void model_edge(uint64_t edge) {
+  bool swap_now = model.lock == Lock::kArmed && adv_now(edge) && env_orbit + 1u == model.arm;
+  bool cal_done = pulse.cal_refill_done;
+  bool jet_done = pulse.jet_refill_done;
+  bool unlock_now = model.lock == Lock::kRefill && pulse.frame_done &&
+                    pulse.frame_done_bank == model.live && (model.cal_seen || cal_done) &&
+                    (model.jet_seen || jet_done);
+  uint32_t irq_set = 0;
+  uint32_t irq_clear = 0;
+  uint32_t fail_clear = 0;
+  uint32_t crc_clear = 0;
+  bool cnt_clear = false;
+  bool soft_rst_next = false;
+  Lock lock_next = model.lock;
+  int live_next = model.live;
+  auto thr_next = model.thr;
+
+  if (completion.valid && completion.write) {
+    Expect e = model_register(true, completion.addr, completion.data, completion.strb, edge);
+    uint32_t a = completion.addr;
+    uint32_t set = completion.data & strobe_mask(completion.strb);
+    if (!e.err && !ram_page(a)) {
+      if (a == TCJ_CTRL) {
+        model.parity_test = (merge(model.parity_test ? 2u : 0u, completion.data, completion.strb) >> 1) & 1u;
+        soft_rst_next = set & TCJ_CTRL_SOFT_RESET;
+        cnt_clear = set & TCJ_CTRL_CNT_CLEAR;
+      } else if (a == TCJ_ORBIT_LENGTH) {
+        model.orbit_length = merge(model.orbit_length, completion.data, completion.strb) & 0xFFFu;
+      } else if (a == TCJ_SLOT) {
+        model.slot = merge(model.slot, completion.data, completion.strb);
+      } else if (a == TCJ_ARM) {
+        model.arm = merge(model.arm, completion.data, completion.strb);
+        lock_next = Lock::kArmed;
+      } else if (a == TCJ_ARM_CANCEL) {
+        if ((set & 1u) && model.lock == Lock::kArmed && !swap_now) {
+          lock_next = Lock::kOpen;
+          irq_set |= TCJ_IRQ_UNLOCK;
+        }
+      } else if (a == TCJ_IRQ_STATUS) {
+        irq_clear = set;
+      } else if (a == TCJ_IRQ_ENABLE) {
+        model.irq_enable = merge(model.irq_enable, completion.data, completion.strb) & 0xFFu;
+      } else if (a == TCJ_LANE_FAIL) {
+        fail_clear = set;
+      } else if (a == TCJ_LANE_CRC) {
+        crc_clear = set;
+      } else if (idle_thr_addr(a)) {
+        int w = (a - TCJ_THR_IDLE) / 4;
+        uint32_t& word = thr_next[model.live ^ 1][w];
+        word = merge(word, completion.data, completion.strb) & kThrFieldMask[w];
+      }
+    }
+  }
+
+  if (swap_now) {
+    lock_next = Lock::kRefill;
+    live_next ^= 1;
+    irq_set |= TCJ_IRQ_SWAP;
+    swaps++;
+  }
+  if (unlock_now) {
+    lock_next = Lock::kOpen;
+    thr_next[model.live ^ 1] = model.thr[model.live];
+    irq_set |= TCJ_IRQ_UNLOCK;
+    unlocks++;
+  }
+
+  // Refill completions, forgotten at the swap and at a soft reset
+  if (swap_now || soft_rst_due) {
+    model.cal_seen = false;
+    model.jet_seen = false;
+  } else {
+    model.cal_seen = model.cal_seen || cal_done;
+    model.jet_seen = model.jet_seen || jet_done;
+  }
+
+  // Unit events reach the counters and sticky bits one edge later
+  counted.push_back(pulse);
+  Pulses seen = counted.front();
+  counted.pop_front();
+  if (cnt_clear) {
+    model.counter.fill(0);
+    std::fill(model.lane_cnt.begin(), model.lane_cnt.end(), 0);
+  } else {
+    const uint64_t max32 = 0xFFFFFFFFull;
+    model.counter[0] = saturate(model.counter[0] + __builtin_popcount(seen.lane_fail), max32);
+    model.counter[1] = saturate(model.counter[1] + __builtin_popcount(seen.lane_crc), max32);
+    model.counter[2] = saturate(model.counter[2] + seen.cal_parity, max32);
+    model.counter[3] = saturate(model.counter[3] + seen.jet_parity, max32);
+    model.counter[4] = saturate(model.counter[4] + seen.marker_err, max32);
+    model.counter[5] = saturate(model.counter[5] + seen.slot_drop, max32);
+    model.counter[6] = saturate(model.counter[6] + seen.frame_sent, max32);
+    for (int l = 0; l < n_lanes; l++) {
+      uint32_t& cnt = model.lane_cnt[l];
+      uint32_t fails = (cnt & 0xFFFFu) + ((seen.lane_fail >> l) & 1u);
+      uint32_t crcs = (cnt >> 16) + ((seen.lane_crc >> l) & 1u);
+      cnt = (fails > 0xFFFFu ? 0xFFFFu : fails) | ((crcs > 0xFFFFu ? 0xFFFFu : crcs) << 16);
+    }
+  }
+  irq_set |= (seen.lane_fail ? TCJ_IRQ_LANE : 0u) | (seen.lane_crc ? TCJ_IRQ_CRC : 0u) |
+             (seen.cal_parity ? TCJ_IRQ_CAL_PARITY : 0u) |
+             (seen.jet_parity ? TCJ_IRQ_JET_PARITY : 0u) |
+             (seen.marker_err ? TCJ_IRQ_MARKER : 0u) | (seen.slot_drop ? TCJ_IRQ_SLOT_DROP : 0u);
+  model.irq_status = (model.irq_status & ~irq_clear) | irq_set;
+  model.lane_fail = (model.lane_fail & ~fail_clear) | seen.lane_fail;
+  model.lane_crc = (model.lane_crc & ~crc_clear) | seen.lane_crc;
+
+  model.lock = lock_next;
+  model.live = live_next;
+  model.thr = thr_next;
+  expect_soft_rst = soft_rst_next;
+  soft_rst_due = soft_rst_next;
+}
+
+void drive_env(uint64_t edge) {
+  top->rst_n = in_rst_n;
+  top->orbit = env_orbit;
+  top->bunch = env_bunch;
+  top->orbit_advance = adv_now(edge);
+  top->synced = env_synced;
+  top->lane_locked = env_lane_locked;
+  top->lane_fail = pulse.lane_fail;
+  top->lane_crc = pulse.lane_crc;
+  top->cal_parity = pulse.cal_parity;
+  top->jet_parity = pulse.jet_parity;
+  top->marker_err = pulse.marker_err;
+  top->slot_drop = pulse.slot_drop;
+  top->frame_sent = pulse.frame_sent;
+  top->frame_done = pulse.frame_done;
+  top->frame_done_bank = pulse.frame_done_bank;
+  top->cal_refill_done = pulse.cal_refill_done;
+  top->jet_refill_done = pulse.jet_refill_done;
+  top->cal_ack = cal_slave.ack_edge == edge;
+  top->cal_rdata = cal_slave.ack_edge == edge ? cal_slave.ack_data : 0xDEADBEEFu;
+  top->jet_ack = jet_slave.ack_edge == edge;
+  top->jet_rdata = jet_slave.ack_edge == edge ? jet_slave.ack_data : 0xDEADBEEFu;
+  top->eval();
+
+  // The event schedule swaps at the edge the orbit reaches the armed one
+  top->swap = top->arm_pending && top->orbit_advance && env_orbit + 1u == top->arm_orbit;
+  top->eval();
+}
+
+void compare_config() {
+  check("live_bank", model.live, top->live_bank);
+  check("arm_pending", model.lock == Lock::kArmed, top->arm_pending);
+  check("refill_req", model.lock == Lock::kRefill, top->refill_req);
+  check("arm_orbit", model.arm, top->arm_orbit);
+  check("orbit_length", model.orbit_length, top->orbit_length);
+  check("slot", model.slot, top->slot);
+  check("parity_test", model.parity_test, top->parity_test);
+  check("irq", (model.irq_status & model.irq_enable) != 0, top->irq);
+  check("soft_rst", expect_soft_rst, top->soft_rst);
+}
+
+void serve_ram(RamSlave& slave, bool req, bool we, uint32_t key, uint32_t wdata, uint64_t edge) {
+  if (!req) return;
+  if (we) {
+    slave.memory[key] = wdata;
+    slave.writes++;
+  } else {
+    slave.ack_data = slave.memory.count(key) ? slave.memory[key] : 0u;
+    slave.reads++;
+  }
+  slave.ack_edge = edge + ram_delay;
+}
+
+void tick() {
+  uint64_t edge = cycle + 1;
+  drive_env(edge);
+
+  bool cal_req = top->cal_req;
+  bool jet_req = top->jet_req;
+  uint32_t cal_key = (top->cal_row << 4) | top->cal_word;
+  uint32_t jet_key = (top->jet_row << 4) | top->jet_word;
+  bool cal_we = top->ram_we;
+  bool jet_we = top->jet_we;
+  uint32_t cal_wdata = top->cal_wdata;
+  uint32_t jet_wdata = top->jet_wdata;
+  if (!in_rst_n) {
+    check("pready in reset", 0, top->pready);
+    check("pslverr in reset", 0, top->pslverr);
+    check("irq in reset", 0, top->irq);
+  }
+
+  if (in_rst_n) {
+    model_edge(edge);
+  } else {
+    model.reset();
+    counted.assign(1, Pulses());
+    expect_soft_rst = false;
+    soft_rst_due = false;
+    cal_slave.ack_edge = 0;
+    jet_slave.ack_edge = 0;
+  }
+  completion.valid = false;
+
+  top->clk = 1;
+  top->eval();
+  Verilated::timeInc(5);
+  top->clk = 0;
+  top->eval();
+  Verilated::timeInc(5);
+  cycle = edge;
+
+  if (in_rst_n) {
+    serve_ram(cal_slave, cal_req, cal_we, cal_key, cal_wdata, edge);
+    serve_ram(jet_slave, jet_req, jet_we, jet_key, jet_wdata, edge);
+  }
+  if (adv_now(edge)) env_orbit++;
+  pulse = Pulses();
+  if (in_rst_n) {
+    drive_env(edge + 1);
+    compare_config();
+  }
+}
+
+// APB transfer: setup, then access until pready
+struct Response {
+  uint32_t data = 0;
+  bool err = false;
+  int waits = 0;
+};
+
+Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu) {
+  Response r;
+  top->psel = 1;
+  top->penable = 0;
+  top->paddr = addr;
+  top->pwrite = write;
+  top->pwdata = data;
+  top->pstrb = write ? strb : 0u;
+  top->pprot = rand_below(8);
+  tick();
+  top->penable = 1;
+  for (;;) {
+    drive_env(cycle + 1);
+    if (top->pready) {
+      r.data = top->prdata;
+      r.err = top->pslverr;
+      completion = {true, write, addr, data, write ? strb : 0u};
+      if (ram_page(addr)) {
+        bool locked = model.lock != Lock::kOpen;
+        bool err = !(cal_window(addr) || jet_window(addr)) || locked || (write && strb != 0xFu);
+        check("window pslverr", err, r.err);
+        if (err) check("window error wait states", 0, r.waits);
+      } else {
+        Expect e = model_register(write, addr, data, write ? strb : 0u, cycle + 1);
+        check("pslverr", e.err, r.err);
+        if (!write && !e.err) check("prdata", e.data, r.data);
+        check("register wait states", 0, r.waits);
+      }
+      tick();
+      break;
+    }
+    tick();
+    if (++r.waits > 4) {
+      check("pready within four cycles", 1, 0);
+      break;
+    }
+  }
+  top->psel = 0;
+  top->penable = 0;
+  accesses++;
+  return r;
+}
+
+uint32_t read_reg(uint32_t addr) { return apb(false, addr).data; }
+
+void idle(int n) {
+  for (int i = 0; i < n; i++) tick();
+}
+
+void reset_block(int n) {
+  in_rst_n = false;
+  idle(n);
+  in_rst_n = true;
+}
+
+int phase_errors = 0;
+
+void phase(const char* name) {
+  std::printf("[csr] %s\n", name);
+  std::fflush(stdout);
+  phase_errors = errors;
+}
+
+void phase_end() {
+  std::printf("[csr]   %s (%d accesses so far)\n", errors == phase_errors ? "ok" : "FAILED",
+              accesses);
+}
+
+std::vector<uint32_t> all_register_addresses() {
+  std::vector<uint32_t> list;
+  for (uint32_t a = 0; a <= TCJ_CNT_FRAMES; a += 4) list.push_back(a);
+  for (int l = 0; l < n_lanes; l++) list.push_back(TCJ_LANE_CNT(l));
+  for (int w = 0; w < kThrWords; w++) {
+    list.push_back(TCJ_THR_IDLE + 4 * w);
+    list.push_back(TCJ_THR_LIVE + 4 * w);
+  }
+  return list;
+}
+
+// Arm for an orbit, expecting acceptance
+void arm_for(uint32_t orbit) {
+  Response r = apb(true, TCJ_ARM, orbit);
+  check("ARM accepted", 0, r.err);
+}
+
+// Schedule the next orbit advance a number of edges ahead
+uint64_t advance_in(int edges) {
+  uint64_t edge = cycle + edges;
+  advance_edges.insert(edge);
+  return edge;
+}
+
+// Run a swap and the refill of the first event on the new bank
+void swap_and_refill(bool cal_first) {
+  advance_in(3);
+  idle(4);
+  check("swapped", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+  if (cal_first) {
+    pulse.cal_refill_done = true;
+    idle(3);
+    pulse.jet_refill_done = true;
+  } else {
+    pulse.jet_refill_done = true;
+    idle(3);
+    pulse.cal_refill_done = true;
+  }
+  idle(5);
+}
+
+void random_thresholds_to_idle() {
+  for (int w = 0; w < kThrWords; w++) {
+    Response r = apb(true, TCJ_THR_IDLE + 4 * w, rng(), rand_below(16));
+    check("idle threshold write", 0, r.err);
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  top = new Vtb_csr_top;
+  top->rst_n = 0;
+  top->eval();
+  n_eta = top->build_n_eta;
+  n_phi = top->build_n_phi;
+  jet_win = top->build_jet_win;
+  n_jet = top->build_n_jet;
+  n_lanes = n_phi / 4;
+  lane_mask = n_lanes >= 32 ? 0xFFFFFFFFu : ((1u << n_lanes) - 1u);
+  std::printf("[csr] build N_ETA %d, N_PHI %d, JET_WIN %d, N_JET %d, seed 20261221\n", n_eta, n_phi,
+              jet_win, n_jet);
+  model.reset();
+  counted.assign(1, Pulses());
+
+  phase("reset values of every register, read in the first cycle after reset");
+  reset_block(3);
+  for (uint32_t addr : all_register_addresses()) apb(false, addr);
+  phase_end();
+
+  phase("access types: read-only writes refused, read-write and W1C with byte strobes");
+  for (uint32_t addr : all_register_addresses()) {
+    if (addr == TCJ_CTRL || addr == TCJ_ARM || addr == TCJ_ARM_CANCEL) continue;
+    apb(true, addr, rng(), rand_below(16));
+    apb(false, addr);
+  }
+  apb(true, TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
+  apb(false, TCJ_CTRL);
+  apb(true, TCJ_CTRL, 0, 0xEu);
+  apb(false, TCJ_CTRL);
+  apb(true, TCJ_CTRL, 0);
+  for (int i = 0; i < 8; i++) {
+    pulse.lane_fail = rng() & lane_mask;
+    pulse.lane_crc = rng() & lane_mask;
+    pulse.cal_parity = true;
+    pulse.marker_err = i & 1;
+    tick();
+  }
+  idle(2);
+  apb(false, TCJ_LANE_FAIL);
+  apb(true, TCJ_LANE_FAIL, 0x0F0F0F0Fu, 0x5u);
+  apb(false, TCJ_LANE_FAIL);
+  apb(true, TCJ_LANE_CRC, 0xFFFFFFFFu, 0x3u);
+  apb(false, TCJ_LANE_CRC);
+  apb(false, TCJ_IRQ_STATUS);
+  apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_CAL_PARITY);
+  apb(false, TCJ_IRQ_STATUS);
+  phase_end();
+
+  phase("every PSLVERR case");
+  for (uint32_t addr : {0x001u, 0x002u, 0x003u, 0x05Cu, 0x060u, 0x0FCu, 0x220u, 0x23Cu, 0x260u,
+                        0x800u, 0x3000u, 0xFFFCu, 0x1001u, 0x2002u}) {
+    Response r = apb(rand_below(2), addr, rng());
+    check("unmapped or unaligned", 1, r.err);
+  }
+  check("lane counter past the last lane", 1, apb(false, TCJ_LANE_CNT(n_lanes)).err);
+  check("cal window word past the row", 1, apb(false, TCJ_CAL_ROW(0, n_phi / 32 + 8)).err);
+  if (n_eta < 64) check("cal window row past N_ETA", 1, apb(true, TCJ_CAL_ROW(n_eta, 0), 1).err);
+  check("jet window row past N_ETA", 1, apb(false, TCJ_JET_ROW(n_eta, 0)).err);
+  check("window write with partial strobes", 1, apb(true, TCJ_CAL_ROW(1, 0), 7, 0x7u).err);
+  check("jet window write with partial strobes", 1, apb(true, TCJ_JET_ROW(1, 0), 7, 0x8u).err);
+  check("ORBIT_LENGTH of 0", 1, apb(true, TCJ_ORBIT_LENGTH, 0).err);
+  check("ORBIT_LENGTH of 1", 1, apb(true, TCJ_ORBIT_LENGTH, 1).err);
+  check("ORBIT_LENGTH of 2", 0, apb(true, TCJ_ORBIT_LENGTH, 2).err);
+  check("ORBIT_LENGTH low byte to 1", 1, apb(true, TCJ_ORBIT_LENGTH, 0x1u, 0x1u).err);
+  check("ORBIT_LENGTH of 3564", 0, apb(true, TCJ_ORBIT_LENGTH, 3564).err);
+  check("SLOT of N_ETA/2", 1, apb(true, TCJ_SLOT, n_eta / 2).err);
+  check("SLOT with an upper byte", 1, apb(true, TCJ_SLOT, 0x100u).err);
+  check("SLOT of N_ETA/2 - 1", 0, apb(true, TCJ_SLOT, n_eta / 2 - 1).err);
+  env_orbit = 1000;
+  check("ARM for a past orbit", 1, apb(true, TCJ_ARM, 999).err);
+  check("ARM for the current orbit", 1, apb(true, TCJ_ARM, 1000).err);
+  check("ARM half an orbit range behind", 1, apb(true, TCJ_ARM, 1000u + 0x80000000u).err);
+
+  // An orbit that starts at the completing edge is no longer ahead
+  advance_in(2);
+  check("ARM for the orbit starting at its completing edge", 1, apb(true, TCJ_ARM, 1001).err);
+  check("orbit advanced", 1001, env_orbit);
+  advance_in(2);
+  check("ARM one orbit past the one starting", 0, apb(true, TCJ_ARM, 1003).err);
+  check("ARM while locked", 1, apb(true, TCJ_ARM, 5000).err);
+  check("idle threshold write while locked", 1, apb(true, TCJ_THR_IDLE, 1).err);
+  check("cal window read while locked", 1, apb(false, TCJ_CAL_ROW(0, 0)).err);
+  check("jet window write while locked", 1, apb(true, TCJ_JET_ROW(0, 0), 1).err);
+  check("live threshold read while locked", 0, apb(false, TCJ_THR_LIVE).err);
+  check("cancel", 0, apb(true, TCJ_ARM_CANCEL, 1).err);
+  check("unlocked after cancel", 0, read_reg(TCJ_STATUS) & 0x6u);
+  check("idle threshold write after cancel", 0, apb(true, TCJ_THR_IDLE + 4, 77).err);
+  phase_end();
+
+  phase("RAM windows: data through to the RAM owners, one to three wait states");
+  for (int delay = 1; delay <= 3; delay++) {
+    ram_delay = delay;
+    for (int i = 0; i < 6; i++) {
+      uint32_t row = rand_below(n_eta);
+      uint32_t cal_addr = TCJ_CAL_ROW(row, rand_below(n_phi / 32 + 8));
+      uint32_t jet_addr = TCJ_JET_ROW(row, rand_below(8));
+      uint32_t value = rng();
+      Response w = apb(true, cal_addr, value);
+      check("cal window write", 0, w.err);
+      check("cal window write waits", delay, w.waits);
+      Response r = apb(false, cal_addr);
+      check("cal window read", value, r.data);
+      check("cal window read waits", delay, r.waits);
+      apb(true, jet_addr, value ^ 0x5555u);
+      r = apb(false, jet_addr);
+      check("jet window read", value ^ 0x5555u, r.data);
+      check("jet window read waits", delay, r.waits);
+      check("window ack not answered from the other RAM", 0, r.err);
+    }
+  }
+  check("cal slave writes", 18, cal_slave.writes);
+  check("jet slave reads", 18, jet_slave.reads);
+  ram_delay = 2;
+  phase_end();
+
+  phase("armed swap, lock through drain and refill, threshold copy, interrupts");
+  apb(true, TCJ_IRQ_ENABLE, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  apb(true, TCJ_IRQ_STATUS, 0xFFu);
+  random_thresholds_to_idle();
+  arm_for(env_orbit + 2);
+  check("armed status", TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED,
+        read_reg(TCJ_STATUS) & 0x6u);
+  advance_in(4);
+  idle(6);
+  check("still armed one orbit early", TCJ_STATUS_ARM_PENDING, read_reg(TCJ_STATUS) & 0x2u);
+  int live_before = model.live;
+  advance_in(5);
+  idle(4);
+  check("no swap before the armed orbit", live_before, top->live_bank);
+  idle(2);
+  check("swap at the armed orbit", live_before ^ 1, top->live_bank);
+  apb(true, TCJ_ARM_CANCEL, 1);
+  check("lock kept after a late cancel", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+  check("idle write refused while refilling", 1, apb(true, TCJ_THR_IDLE, 3).err);
+  check("irq after swap", 1, top->irq);
+  apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_SWAP);
+
+  // A frame of an old-bank event does not end the lock
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live ^ 1;
+  idle(2);
+  pulse.cal_refill_done = true;
+  idle(2);
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check("lock held without the jet refill", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x4u);
+  pulse.jet_refill_done = true;
+  idle(3);
+  check("lock held until the frame", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x4u);
+
+  // The unlock edge refuses an access completing at it
+  top->psel = 1;
+  top->penable = 0;
+  top->paddr = TCJ_THR_IDLE + 8;
+  top->pwrite = 1;
+  top->pwdata = 0x1234;
+  top->pstrb = 0xF;
+  tick();
+  top->penable = 1;
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  drive_env(cycle + 1);
+  check("access at the unlock edge refused", 1, top->pslverr);
+  completion = {true, true, TCJ_THR_IDLE + 8, 0x1234, 0xF};
+  tick();
+  top->psel = 0;
+  top->penable = 0;
+  check("unlocked", 0, read_reg(TCJ_STATUS) & 0x6u);
+  for (int w = 0; w < kThrWords; w++) {
+    check("threshold copy", model.thr[model.live][w], read_reg(TCJ_THR_IDLE + 4 * w));
+  }
+  check("unlock interrupt", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+  apb(true, TCJ_IRQ_STATUS, 0xFFu);
+  check("irq cleared", 0, top->irq);
+  phase_end();
+
+  phase("a second armed update builds on the first");
+  apb(true, TCJ_THR_IDLE + 4 * 3, 0xABCDu);
+  arm_for(env_orbit + 1);
+  swap_and_refill(false);
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check("second unlock", 0, read_reg(TCJ_STATUS) & 0x6u);
+  check("second update live", 0xABCDu, read_reg(TCJ_THR_LIVE + 4 * 3));
+  check("first update kept", model.thr[model.live][0], read_reg(TCJ_THR_LIVE));
+  phase_end();
+
+  phase("cancel meeting the swap edge loses, one edge earlier it wins");
+  apb(true, TCJ_IRQ_STATUS, 0xFFu);
+  arm_for(env_orbit + 1);
+  advance_in(2);
+  int live_at_cancel = model.live;
+  check("cancel at the swap edge", 0, apb(true, TCJ_ARM_CANCEL, 1).err);
+  check("swap taken", live_at_cancel ^ 1, top->live_bank);
+  check("no unlock interrupt from the lost cancel", TCJ_IRQ_SWAP, read_reg(TCJ_IRQ_STATUS));
+  check("locked for the refill", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+  pulse.cal_refill_done = true;
+  pulse.jet_refill_done = true;
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check("unlocked", 0, read_reg(TCJ_STATUS) & 0x6u);
+  arm_for(env_orbit + 1);
+  advance_in(3);
+  live_at_cancel = model.live;
+  apb(true, TCJ_ARM_CANCEL, 1);
+  idle(2);
+  check("cancel one edge before the swap", live_at_cancel, top->live_bank);
+  check("no lock after the cancel", 0, read_reg(TCJ_STATUS) & 0x6u);
+  phase_end();
+
+  phase("soft reset: one-cycle pulse, configuration kept, refill restarts");
+  apb(true, TCJ_ORBIT_LENGTH, 100);
+  apb(true, TCJ_SLOT, 3);
+  apb(true, TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
+  arm_for(env_orbit + 1);
+  swap_and_refill(true);
+  apb(true, TCJ_CTRL, TCJ_CTRL_SOFT_RESET | TCJ_CTRL_PARITY_TEST);
+  check("soft reset pulse at the next edge", 1, top->soft_rst);
+  apb(false, TCJ_STATUS);
+  apb(false, TCJ_ORBIT_LENGTH);
+  apb(false, TCJ_SLOT);
+  apb(false, TCJ_CTRL);
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check("refill forgotten at the soft reset", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x4u);
+  pulse.cal_refill_done = true;
+  pulse.jet_refill_done = true;
+  idle(2);
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check("unlocked after the restarted refill", 0, read_reg(TCJ_STATUS) & 0x4u);
+  phase_end();
+
+  phase("counters: lane counts, carry into the upper half, 16-bit saturation, CNT_CLEAR");
+  apb(true, TCJ_IRQ_ENABLE, 0xFFu);
+  for (int i = 0; i < 70000; i++) {
+    pulse.cal_parity = true;
+    pulse.lane_fail = (i < 65600) ? 1u : (rng() & lane_mask);
+    pulse.frame_sent = (i % 3) == 0;
+    pulse.slot_drop = (i % 7) == 0;
+    pulse.jet_parity = (i % 5) == 0;
+    tick();
+  }
+  idle(2);
+  for (uint32_t addr : kCounterAddr) apb(false, addr);
+  apb(false, TCJ_LANE_CNT(0));
+  apb(false, TCJ_LANE_CNT(n_lanes - 1));
+  check("lane 0 failures saturated", 0xFFFFu, read_reg(TCJ_LANE_CNT(0)) & 0xFFFFu);
+  check("irq with every cause", 1, top->irq);
+  apb(true, TCJ_CTRL, TCJ_CTRL_CNT_CLEAR);
+  for (uint32_t addr : kCounterAddr) apb(false, addr);
+  apb(false, TCJ_LANE_CNT(0));
+  phase_end();
+
+  phase("rst_n in mid-access, then accesses in the first cycle after reset");
+  apb(true, TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
+  ram_delay = 3;
+  top->psel = 1;
+  top->penable = 0;
+  top->paddr = TCJ_CAL_ROW(2, 1);
+  top->pwrite = 0;
+  top->pstrb = 0;
+  tick();
+  top->penable = 1;
+  tick();
+  in_rst_n = false;
+  tick();
+  tick();
+  top->psel = 0;
+  top->penable = 0;
+  tick();
+  in_rst_n = true;
+  for (uint32_t addr : all_register_addresses()) apb(false, addr);
+  ram_delay = 2;
+  reset_block(2);
+  check("window write in the first cycle after reset", 0,
+        apb(true, TCJ_JET_ROW(3, 2), 0x77u).err);
+  reset_block(1);
+  check("register write in the first cycle after reset", 0, apb(true, TCJ_IRQ_ENABLE, 1).err);
+  phase_end();
+
+  phase("soft reset, then an access in the first cycle after it");
+  apb(true, TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+  apb(true, TCJ_THR_IDLE, 0x55u);
+  apb(false, TCJ_THR_IDLE);
+  apb(true, TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+  check("window write after soft reset", 0, apb(true, TCJ_CAL_ROW(4, 0), 0x99u).err);
+  check("window read after soft reset", 0x99u, apb(false, TCJ_CAL_ROW(4, 0)).data);
+  phase_end();
+
+  phase("random register traffic against the model");
+  int swaps_before = swaps;
+  int unlocks_before = unlocks;
+  for (int i = 0; i < 6000; i++) {
+    std::vector<uint32_t> list = all_register_addresses();
+    uint32_t addr = list[rand_below(list.size())];
+    if (rand_below(10) == 0) addr = rand_below(0x3000) & ~3u;
+    if (addr == TCJ_CTRL) continue;
+    if (rand_below(8) == 0) advance_in(1 + rand_below(3));
+    if (rand_below(4) == 0) pulse.lane_crc = rng() & lane_mask;
+    if (rand_below(5) == 0) pulse.marker_err = true;
+    env_lane_locked = rng() & lane_mask;
+    env_synced = rand_below(2);
+    env_bunch = rand_below(3564);
+    if (model.lock == Lock::kRefill && rand_below(3) == 0) {
+      pulse.cal_refill_done = rand_below(2);
+      pulse.jet_refill_done = rand_below(2);
+      pulse.frame_done = rand_below(2);
+      pulse.frame_done_bank = rand_below(2);
+    }
+    if (model.lock == Lock::kOpen && rand_below(12) == 0) addr = TCJ_ARM;
+    bool write = rand_below(2);
+    uint32_t data = addr == TCJ_ARM ? env_orbit + rand_below(4) - 1 : static_cast<uint32_t>(rng());
+    apb(write, addr, data, rand_below(16));
+    if (rand_below(3) == 0) idle(rand_below(3));
+  }
+  std::printf("[csr]   %d swaps and %d unlocks in random traffic\n", swaps - swaps_before,
+              unlocks - unlocks_before);
+  if (swaps - swaps_before < 20 || unlocks - unlocks_before < 20) {
+    std::printf("[csr]   too few swaps or unlocks in random traffic\n");
+    errors++;
+  }
+  phase_end();
+
+  top->final();
+  delete top;
+  std::printf("[csr] %s: %d checks, %d accesses, %d errors\n", errors ? "FAIL" : "PASS", checks,
+              accesses, errors);
+  return errors ? 1 : 0;
+}

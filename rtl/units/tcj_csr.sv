@@ -1,0 +1,409 @@
+// APB registers and configuration
+
+module tcj_csr
+  import tcj_pkg::*;
+  import tcj_csr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    tcj_cfg_if.csr cfg,
+    tcj_ram_if.master cal_ram,
+    tcj_ram_if.master jet_ram,
+    tcj_status_if.csr status,
+    output logic irq
+);
+
+  localparam int CalMaskWords = N_PHI / 32;
+  localparam int CalWords = CalMaskWords + N_BINS / 2;
+  localparam int JetWords = N_BINS / 2;
+  localparam int HalfW = 16;
+
+  localparam logic [31:0] BuildValue = {7'd0, 5'(N_JET), 4'(JET_WIN), 8'(N_PHI), 8'(N_ETA)};
+  localparam logic [31:0] TimingValue = {8'd0, 8'(D_MIN), 4'd0, 4'(FRAME_WORDS), 8'(FRAME_L)};
+
+  // Register state
+  logic parity_test;
+  logic [BUNCH_W-1:0] orbit_length;
+  logic [ROT_BITS-1:0] slot;
+  logic [IRQ_W-1:0] irq_enable;
+  thr_t [N_BANKS-1:0] thr;
+  logic live_bank;
+  logic arm_pending;
+  logic [ORBIT_W-1:0] arm_orbit;
+  logic idle_locked;
+  logic swap;
+  logic unlock;
+  logic lock_end;
+  logic [N_COUNTERS-1:0][CNT_W-1:0] counter;
+  logic [N_LANES-1:0][2*LANE_CNT_W-1:0] lane_counter;
+  logic [N_LANES-1:0] lane_fail_sticky;
+  logic [N_LANES-1:0] lane_crc_sticky;
+  logic [IRQ_W-1:0] irq_status;
+
+  // Decode the address
+  logic [3:0] page;
+  logic [9:0] word;
+  logic aligned;
+  logic is_reg_page;
+  logic is_cal_page;
+  logic is_jet_page;
+  logic is_lane_cnt;
+  logic is_thr_idle;
+  logic is_thr_live;
+  logic [LANE_BITS-1:0] lane_index;
+  logic [THR_INDEX_W-1:0] thr_index;
+
+  assign page = paddr[APB_ADDR_W-1:PAGE_LSB];
+  assign word = paddr[PAGE_LSB-1:2];
+  assign aligned = paddr[1:0] == 2'b00;
+  assign is_reg_page = page == PAGE_REGS;
+  assign is_cal_page = page == PAGE_CAL_ROW;
+  assign is_jet_page = page == PAGE_JET_ROW;
+  assign is_lane_cnt = (word >= 10'(WORD_LANE_CNT0)) && (word < 10'(WORD_LANE_CNT0 + N_LANES));
+  assign is_thr_idle = (word >= 10'(WORD_THR_IDLE0)) && (word < 10'(WORD_THR_IDLE0 + THR_WORDS));
+  assign is_thr_live = (word >= 10'(WORD_THR_LIVE0)) && (word < 10'(WORD_THR_LIVE0 + THR_WORDS));
+  assign lane_index = LANE_BITS'(word - 10'(WORD_LANE_CNT0));
+  assign thr_index = word[THR_INDEX_W-1:0];
+
+  // RAM window rows and words
+  logic [cal_ram.ROW_W-1:0] cal_row;
+  logic [cal_ram.WORD_W-1:0] cal_word;
+  logic [jet_ram.ROW_W-1:0] jet_row;
+  logic [jet_ram.WORD_W-1:0] jet_word;
+  logic [PAGE_LSB-CAL_ROW_SHIFT:0] cal_row_full;
+  logic [PAGE_LSB-JET_ROW_SHIFT:0] jet_row_full;
+  logic cal_hit;
+  logic jet_hit;
+
+  assign cal_row_full = {1'b0, paddr[PAGE_LSB-1:CAL_ROW_SHIFT]};
+  assign jet_row_full = {1'b0, paddr[PAGE_LSB-1:JET_ROW_SHIFT]};
+  assign cal_row = cal_ram.ROW_W'(cal_row_full);
+  assign jet_row = jet_ram.ROW_W'(jet_row_full);
+  assign cal_word = paddr[CAL_ROW_SHIFT-1:2];
+  assign jet_word = {1'b0, paddr[JET_ROW_SHIFT-1:2]};
+  assign cal_hit = aligned && is_cal_page && (int'(cal_row_full) < N_ETA)
+      && (int'(cal_word) < CalWords);
+  assign jet_hit = aligned && is_jet_page && (int'(jet_row_full) < N_ETA)
+      && (int'(jet_word) < JetWords);
+
+  // Byte strobes
+  logic [31:0] byte_mask;
+  logic [31:0] set_bits;
+
+  for (genvar b = 0; b < 4; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{pstrb[b]}};
+  end
+
+  assign set_bits = pwdata & byte_mask;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] mask,
+                                        input logic [31:0] data);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // ARM: the lower slices settle in the setup phase, the upper ones in the
+  // access phase. arm_ahead_low holds ARM - O for the orbit after the setup
+  // edge, O being the orbit counter before it plus its advance at that edge.
+  logic setup;
+  logic [ORBIT_W-1:0] arm_merged;
+  logic [HalfW-1:0] arm_merged_low;
+  logic [HalfW-1:0] arm_merged_high;
+  logic [HalfW:0] arm_ahead_low;
+  logic [HalfW-1:0] arm_orbit_high;
+  logic [HalfW:0] arm_minus_one_low;
+  logic [ORBIT_W-1:0] arm_ahead;
+  logic [ORBIT_W-1:0] arm_minus_one;
+  logic arm_in_future;
+
+  assign setup = psel && !penable;
+  assign arm_merged = merge(arm_orbit, byte_mask, pwdata);
+  assign arm_merged_low = arm_merged[HalfW-1:0];
+  assign arm_merged_high = arm_merged[ORBIT_W-1:HalfW];
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      arm_ahead_low <= {1'b0, arm_merged_low} + {1'b0, ~status.orbit[HalfW-1:0]}
+          + (HalfW + 1)'(!status.orbit_advance);
+      arm_orbit_high <= status.orbit[ORBIT_W-1:HalfW];
+      arm_minus_one_low <= {1'b0, arm_merged_low} - (HalfW + 1)'(1);
+    end
+  end
+
+  assign arm_ahead = {
+    arm_merged_high + ~arm_orbit_high + HalfW'(arm_ahead_low[HalfW]), arm_ahead_low[HalfW-1:0]
+  };
+  assign arm_minus_one = {
+    arm_merged_high - HalfW'(arm_minus_one_low[HalfW]), arm_minus_one_low[HalfW-1:0]
+  };
+
+  // ARM - O after the completing edge must be positive as a signed number
+  always_comb begin
+    if (status.orbit_advance) begin
+      arm_in_future = (!arm_ahead[ORBIT_W-1] && arm_ahead > ORBIT_W'(1))
+          || (arm_ahead == {1'b1, {(ORBIT_W - 1) {1'b0}}});
+    end else begin
+      arm_in_future = !arm_ahead[ORBIT_W-1] && arm_ahead != '0;
+    end
+  end
+
+  // Access phase
+  logic access;
+  logic ram_busy;
+  logic ram_is_jet;
+  logic first_cycle;
+  logic ram_page;
+  logic ram_error;
+  logic ram_start;
+  logic reg_error;
+  logic reg_done;
+  logic reg_write;
+  logic [31:0] reg_rdata;
+  logic [31:0] merged;
+  logic writable;
+
+  assign access = psel && penable;
+  assign first_cycle = access && !ram_busy;
+  assign ram_page = is_cal_page || is_jet_page;
+  assign ram_error = !(cal_hit || jet_hit) || idle_locked || (pwrite && pstrb != 4'hF);
+  assign ram_start = first_cycle && ram_page && !ram_error;
+  assign reg_done = first_cycle && !ram_start;
+  assign reg_write = reg_done && !reg_error && pwrite;
+
+  // Register map, read value and write checks
+  always_comb begin
+    reg_rdata = '0;
+    merged = '0;
+    writable = 1'b0;
+    reg_error = 1'b0;
+    if (ram_page) begin
+      reg_error = 1'b1;
+    end else if (!is_reg_page || !aligned) begin
+      reg_error = 1'b1;
+    end else if (is_lane_cnt) begin
+      reg_rdata = lane_counter[lane_index];
+    end else if (is_thr_idle) begin
+      reg_rdata = thr_read(thr[!live_bank], thr_index);
+      merged = merge(reg_rdata, byte_mask, pwdata);
+      writable = 1'b1;
+      reg_error = pwrite && idle_locked;
+    end else if (is_thr_live) begin
+      reg_rdata = thr_read(thr[live_bank], thr_index);
+    end else if (word >= 10'(WORD_CNT0) && word < 10'(WORD_CNT0 + N_COUNTERS)) begin
+      reg_rdata = counter[word[$clog2(N_COUNTERS)-1:0]];
+    end else begin
+      case (word)
+        10'(WORD_ID): reg_rdata = ID_VALUE;
+        10'(WORD_BUILD): reg_rdata = BuildValue;
+        10'(WORD_CTRL): begin
+          reg_rdata[CTRL_PARITY_TEST] = parity_test;
+          merged = merge(reg_rdata, byte_mask, pwdata);
+          writable = 1'b1;
+        end
+        10'(WORD_STATUS): begin
+          reg_rdata[STATUS_LIVE_BANK] = live_bank;
+          reg_rdata[STATUS_ARM_PENDING] = arm_pending;
+          reg_rdata[STATUS_IDLE_LOCKED] = idle_locked;
+          reg_rdata[STATUS_SYNCED] = status.synced;
+        end
+        10'(WORD_ORBIT_LENGTH): begin
+          reg_rdata[BUNCH_W-1:0] = orbit_length;
+          merged = merge(reg_rdata, byte_mask, pwdata);
+          writable = 1'b1;
+          reg_error = pwrite && merged[BUNCH_W-1:0] < BUNCH_W'(ORBIT_LENGTH_MIN);
+        end
+        10'(WORD_SLOT): begin
+          reg_rdata[ROT_BITS-1:0] = slot;
+          merged = merge(reg_rdata, byte_mask, pwdata);
+          writable = 1'b1;
+          reg_error = pwrite && merged >= 32'(N_ROT);
+        end
+        10'(WORD_BUNCH): reg_rdata[BUNCH_W-1:0] = status.bunch;
+        10'(WORD_ORBIT): reg_rdata = status.orbit;
+        10'(WORD_ARM): begin
+          reg_rdata = arm_orbit;
+          merged = merge(reg_rdata, byte_mask, pwdata);
+          writable = 1'b1;
+          reg_error = pwrite && (idle_locked || !arm_in_future);
+        end
+        10'(WORD_ARM_CANCEL): writable = 1'b1;
+        10'(WORD_IRQ_STATUS): begin
+          reg_rdata[IRQ_W-1:0] = irq_status;
+          writable = 1'b1;
+        end
+        10'(WORD_IRQ_ENABLE): begin
+          reg_rdata[IRQ_W-1:0] = irq_enable;
+          merged = merge(reg_rdata, byte_mask, pwdata);
+          writable = 1'b1;
+        end
+        10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = status.lane_locked;
+        10'(WORD_LANE_FAIL): begin
+          reg_rdata[N_LANES-1:0] = lane_fail_sticky;
+          writable = 1'b1;
+        end
+        10'(WORD_LANE_CRC): begin
+          reg_rdata[N_LANES-1:0] = lane_crc_sticky;
+          writable = 1'b1;
+        end
+        10'(WORD_TIMING): reg_rdata = TimingValue;
+        default: reg_error = 1'b1;
+      endcase
+    end
+    if (pwrite && !writable) reg_error = 1'b1;
+  end
+
+  // Write strobes
+  logic wr_reg_page;
+  logic soft_rst_req;
+  logic cnt_clear;
+
+  assign wr_reg_page = reg_write && is_reg_page;
+  assign soft_rst_req = wr_reg_page && word == 10'(WORD_CTRL) && set_bits[CTRL_SOFT_RESET];
+  assign cnt_clear = wr_reg_page && word == 10'(WORD_CTRL) && set_bits[CTRL_CNT_CLEAR];
+
+  // Soft reset one edge after the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg.soft_rst <= 1'b0;
+    end else begin
+      cfg.soft_rst <= soft_rst_req;
+    end
+  end
+
+  // Configuration state
+  tcj_csr_cfg u_cfg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_rst(cfg.soft_rst),
+      .wr_ctrl(wr_reg_page && word == 10'(WORD_CTRL)),
+      .wr_orbit_length(wr_reg_page && word == 10'(WORD_ORBIT_LENGTH)),
+      .wr_slot(wr_reg_page && word == 10'(WORD_SLOT)),
+      .wr_irq_enable(wr_reg_page && word == 10'(WORD_IRQ_ENABLE)),
+      .wr_thr(wr_reg_page && is_thr_idle),
+      .wr_thr_index(thr_index),
+      .wr_arm(wr_reg_page && word == 10'(WORD_ARM)),
+      .wr_arm_minus_one(arm_minus_one),
+      .wr_cancel(wr_reg_page && word == 10'(WORD_ARM_CANCEL) && set_bits[0]),
+      .wr_data(merged),
+      .orbit(status.orbit),
+      .orbit_advance(status.orbit_advance),
+      .frame_done(cfg.frame_done),
+      .frame_done_bank(cfg.frame_done_bank),
+      .cal_refill_done(cfg.cal_refill_done),
+      .jet_refill_done(cfg.jet_refill_done),
+      .parity_test(parity_test),
+      .orbit_length(orbit_length),
+      .slot(slot),
+      .irq_enable(irq_enable),
+      .thr(thr),
+      .live_bank(live_bank),
+      .arm_pending(arm_pending),
+      .arm_orbit(arm_orbit),
+      .idle_locked(idle_locked),
+      .refill_req(cfg.refill_req),
+      .swap(swap),
+      .unlock(unlock),
+      .lock_end(lock_end)
+  );
+
+  assign cfg.thr = thr;
+  assign cfg.live_bank = live_bank;
+  assign cfg.orbit_length = orbit_length;
+  assign cfg.slot = slot;
+  assign cfg.arm_pending = arm_pending;
+  assign cfg.arm_orbit = arm_orbit;
+  assign cfg.parity_test = parity_test;
+
+  // Counters, sticky bits and interrupt
+  tcj_csr_status u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_fail(status.lane_fail),
+      .lane_crc(status.lane_crc),
+      .cal_parity(status.cal_parity),
+      .jet_parity(status.jet_parity),
+      .marker_err(status.marker_err),
+      .slot_drop(status.slot_drop),
+      .frame_sent(status.frame_sent),
+      .swap(swap),
+      .unlock(lock_end),
+      .cnt_clear(cnt_clear),
+      .clear_irq(wr_reg_page && word == 10'(WORD_IRQ_STATUS)),
+      .clear_lane_fail(wr_reg_page && word == 10'(WORD_LANE_FAIL)),
+      .clear_lane_crc(wr_reg_page && word == 10'(WORD_LANE_CRC)),
+      .clear_bits(set_bits[N_LANES-1:0]),
+      .irq_enable(irq_enable),
+      .counter(counter),
+      .lane_counter(lane_counter),
+      .lane_fail_sticky(lane_fail_sticky),
+      .lane_crc_sticky(lane_crc_sticky),
+      .irq_status(irq_status),
+      .irq(irq)
+  );
+
+  // RAM window requests, answered by the RAM owner
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_busy <= 1'b0;
+    end else if (ram_start) begin
+      ram_busy <= 1'b1;
+    end else if (ram_busy && (ram_is_jet ? jet_ram.ack : cal_ram.ack)) begin
+      ram_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_start) ram_is_jet <= is_jet_page;
+  end
+
+  assign cal_ram.req = rst_n && ram_start && is_cal_page;
+  assign cal_ram.we = pwrite;
+  assign cal_ram.row = cal_row;
+  assign cal_ram.word = cal_word;
+  assign cal_ram.wdata = pwdata;
+
+  assign jet_ram.req = rst_n && ram_start && is_jet_page;
+  assign jet_ram.we = pwrite;
+  assign jet_ram.row = jet_row;
+  assign jet_ram.word = jet_word;
+  assign jet_ram.wdata = pwdata;
+
+  // APB response
+  logic ram_ack;
+  logic [31:0] ram_rdata;
+
+  assign ram_ack   = ram_busy && (ram_is_jet ? jet_ram.ack : cal_ram.ack);
+  assign ram_rdata = ram_is_jet ? jet_ram.rdata : cal_ram.rdata;
+
+  always_comb begin
+    pready  = 1'b0;
+    pslverr = 1'b0;
+    prdata  = '0;
+    if (rst_n && access) begin
+      if (ram_busy) begin
+        pready = ram_ack;
+        if (ram_ack && !pwrite) prdata = ram_rdata;
+      end else if (!ram_start) begin
+        pready  = 1'b1;
+        pslverr = ram_page || reg_error;
+        if (!pwrite && !pslverr) prdata = reg_rdata;
+      end
+    end
+  end
+
+  // Protection bits are not decoded
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_pprot;
+  assign unused_pprot = ^pprot;
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
