@@ -61,18 +61,27 @@ module tcj_rx_lane
 
   // Find word 0 as the only first-word flag in the window
   logic [Depth-1:0] starts;
+  logic seen;
+  logic twice;
   logic found;
   logic [PosW-1:0] found_position;
 
   assign starts = buf_valid & buf_first;
-  assign found  = $onehot(starts);
 
   always_comb begin
+    seen = 1'b0;
+    twice = 1'b0;
     found_position = '0;
     for (int p = 0; p < Depth; p++) begin
-      if (starts[p]) found_position = PosW'(p);
+      if (starts[p]) begin
+        twice = twice || seen;
+        seen = 1'b1;
+        found_position = PosW'(p);
+      end
     end
   end
+
+  assign found = seen && !twice;
 
   // Select the word at the lane's lead
   logic lock_now;
