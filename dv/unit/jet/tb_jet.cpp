@@ -233,7 +233,6 @@ class Bench {
   void add_jet(Event& ev, int ce, int cp, int peak);
   int queue_event(const Event& ev);
   void queue_gap(int cycles);
-  void queue_soft_reset();
   void run_schedule(bool refill);
 };
 
@@ -390,12 +389,6 @@ void Bench::queue_gap(int cycles) {
   for (int i = 0; i < cycles; i++) schedule_.push_back(Cycle{});
 }
 
-void Bench::queue_soft_reset() {
-  Cycle cycle;
-  cycle.soft_reset = true;
-  schedule_.push_back(cycle);
-}
-
 // Drive the queued strips and check every centre at its own cycle
 void Bench::run_schedule(bool refill) {
   long start = cycle_;
@@ -424,6 +417,7 @@ void Bench::run_schedule(bool refill) {
     }
     if (slot.event >= 0) {
       const Event& ev = events_[slot.event];
+      bool dropped = slot.soft_reset;
       int e = slot.strip;
       top_->strip_first = e == 0;
       top_->strip_last = e == kEta - 1;
@@ -439,8 +433,8 @@ void Bench::run_schedule(bool refill) {
       centre.event = slot.event;
       centre.eta = e;
       if (!model_centre(ev, e, thr_[ev.bank], gains_, centre.slots)) errors_++;
-      expect_[sample + kLatency - 1] = centre;
-      if (gains_.bad[ev.bank][e]) expect_flag_[sample + kLatency - 4] = ev.tag;
+      if (!dropped) expect_[sample + kLatency - 1] = centre;
+      if (!dropped && gains_.bad[ev.bank][e]) expect_flag_[sample + kLatency - 4] = ev.tag;
       if (refill && e == kEta - 1) expect_refill_[sample + kHalf + 10] = true;
     } else {
       top_->strip_first = 0;
@@ -496,6 +490,13 @@ int Bench::run() {
     for (int p = 0; p < kPhi; p++) ev.et[7 * kPhi + p] = 2500;
     strip_ring = queue_event(ev);
   }
+  int ring_run = -1;
+  {
+    Event ev = blank("ring above run", 0);
+    for (int p = 0; p < kPhi; p++) ev.et[7 * kPhi + p] = 2600;
+    for (int p = 10; p <= 12; p++) ev.et[6 * kPhi + p] = 2600;
+    ring_run = queue_event(ev);
+  }
   int flat = -1;
   {
     Event ev = blank("equal event", 0);
@@ -548,9 +549,11 @@ int Bench::run() {
   if (seeds_seen_[plateau] != 1) fail("plateau across phi zero must give exactly one seed");
   if (seeds_seen_[strip_ring] != 1) fail("equal strip must give exactly one seed");
   if (seeds_seen_[flat] != 1) fail("equal event must give exactly one seed");
+  if (seeds_seen_[ring_run] != 2) fail("closed ring above a short run must give two seeds");
   if (seeds_seen_[straddle] < 1) fail("jet across phi zero not found");
-  std::printf("  seeds: plateau %d, equal strip %d, equal event %d, straddle %d\n", seeds_seen_[plateau],
-              seeds_seen_[strip_ring], seeds_seen_[flat], seeds_seen_[straddle]);
+  std::printf("  seeds: plateau %d, equal strip %d, ring above run %d, equal event %d, straddle %d\n",
+              seeds_seen_[plateau], seeds_seen_[strip_ring], seeds_seen_[ring_run], seeds_seen_[flat],
+              seeds_seen_[straddle]);
 
   // Random back-to-back events on both banks, with gaps and tie-rich events
   for (int i = 0; i < 24; i++) {
@@ -569,8 +572,8 @@ int Bench::run() {
     Event ev = random_event("cut by reset", 1, 4, false);
     queue_event(ev);
     schedule_.resize(schedule_.size() - kEta / 2);
+    schedule_.back().soft_reset = true;
   }
-  queue_soft_reset();
   queue_event(random_event("after reset", 1, 5, false));
   queue_event(random_event("after reset 2", 0, 5, false));
   run_schedule(false);

@@ -1,11 +1,12 @@
-# Jet finder unit test, one Verilator build per window and granularity
+# Jet finder unit test, one Verilator build per window and granularity.
+# The W11 build also covers N_ETA 64 and the N_PHI 32 build covers N_ETA 16.
 
 JET_TB_DIR := dv/unit/jet
 JET_BUILDS := w7 w9 w11 phi32 phi128
 JET_DEFS_w7 := 32 64 7
 JET_DEFS_w9 := 32 64 9
-JET_DEFS_w11 := 32 64 11
-JET_DEFS_phi32 := 32 32 9
+JET_DEFS_w11 := 64 64 11
+JET_DEFS_phi32 := 16 32 9
 JET_DEFS_phi128 := 32 128 9
 
 JET_SOURCES := \
@@ -31,12 +32,19 @@ JET_SOURCES := \
 	$(JET_TB_DIR)/tb_jet_top.sv
 
 JET_VERILATOR_FLAGS := --cc --exe --build --assert -O2 --build-jobs 2 \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb_jet_top +incdir+rtl
+	--unroll-count 4 --output-split 40000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_jet_top +incdir+rtl
 
 UNIT_TESTS += test-jet
 
+JET_BINARIES := $(foreach b,$(JET_BUILDS),$(BUILD)/jet/$(b)/Vtb_jet_top)
+JET_JOBS ?= 5
+
+# Build every configuration in parallel, then run them in turn
 .PHONY: test-jet $(addprefix test-jet-,$(JET_BUILDS))
-test-jet: $(addprefix test-jet-,$(JET_BUILDS))
+test-jet:
+	@echo "test-jet: building $(words $(JET_BUILDS)) configurations"
+	@$(MAKE) --no-print-directory -j$(JET_JOBS) $(JET_BINARIES)
+	@$(MAKE) --no-print-directory $(addprefix test-jet-,$(JET_BUILDS))
 	@echo "test-jet: all $(words $(JET_BUILDS)) builds passed"
 
 # Build name, then N_ETA, N_PHI and JET_WIN
