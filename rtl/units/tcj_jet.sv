@@ -25,7 +25,9 @@ module tcj_jet
 
   assign clear = !rst_n || cfg.soft_rst;
 
-  // Event select, alternating so that two events can share the running sums
+  // Alternate the event select
+  // Each event owns one of two accumulator sets, so that the last centres of an event
+  // and the first strips of the next one never meet in one running sum.
   logic event_sel;
   strip_ctl_t strip_ctl;
 
@@ -47,7 +49,8 @@ module tcj_jet
     end
   end
 
-  // Strip records by age
+  // Age the strip records
+  // ctl[k] holds the strip that was sampled k cycles ago.
   strip_ctl_t [CTL_DEPTH-1:0] ctl;
 
   always_ff @(posedge clk) begin
@@ -58,7 +61,7 @@ module tcj_jet
     end
   end
 
-  // Tower fields
+  // Split the tower fields
   logic [N_PHI-1:0][CET_W-1:0] et;
   logic [N_PHI-1:0] sat;
 
@@ -69,7 +72,7 @@ module tcj_jet
     end
   end
 
-  // Ring sums of the window and of the annulus outer strips
+  // Sum rings for the window and the outer annulus strips
   lo_t [N_PHI-1:0] ring_lo;
   hi_t [N_PHI-1:0] ring_hi;
   lo_t [N_PHI-1:0] outer_lo;
@@ -93,7 +96,7 @@ module tcj_jet
       .sum_hi(outer_hi)
   );
 
-  // Window and annulus sums over eta
+  // Run the sums over eta
   lo_t [N_PHI-1:0] sum_lo;
   hi_t [N_PHI-1:0] sum_hi;
   lo_t [N_PHI-1:0] annulus_lo;
@@ -113,7 +116,7 @@ module tcj_jet
       .annulus_hi(annulus_hi)
   );
 
-  // Seeds
+  // Find seeds
   logic [N_BANKS-1:0][15:0] seed_thr;
   logic [N_PHI-1:0] seed;
   logic [N_PHI-1:0] window_sat;
@@ -132,7 +135,7 @@ module tcj_jet
       .window_sat(window_sat)
   );
 
-  // Slots and pile-up
+  // Compact slots and subtract pile-up
   logic [N_JET_SLOTS-1:0] slot_valid;
   logic [N_JET_SLOTS-1:0][1:0] slot_offset;
   logic [N_JET_SLOTS-1:0] slot_sat;
@@ -153,7 +156,7 @@ module tcj_jet
       .slot_et(slot_et)
   );
 
-  // Gain row of the centre, read ahead of its bin
+  // Read the gain row ahead of the bin
   logic read_valid;
   logic read_first;
   logic read_last;
@@ -203,7 +206,7 @@ module tcj_jet
       .ram(ram)
   );
 
-  // Calibrated slots
+  // Calibrate the slots
   slot_t [N_JET_SLOTS-1:0] slot;
 
   tcj_jet_cal u_cal (
@@ -218,7 +221,7 @@ module tcj_jet
       .slot(slot)
   );
 
-  // Centre stream
+  // Send the centre stream
   // verilator lint_off UNUSEDSIGNAL
   // The output takes every field but the event select
   strip_ctl_t out_ctl;
@@ -246,7 +249,7 @@ module tcj_jet
 
   assign cand.slot = slot;
 
-  // Gain parity, posted per centre
+  // Post gain parity per centre
   logic gain_valid;
   logic [TAG_W-1:0] gain_tag;
   logic parity_event;

@@ -82,7 +82,7 @@ module tcj_jet_cal
     sat_2 <= sat_1;
   end
 
-  // Finish the reduction and add the low slice
+  // Finish the reduction, add the low slice
   logic [N_JET_SLOTS-1:0][2*LO_W-1:LO_W] sum_3;
   logic [N_JET_SLOTS-1:0][2*LO_W-1:LO_W] carry_3;
   logic [N_JET_SLOTS-1:0] low_carry_3;
@@ -131,7 +131,7 @@ module tcj_jet_cal
     sat_3 <= sat_2;
   end
 
-  // Middle slice, saturation and the output objects
+  // Add the middle slice and saturate
   logic [ETA_BITS-1:0] centre_eta;
   logic edge_window;
 

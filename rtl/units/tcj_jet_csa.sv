@@ -22,7 +22,7 @@ module tcj_jet_csa
       localparam int Prev = csa_rows_after(N_IN, l - 1);
       localparam int Groups = Prev / 3;
 
-      // Full adders on each group of three
+      // Add each group of three
       for (genvar g = 0; g < Groups; g++) begin : g_group
         logic [WIDTH-1:0] a;
         logic [WIDTH-1:0] b;
@@ -35,7 +35,7 @@ module tcj_jet_csa
         assign row[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
       end
 
-      // Pass the rows left over
+      // Pass the leftover rows
       for (genvar r = 0; r < Prev % 3; r++) begin : g_pass
         assign row[2*Groups+r] = g_level[l-1].row[3*Groups+r];
       end

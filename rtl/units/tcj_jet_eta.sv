@@ -44,7 +44,7 @@ module tcj_jet_eta
     return copy.valid && copy.first && (copy.sel == sel);
   endfunction
 
-  // Pair at the annulus sides and the strip delay lines
+  // Form the side pairs and delay lines
   lo_t [PairLine-1:0][N_PHI-1:0] side;
   lo_t [WIN:1][N_PHI-1:0] ring_lo_q;
   hi_t [WIN:1][N_PHI-1:0] ring_hi_q;
@@ -73,7 +73,7 @@ module tcj_jet_eta
     end
   end
 
-  // Side terms, one per accumulator
+  // Form side terms per accumulator
   lo_t  [1:0][N_PHI-1:0] side_term_lo;
   logic [1:0][N_PHI-1:0] side_term_carry;
   hi_t  [1:0][N_PHI-1:0] side_term_hi;
@@ -105,7 +105,7 @@ module tcj_jet_eta
     end
   end
 
-  // Side accumulators
+  // Accumulate the sides
   lo_t  [1:0][N_PHI-1:0] side_acc_lo;
   logic [1:0][N_PHI-1:0] side_acc_carry;
   hi_t  [1:0][N_PHI-1:0] side_acc_hi;
@@ -128,7 +128,8 @@ module tcj_jet_eta
     end
   end
 
-  // Lower outer strip: ring sum plus its own side pair
+  // Widen the lower outer strip
+  // The lower outer strip is rebuilt from its ring sum and side pair to avoid a third delay line.
   lo_t  [N_PHI-1:0] lower_lo;
   logic [N_PHI-1:0] lower_carry;
   hi_t  [N_PHI-1:0] lower_hi;
@@ -140,7 +141,7 @@ module tcj_jet_eta
     end
   end
 
-  // Sides of the centre's event plus the lower outer strip
+  // Add the lower outer strip
   lo_t [N_PHI-1:0] base_lo;
   logic [N_PHI-1:0] base_carry;
   hi_t [N_PHI-1:0] base_hi;
@@ -162,7 +163,8 @@ module tcj_jet_eta
     end
   end
 
-  // Annulus: add the upper outer strip, which arrived one cycle after the window
+  // Add the upper outer strip
+  // The upper outer strip is sampled one cycle after the window, so its ring sum is read directly.
   logic [N_PHI-1:0] annulus_carry;
   logic upper_owned_lo;
   logic upper_owned_hi;
@@ -178,7 +180,7 @@ module tcj_jet_eta
     end
   end
 
-  // Window terms, one per accumulator
+  // Form window terms per accumulator
   lo_t  [1:0][N_PHI-1:0] term_lo;
   logic [1:0][N_PHI-1:0] term_carry;
   hi_t  [1:0][N_PHI-1:0] term_hi;
@@ -214,7 +216,7 @@ module tcj_jet_eta
     end
   end
 
-  // Window accumulators
+  // Accumulate the window
   lo_t  [1:0][N_PHI-1:0] acc_lo;
   logic [1:0][N_PHI-1:0] acc_carry;
   hi_t  [1:0][N_PHI-1:0] acc_hi;
@@ -237,7 +239,7 @@ module tcj_jet_eta
     end
   end
 
-  // Window sum of the centre's event
+  // Select the centre's accumulator
   assign sum_lo = acc_lo[ctl[5+HALF].sel];
   assign sum_hi = acc_hi[ctl[6+HALF].sel];
 

@@ -33,7 +33,7 @@ module tcj_jet_pu
     $error("tcj_jet_pu: pile-up scale does not fit K_W bits");
   end
 
-  // Pile-up scale table
+  // Look up the pile-up scale
   function automatic logic [K_W-1:0] scale_of(input logic [ETA_BITS-1:0] eta);
     logic [K_W-1:0] k;
     k = '0;
@@ -52,7 +52,7 @@ module tcj_jet_pu
     window_sat_q <= window_sat;
   end
 
-  // Compact the low slices, one seed at most per group of four
+  // Compact the low slices
   logic [N_JET_SLOTS-1:0][3:0] pick;
   logic [N_JET_SLOTS-1:0] valid_1;
   logic [N_JET_SLOTS-1:0][1:0] offset_1;
@@ -154,7 +154,7 @@ module tcj_jet_pu
     sat_3 <= sat_2;
   end
 
-  // Finish the reduction and add the low slice
+  // Finish the reduction, add the low slice
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] sum_4;
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] carry_4;
   logic [N_JET_SLOTS-1:0] low_carry_4;
@@ -196,7 +196,7 @@ module tcj_jet_pu
     sat_4 <= sat_3;
   end
 
-  // Middle slice, sign from the top bits, and the clamp at zero
+  // Add the middle slice and clamp
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_clamp
     logic [LO_W-1:0] middle;
     logic middle_carry;

@@ -23,7 +23,7 @@ module tcj_jet_ring
     return (phi + 2 * N_PHI) % N_PHI;
   endfunction
 
-  // Pairs
+  // Add pairs
   logic [N_PHI-1:0][PairW-1:0] pair;
   logic [N_PHI-1:0][CET_W-1:0] et_q;
 
@@ -34,7 +34,7 @@ module tcj_jet_ring
     end
   end
 
-  // Runs of three and four
+  // Add runs of three and four
   logic [N_PHI-1:0][QuadW-1:0] run3;
   logic [N_PHI-1:0][QuadW-1:0] run4;
   logic [N_PHI-1:0][CET_W-1:0] et_qq;
@@ -47,7 +47,7 @@ module tcj_jet_ring
     end
   end
 
-  // Select the two halves of the window from the runs
+  // Pick the window halves
   logic [N_PHI-1:0][QuadW-1:0] first_a;
   logic [N_PHI-1:0][QuadW-1:0] first_b;
   logic [N_PHI-1:0][QuadW-1:0] second_a;
@@ -84,7 +84,7 @@ module tcj_jet_ring
     end
   end
 
-  // Add the halves in skewed 16-bit slices
+  // Add each half in slices
   lo_t [N_PHI-1:0] first_lo;
   logic [N_PHI-1:0] first_carry;
   hi_t [N_PHI-1:0] first_hi;

@@ -37,7 +37,9 @@ module tcj_jet_seed
     return copy.valid && (copy.sel == sel);
   endfunction
 
-  // Pairs, and equal neighbours for the ring closure
+  // Compare pairs and equal neighbours
+  // A closed ring always has its lowest tower below phi h, so only those towers are compared
+  // with the whole strip.
   et_t [N_PHI-1:0] max_2;
   et_t [N_PHI-1:0] et_0;
   logic [N_PHI-1:0] sat_0;
@@ -57,7 +59,7 @@ module tcj_jet_seed
     sat_0 <= sat;
   end
 
-  // Quads, ring closure and ring saturation
+  // Test the ring closure
   et_t  [N_PHI-1:0] max_4;
   et_t  [N_PHI-1:0] max_2_q;
   et_t  [N_PHI-1:0] et_1;
@@ -80,7 +82,7 @@ module tcj_jet_seed
     et_1 <= et_0;
   end
 
-  // Side maxima over offsets -h..-1 and 1..h, and runs of eight
+  // Take the side maxima
   et_t  [N_PHI-1:0] left_max;
   et_t  [N_PHI-1:0] right_max;
   et_t  [N_PHI-1:0] max_8;
@@ -109,7 +111,7 @@ module tcj_jet_seed
     ring_sat_2 <= ring_sat_1;
   end
 
-  // Full-window maximum and the test within the strip
+  // Test within the strip
   et_t [N_PHI-1:0] full_max;
   logic [N_PHI-1:0] own_ok;
   et_t [N_PHI-1:0] et_3;
@@ -133,7 +135,7 @@ module tcj_jet_seed
     ring_sat_3 <= ring_sat_2;
   end
 
-  // Strip lines for the eta window
+  // Delay the strip results
   et_t  [Span-1:1][N_PHI-1:0] full_max_q;
   logic [Span-1:1][N_PHI-1:0] ring_sat_q;
   et_t  [  HALF:1][N_PHI-1:0] et_q;
@@ -154,7 +156,8 @@ module tcj_jet_seed
     end
   end
 
-  // Centre against the strips above and below, of its own event only
+  // Test across the strips
+  // Strips of another event count as zero.
   logic centre_valid;
   logic centre_sel;
   logic [Span-1:0] strip_owned;

@@ -24,7 +24,7 @@ constexpr int kSlotBits = 33;
 constexpr int kBins = 16;
 constexpr int kFlagJetParity = 3;
 
-// Bit access on Verilator wide ports
+// Access bits of wide ports
 template <class Wide>
 void set_bits(Wide& wide, int lsb, int width, uint32_t value) {
   for (int i = 0; i < width; i++) {
@@ -48,7 +48,7 @@ uint32_t get_bits(const Wide& wide, int lsb, int width) {
   return value;
 }
 
-// Model of the specification
+// Model the jet finder
 
 struct Event {
   std::string name;
@@ -97,7 +97,7 @@ int rows_inside(int ce, int half) {
   return high - low + 1;
 }
 
-// Ring closure: every tower of value v has a v at offset -h..-1, and cp is the lowest v
+// Test the ring closure of value v at cp
 bool closure(const Event& ev, int ce, int cp) {
   int v = ev.at(ce, cp);
   int lowest = -1;
@@ -168,7 +168,7 @@ struct Centre {
   std::vector<Slot> slots;
 };
 
-// Seeds of one centre, compacted into slots of four phi positions
+// Compact one centre's seeds into slots
 bool model_centre(const Event& ev, int ce, int thr, const Gains& gains, std::vector<Slot>& slots) {
   bool ok = true;
   slots.assign(kSlots, Slot());
@@ -184,7 +184,7 @@ bool model_centre(const Event& ev, int ce, int thr, const Gains& gains, std::vec
   return ok;
 }
 
-// Stimulus
+// Queue and drive stimulus
 
 struct Cycle {
   int event = -1;
@@ -287,7 +287,7 @@ void Bench::check_outputs() {
     expect_.erase(found);
   }
 
-  // Gain parity posts
+  // Check gain parity posts
   auto flag = expect_flag_.find(cycle_);
   if (flag == expect_flag_.end()) {
     if (top_->flag_valid || top_->jet_parity) fail("parity post where none was expected");
@@ -298,7 +298,7 @@ void Bench::check_outputs() {
     expect_flag_.erase(flag);
   }
 
-  // Refill completion
+  // Check the refill pulse
   bool refill_due = expect_refill_.count(cycle_) != 0;
   if (bool(top_->refill_done) != refill_due) fail("refill done pulse");
   expect_refill_.erase(cycle_);
@@ -459,7 +459,7 @@ void Bench::run_schedule(bool refill) {
 int Bench::run() {
   std::printf("tcj_jet unit test: N_ETA %d N_PHI %d JET_WIN %d, latency %d\n", kEta, kPhi, kWin, kLatency);
 
-  // Reset from random state
+  // Leave reset from a random state
   top_->rst_n = 0;
   top_->seed_thr_0 = thr_[0];
   top_->seed_thr_1 = thr_[1];
@@ -469,7 +469,7 @@ int Bench::run() {
   load_gains();
   std::printf("  loaded gain rows of both banks (%d cycles)\n", int(cycle_));
 
-  // Directed shapes
+  // Queue directed shapes
   int straddle = -1;
   {
     Event ev = blank("straddle", 0);
@@ -555,7 +555,7 @@ int Bench::run() {
               seeds_seen_[plateau], seeds_seen_[strip_ring], seeds_seen_[ring_run], seeds_seen_[flat],
               seeds_seen_[straddle]);
 
-  // Random back-to-back events on both banks, with gaps and tie-rich events
+  // Run random events on both banks, with gaps and many ties
   for (int i = 0; i < 24; i++) {
     int bank = uniform(0, 1);
     bool coarse = uniform(0, 3) == 0;
@@ -566,7 +566,7 @@ int Bench::run() {
   std::printf("  random events: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_,
               errors_);
 
-  // Soft reset in mid-event, then events again at once
+  // Reset in mid-event and restart at once
   queue_event(random_event("before reset", 0, 4, false));
   {
     Event ev = random_event("cut by reset", 1, 4, false);
@@ -579,7 +579,7 @@ int Bench::run() {
   run_schedule(false);
   std::printf("  soft reset: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_, errors_);
 
-  // Refill bank 0 from bank 1 during one event, then run bank 0 on the copied rows
+  // Refill bank 0 from bank 1, then run on the copied rows
   top_->live_bank = 1;
   queue_event(random_event("refill", 1, 6, false));
   run_schedule(true);
