@@ -100,7 +100,7 @@ module tcj_cal
     end
   end
 
-  // Row read, addressed by the incoming strip
+  // Read the row addressed by the incoming strip
   logic [N_PHI-1:0] rd_mask;
   logic [N_BINS-1:0][GAIN_W-1:0] rd_gain;
   logic rd_parity_err;
@@ -123,7 +123,7 @@ module tcj_cal
       .ram(ram)
   );
 
-  // Input register
+  // Register the incoming strip
   logic in_valid;
   logic in_first;
   logic in_last;

@@ -96,7 +96,7 @@ module tcj_csr
   assign jet_hit = aligned && is_jet_page && (int'(jet_row_full) < N_ETA)
       && (int'(jet_word) < JetWords);
 
-  // Byte strobes
+  // Expand the byte strobes
   logic [31:0] byte_mask;
   logic [31:0] set_bits;
 
@@ -179,7 +179,7 @@ module tcj_csr
   assign reg_done = first_cycle && !ram_start;
   assign reg_write = reg_done && !reg_error && pwrite;
 
-  // Register map, read value and write checks
+  // Look up the register, its read value and its write checks
   always_comb begin
     reg_rdata = '0;
     merged = '0;
@@ -261,7 +261,7 @@ module tcj_csr
     if (pwrite && !writable) reg_error = 1'b1;
   end
 
-  // Write strobes
+  // Decode the write strobes
   logic wr_reg_page;
   logic soft_rst_req;
   logic cnt_clear;
@@ -350,7 +350,7 @@ module tcj_csr
       .irq(irq)
   );
 
-  // RAM window requests, answered by the RAM owner
+  // Forward window accesses to the RAM owners
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ram_busy <= 1'b0;
@@ -377,7 +377,7 @@ module tcj_csr
   assign jet_ram.word = jet_word;
   assign jet_ram.wdata = pwdata;
 
-  // APB response
+  // Answer the transfer
   logic ram_ack;
   logic [31:0] ram_rdata;
 

@@ -44,7 +44,7 @@ module tcj_csr_cfg
     output logic lock_end
 );
 
-  // Plain registers
+  // Write the plain registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_test <= 1'b0;
@@ -127,7 +127,7 @@ module tcj_csr_cfg
     end
   end
 
-  // Threshold banks, the idle one written by APB and refilled at unlock
+  // Write the idle thresholds, or refill them at unlock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       thr <= {N_BANKS{THR_RESET}};

@@ -72,7 +72,7 @@ module tcj_csr_status
     end
   end
 
-  // Counters
+  // Count the events
   tcj_csr_cnt #(
       .WIDTH(CNT_W),
       .INC_W(LaneCountW)
@@ -140,7 +140,7 @@ module tcj_csr_status
     );
   end
 
-  // Sticky bits, a new event wins over a clear at the same edge
+  // Set the sticky bits, where a new event wins over a clear at the same edge
   logic [IRQ_W-1:0] irq_set;
 
   assign irq_set[IRQ_LANE] = |lane_fail_q;

@@ -46,7 +46,7 @@ module tcj_lut_banks
 
   typedef logic [RowW-1:0] row_t;
 
-  // APB word in stored form, placed in every slot and masked to one
+  // Place the APB word in stored form in every slot, masked to one
   row_t apb_row;
   row_t apb_mask;
   logic [GainDataW-1:0] apb_gain_data;
@@ -76,7 +76,7 @@ module tcj_lut_banks
   assign unused_apb_bits = ^{ram.row, ram.wdata};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Pending refill write, one cycle behind its read
+  // Write the refill one cycle behind its read
   logic refill_pend;
   logic refill_bank;
   logic [RowAddrW-1:0] refill_row;
@@ -165,7 +165,7 @@ module tcj_lut_banks
 
   assign rd_parity_err = |word_bad;
 
-  // APB response two cycles after the request
+  // Answer APB two cycles after the request
   logic apb_pend;
   logic apb_pend_read;
   logic apb_pend_bank;
