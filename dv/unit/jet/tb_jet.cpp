@@ -209,6 +209,8 @@ class Bench {
   long errors_ = 0;
   long checked_centres_ = 0;
   long checked_seeds_ = 0;
+  long checked_posts_ = 0;
+  long checked_refills_ = 0;
   Gains gains_{};
   int thr_[2] = {320, 96};
   std::vector<Event> events_;
@@ -295,12 +297,14 @@ void Bench::check_outputs() {
     if (!top_->flag_valid || !top_->jet_parity) fail("missing parity post");
     if (top_->flag_tag != uint32_t(flag->second)) fail("parity post tag");
     if (top_->flag_flags != (1u << kFlagJetParity)) fail("parity post flags");
+    checked_posts_++;
     expect_flag_.erase(flag);
   }
 
   // Check the refill pulse
   bool refill_due = expect_refill_.count(cycle_) != 0;
   if (bool(top_->refill_done) != refill_due) fail("refill done pulse");
+  if (refill_due && top_->refill_done) checked_refills_++;
   expect_refill_.erase(cycle_);
 }
 
@@ -593,6 +597,9 @@ int Bench::run() {
   top_->live_bank = 0;
   std::printf("  refill: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_, errors_);
 
+  std::printf("  parity posts %ld, refill pulses %ld\n", checked_posts_, checked_refills_);
+  if (checked_posts_ == 0) fail("no gain parity post was checked");
+  if (checked_refills_ != 1) fail("exactly one refill pulse was expected");
   bool pass = errors_ == 0 && checked_seeds_ > 0;
   std::printf("%s: tcj_jet W%d N_PHI %d N_ETA %d, %ld centres, %ld seeds, %ld errors\n", pass ? "PASS" : "FAIL", kWin,
               kPhi, kEta, checked_centres_, checked_seeds_, errors_);

@@ -31,8 +31,11 @@ JET_SOURCES := \
 	rtl/units/tcj_jet_bind.sv \
 	$(JET_TB_DIR)/tb_jet_top.sv
 
+# Lint runs elsewhere, so the test build keeps only functional warnings
+VERILATOR ?= verilator
 JET_VERILATOR_FLAGS := --cc --exe --build --assert -O2 --build-jobs 2 \
-	--unroll-count 4 --output-split 40000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_jet_top +incdir+rtl
+	--unroll-count 4 --output-split 40000 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb_jet_top +incdir+rtl
 
 UNIT_TESTS += test-jet
 
@@ -52,7 +55,7 @@ define JET_BUILD_RULE
 $(BUILD)/jet/$(1)/Vtb_jet_top: $(JET_SOURCES) $(JET_TB_DIR)/tb_jet.cpp $(JET_TB_DIR)/test.mk
 	@echo "test-jet-$(1): building N_ETA $(2) N_PHI $(3) JET_WIN $(4)"
 	@mkdir -p $(BUILD)/jet/$(1)
-	verilator $(JET_VERILATOR_FLAGS) -Mdir $(BUILD)/jet/$(1) \
+	$(VERILATOR) $(JET_VERILATOR_FLAGS) -Mdir $(BUILD)/jet/$(1) \
 	  +define+TCJ_N_ETA=$(2) +define+TCJ_N_PHI=$(3) +define+TCJ_JET_WIN=$(4) \
 	  -CFLAGS "-O0 -DTB_N_ETA=$(2) -DTB_N_PHI=$(3) -DTB_JET_WIN=$(4)" \
 	  $(JET_SOURCES) $(JET_TB_DIR)/tb_jet.cpp > $(BUILD)/jet/$(1)/build.log 2>&1 \
@@ -60,7 +63,7 @@ $(BUILD)/jet/$(1)/Vtb_jet_top: $(JET_SOURCES) $(JET_TB_DIR)/tb_jet.cpp $(JET_TB_
 
 test-jet-$(1): $(BUILD)/jet/$(1)/Vtb_jet_top
 	@echo "test-jet-$(1): running"
-	$(BUILD)/jet/$(1)/Vtb_jet_top
+	$(BUILD)/jet/$(1)/Vtb_jet_top +verilator+rand+reset+2 +verilator+seed+7
 endef
 
 $(foreach b,$(JET_BUILDS),$(eval $(call JET_BUILD_RULE,$(b),$(word 1,$(JET_DEFS_$(b))),$(word 2,$(JET_DEFS_$(b))),$(word 3,$(JET_DEFS_$(b))))))
