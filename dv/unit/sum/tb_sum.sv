@@ -1,0 +1,346 @@
+// Energy sums testbench
+
+module tb_sum
+  import tcj_pkg::*;
+  import sum_model_pkg::*;
+(
+    input logic clk
+);
+
+  localparam int MaxEvents = 160;
+
+  logic rst_n;
+
+  tcj_cfg_if cfg ();
+  tcj_cal_strip_if strip ();
+  tcj_cand_if #(.N_SLOT(N_JET_SLOTS)) jet ();
+  tcj_sums_if sums ();
+
+  assign cfg.live_bank = 1'b0;
+  assign cfg.orbit_length = '0;
+  assign cfg.slot = '0;
+  assign cfg.arm_pending = 1'b0;
+  assign cfg.arm_orbit = '0;
+  assign cfg.refill_req = 1'b0;
+  assign cfg.parity_test = 1'b0;
+
+  tcj_sum dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.unit),
+      .strip(strip.sink),
+      .jet  (jet.sink),
+      .sums (sums.source)
+  );
+
+  // Planned events and resets
+  event_t events[MaxEvents];
+  int start_cycle[MaxEvents];
+  string kind_of[MaxEvents];
+  int n_events = 0;
+  int soft_reset_cycle[$];
+  int hard_reset_from[$];
+  int hard_reset_to[$];
+  int next_start;
+  thr_t [N_BANKS-1:0] thr_now;
+  sum_gen gen = new;
+
+  function automatic void plan(input string kind, input int gap);
+    event_t ev;
+    gen.fill(kind, ev);
+    ev.tag  = n_events % N_TAGS;
+    ev.bank = int'(gen.below(2));
+    next_start += gap;
+    events[n_events] = ev;
+    start_cycle[n_events] = next_start;
+    kind_of[n_events] = kind;
+    n_events++;
+    next_start += N_ETA;
+  endfunction
+
+  // Stimulus by cycle
+  int cycle = 0;
+  int last_reset = -1;
+
+  function automatic int strip_event_at(input int at);
+    for (int k = 0; k < n_events; k++) begin
+      if (start_cycle[k] > last_reset && at >= start_cycle[k] && at < start_cycle[k] + N_ETA)
+        return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int jet_event_at(input int at);
+    for (int k = 0; k < n_events; k++) begin
+      if (start_cycle[k] > last_reset && at >= start_cycle[k] + JET_LAT
+          && at < start_cycle[k] + JET_LAT + N_ETA) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Expected results
+  typedef struct {
+    int index;
+    result_t result;
+    int due;
+  } pending_t;
+
+  pending_t met_queue[$];
+  pending_t mht_queue[$];
+  int errors = 0;
+  int met_checked = 0;
+  int mht_checked = 0;
+  bit met_seen[MaxEvents];
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("  FAIL cycle %0d: %s", cycle, what);
+  endtask
+
+  // Drive one edge ahead and check what the unit presents at this edge
+  bit in_reset = 1'b1;
+
+  always @(posedge clk) begin
+    int k;
+    int c;
+    pending_t entry;
+
+    // Check the MET group
+    if (sums.met_valid !== 1'b0 && !in_reset) begin
+      if (met_queue.size() == 0) begin
+        fail("unexpected MET group");
+      end else begin
+        entry = met_queue.pop_front();
+        met_seen[entry.index] = 1'b1;
+        met_checked++;
+        if (sums.met_tag !== 3'(entry.result.tag) || sums.et_total !== 24'(entry.result.et_total)
+            || sums.et_sat !== entry.result.et_sat || sums.met !== 16'(entry.result.met)
+            || sums.met_phi !== 10'(entry.result.met_phi)) begin
+          fail($sformatf(
+               "event %0d (%s) MET tag %0d et %0d sat %0d met %0d phi %0d, expected tag %0d et %0d sat %0d met %0d phi %0d",
+               entry.index,
+               kind_of[entry.index],
+               sums.met_tag,
+               sums.et_total,
+               sums.et_sat,
+               sums.met,
+               sums.met_phi,
+               entry.result.tag,
+               entry.result.et_total,
+               entry.result.et_sat,
+               entry.result.met,
+               entry.result.met_phi
+               ));
+        end
+      end
+    end
+
+    // Check the MHT group at its exact edge
+    if (mht_queue.size() != 0 && mht_queue[0].due == cycle) begin
+      entry = mht_queue.pop_front();
+      mht_checked++;
+      if (sums.mht_valid !== 1'b1) begin
+        fail($sformatf("event %0d MHT group missing at its edge", entry.index));
+      end else begin
+        if (!met_seen[entry.index])
+          fail($sformatf("event %0d MHT group before its MET group", entry.index));
+        if (sums.mht_tag !== 3'(entry.result.tag) || sums.ht !== 24'(entry.result.ht)
+            || sums.ht_sat !== entry.result.ht_sat || sums.mht !== 16'(entry.result.mht)
+            || sums.mht_phi !== 10'(entry.result.mht_phi)) begin
+          fail($sformatf(
+               "event %0d (%s) MHT tag %0d ht %0d sat %0d mht %0d phi %0d, expected tag %0d ht %0d sat %0d mht %0d phi %0d",
+               entry.index,
+               kind_of[entry.index],
+               sums.mht_tag,
+               sums.ht,
+               sums.ht_sat,
+               sums.mht,
+               sums.mht_phi,
+               entry.result.tag,
+               entry.result.ht,
+               entry.result.ht_sat,
+               entry.result.mht,
+               entry.result.mht_phi
+               ));
+        end
+      end
+    end else if (sums.mht_valid !== 1'b0 && !in_reset) begin
+      fail("MHT group off its edge");
+    end
+
+    // Results in flight at a reset edge are lost
+    if (last_reset == cycle) begin
+      met_queue.delete();
+      mht_queue.delete();
+    end
+
+    // Resets planned for the next edge
+    in_reset = 1'b0;
+    rst_n <= 1'b1;
+    cfg.soft_rst <= 1'b0;
+    foreach (soft_reset_cycle[i]) begin
+      if (soft_reset_cycle[i] == cycle + 1) begin
+        cfg.soft_rst <= 1'b1;
+        last_reset = cycle + 1;
+      end
+    end
+    foreach (hard_reset_from[i]) begin
+      if (cycle + 1 >= hard_reset_from[i] && cycle + 1 <= hard_reset_to[i]) begin
+        rst_n <= 1'b0;
+        last_reset = cycle + 1;
+      end
+      if (cycle >= hard_reset_from[i] && cycle <= hard_reset_to[i]) in_reset = 1'b1;
+    end
+    // Strip for the next edge
+    k = strip_event_at(cycle + 1);
+    strip.valid <= (k >= 0);
+    strip.first <= 1'bx;
+    strip.last  <= 1'bx;
+    strip.tag   <= 'x;
+    strip.bank  <= 1'bx;
+    strip.eta   <= 'x;
+    strip.tower <= 'x;
+    if (k >= 0) begin
+      c = cycle + 1 - start_cycle[k];
+      strip.first <= (c == 0);
+      strip.last  <= (c == N_ETA - 1);
+      strip.tag   <= TAG_W'(events[k].tag);
+      strip.bank  <= events[k].bank[0];
+      strip.eta   <= ETA_BITS'(c);
+      strip.tower <= gen.towers(events[k], c);
+      if (c == 0) begin
+        entry.index = k;
+        entry.result = sum_ref::expect_sums(events[k], int'(thr_now[events[k].bank].ht_thr));
+        entry.due = start_cycle[k] + N_ETA - 1 + JET_LAT + MHT_LAT;
+        met_queue.push_back(entry);
+        mht_queue.push_back(entry);
+      end
+    end
+
+    // Jet centre for the next edge
+    k = jet_event_at(cycle + 1);
+    jet.valid <= (k >= 0);
+    jet.first <= 1'bx;
+    jet.last <= 1'bx;
+    jet.tag <= 'x;
+    jet.bank <= 1'bx;
+    jet.centre <= 'x;
+    jet.slot <= 'x;
+    if (k >= 0) begin
+      c = cycle + 1 - start_cycle[k] - JET_LAT;
+      jet.first <= (c == 0);
+      jet.last <= (c == N_ETA - 1);
+      jet.tag <= TAG_W'(events[k].tag);
+      jet.bank <= events[k].bank[0];
+      jet.centre <= ETA_BITS'(c);
+      jet.slot <= gen.slots(events[k], c);
+    end
+
+    cycle++;
+  end
+
+  assign cfg.thr = thr_now;
+
+  // Scenario steps: an event shape and the gap before it, or a reset
+  string step_kind[$];
+  int step_gap[$];
+
+  function automatic void add_step(input string kind, input int gap);
+    step_kind.push_back(kind);
+    step_gap.push_back(gap);
+  endfunction
+
+  // Scenario
+  initial begin
+    string kinds[6];
+    kinds = '{"random", "saturated", "half", "sparse", "late_jets", "early_jets"};
+    $display(
+        "tb_sum: N_ETA %0d N_PHI %0d JET_WIN %0d, MHT group %0d edges after the last jet centre",
+        N_ETA, N_PHI, JET_WIN, MHT_LAT);
+    for (int b = 0; b < N_BANKS; b++) begin
+      thr_now[b] = '0;
+    end
+    thr_now[0].ht_thr = 16'd120;
+    thr_now[1].ht_thr = 16'd2500;
+    rst_n = 1'b0;
+    cfg.soft_rst = 1'b0;
+    strip.valid = 1'b0;
+    jet.valid = 1'b0;
+    hard_reset_from.push_back(0);
+    hard_reset_to.push_back(4);
+    next_start = 8;
+
+    // Back-to-back random events from both banks, then directed shapes
+    repeat (40) add_step("random", 0);
+    repeat (2) add_step("saturated", 0);
+    repeat (6) add_step("half", 0);
+    repeat (24) add_step("sparse", 0);
+    add_step("random", 0);
+    repeat (6) begin
+      add_step("late_jets", 0);
+      add_step("early_jets", 0);
+    end
+    add_step("zero", 0);
+    add_step("random", 0);
+
+    // Gaps as after a resync
+    add_step("random", N_ETA + D_MIN);
+    add_step("late_jets", 3);
+    add_step("random", 1);
+
+    // Soft reset in mid-traffic, new events after it
+    repeat (4) add_step("random", 0);
+    add_step("soft_reset", N_ETA + 5);
+    repeat (4) add_step("random", 2);
+
+    // Reset in mid-traffic
+    repeat (3) add_step("late_jets", 0);
+    add_step("reset", 7);
+    foreach (kinds[n]) add_step(kinds[n], 1);
+    add_step("random", 0);
+
+    foreach (step_kind[n]) begin
+      if (step_kind[n] == "soft_reset") begin
+        soft_reset_cycle.push_back(next_start - step_gap[n]);
+      end else if (step_kind[n] == "reset") begin
+        hard_reset_from.push_back(next_start - step_gap[n]);
+        hard_reset_to.push_back(next_start - step_gap[n] + 3);
+      end else begin
+        plan(step_kind[n], step_gap[n]);
+      end
+    end
+
+    runs = next_start + JET_LAT + MHT_LAT + N_ETA + 40;
+    $display("tb_sum: %0d events planned over %0d cycles", n_events, runs);
+    foreach (soft_reset_cycle[i]) $display("tb_sum: soft reset at cycle %0d", soft_reset_cycle[i]);
+    foreach (hard_reset_from[i])
+    $display("tb_sum: reset from cycle %0d to %0d", hard_reset_from[i], hard_reset_to[i]);
+  end
+
+  // Progress and the end of the run
+  int runs;
+
+  always @(posedge clk) begin
+    if (cycle % 1000 == 999) begin
+      $display("tb_sum: cycle %0d, %0d MET and %0d MHT groups checked, %0d errors", cycle,
+               met_checked, mht_checked, errors);
+    end
+    if (cycle == runs) begin
+      if (met_queue.size() != 0 || mht_queue.size() != 0) begin
+        fail($sformatf("%0d MET and %0d MHT groups never came", met_queue.size(), mht_queue.size()
+             ));
+      end
+      if (met_checked < n_events - 12 || mht_checked < n_events - 12)
+        fail("too few results checked");
+      if (errors == 0) begin
+        $display("tb_sum: PASS, %0d MET and %0d MHT groups checked", met_checked, mht_checked);
+        $finish;
+      end else begin
+        $fatal(1, "tb_sum: FAIL, %0d errors", errors);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,45 @@
+# Energy sums unit test, one build per parameter set
+
+UNIT_TESTS += test-sum
+
+SUM_BUILD := $(BUILD)/sum
+SUM_SOURCES := \
+	rtl/tcj_pkg.sv \
+	rtl/if/tcj_cfg_if.sv \
+	rtl/if/tcj_cal_strip_if.sv \
+	rtl/if/tcj_cand_if.sv \
+	rtl/if/tcj_sums_if.sv \
+	rtl/units/tcj_sum_csa.sv \
+	rtl/units/tcj_sum_cpa.sv \
+	rtl/units/tcj_cordic.sv \
+	rtl/units/tcj_sum_met.sv \
+	rtl/units/tcj_sum_mht.sv \
+	rtl/units/tcj_sum.sv \
+	rtl/units/tcj_sum_chk.sv \
+	dv/unit/sum/sum_model_pkg.sv \
+	dv/unit/sum/tb_sum.sv
+
+SUM_MAIN := dv/unit/sum/tb_sum_main.cpp
+
+# Builds and their defines. The small build also has the closest CORDIC
+# entries, N_ETA 16 with the widest jet window.
+SUM_CONFIGS := default phi128 eta16
+SUM_DEFS_default :=
+SUM_DEFS_phi128 := +define+TCJ_N_PHI=128 +define+TCJ_JET_WIN=7
+SUM_DEFS_eta16 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32 +define+TCJ_JET_WIN=11
+
+.PHONY: test-sum
+test-sum: $(foreach c,$(SUM_CONFIGS),$(SUM_BUILD)/$(c)/Vtb_sum)
+	@for c in $(SUM_CONFIGS); do \
+		echo "test-sum: build $$c"; \
+		$(SUM_BUILD)/$$c/Vtb_sum +verilator+rand+reset+2 +verilator+seed+7 || exit 1; \
+	done
+
+# The model runs for well under a second, so the C++ is built without optimisation
+$(SUM_BUILD)/%/Vtb_sum: $(SUM_SOURCES) $(SUM_MAIN) rtl/tcj_trig_tables.svh dv/unit/sum/test.mk
+	mkdir -p $(SUM_BUILD)/$*
+	verilator --cc --exe --build --assert -O1 --build-jobs 2 \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+		--x-assign unique --x-initial unique -Wno-fatal \
+		$(SUM_DEFS_$*) +incdir+rtl --top-module tb_sum --Mdir $(SUM_BUILD)/$* \
+		$(SUM_SOURCES) $(abspath $(SUM_MAIN))

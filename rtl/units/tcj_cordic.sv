@@ -1,0 +1,232 @@
+// Vectoring CORDIC for missing ET and HT
+
+module tcj_cordic
+  import tcj_pkg::*;
+#(
+    parameter int IN_W = 44
+) (
+    input logic clk,
+    input logic clear,
+
+    input logic in_valid,
+    input logic in_kind,
+    input logic [TAG_W-1:0] in_tag,
+    input logic [IN_W-1:0] in_ax,
+    input logic [IN_W-1:0] in_ay,
+    input logic in_xneg,
+    input logic in_yneg,
+    input logic [4:0] in_shift,
+
+    output logic out_valid,
+    output logic out_kind,
+    output logic [TAG_W-1:0] out_tag,
+    output logic [MISS_W-1:0] out_mag,
+    output logic [ANGLE_W-1:0] out_angle
+);
+
+  // Every build carries the tables of all three phi sizes but reads one
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tcj_trig_tables.svh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int NormBits = CORDIC_IN_BITS;
+  localparam int Iter = CORDIC_ITER;
+  localparam int ShiftW = $clog2(IN_W + 1);
+  localparam int DataW = 16;
+  localparam int Stages = Iter + 1;
+  localparam int Last = Iter - 1;
+
+  if (Stages != CORDIC_LAT) begin : g_check_lat
+    $error("tcj_cordic latency %0d differs from CORDIC_LAT", Stages);
+  end
+
+  typedef logic signed [DataW-1:0] data_t;
+
+  logic [Stages-1:0] valid;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[Stages-2:0], in_valid};
+    end
+  end
+
+  // Normalise by the leading bit of both magnitudes
+  logic [IN_W-1:0] both;
+  logic [ShiftW-1:0] bit_length;
+  logic [ShiftW-1:0] norm_shift;
+  logic [NormBits-1:0] ax_norm;
+  logic [NormBits-1:0] ay_norm;
+
+  assign both = in_ax | in_ay;
+
+  always_comb begin
+    bit_length = '0;
+    for (int b = 0; b < IN_W; b++) begin
+      if (both[b]) bit_length = ShiftW'(b + 1);
+    end
+  end
+
+  assign norm_shift = (bit_length > ShiftW'(NormBits)) ? bit_length - ShiftW'(NormBits) : '0;
+  assign ax_norm = NormBits'(in_ax >> norm_shift);
+  assign ay_norm = NormBits'(in_ay >> norm_shift);
+
+  // Stage i holds the vector before iteration i
+  for (genvar i = 0; i <= Last; i++) begin : g_stage
+    logic kind;
+    logic [TAG_W-1:0] tag;
+    logic xneg;
+    logic yneg;
+    logic zero;
+    data_t x;
+    data_t y;
+    data_t z;
+
+    if (i == 0) begin : g_norm
+      logic [ShiftW-1:0] norm;
+      logic [4:0] shift;
+
+      always_ff @(posedge clk) begin
+        if (in_valid) begin
+          kind  <= in_kind;
+          tag   <= in_tag;
+          xneg  <= in_xneg;
+          yneg  <= in_yneg;
+          zero  <= (both == '0);
+          x     <= data_t'(ax_norm);
+          y     <= data_t'(ay_norm);
+          z     <= '0;
+          norm  <= norm_shift;
+          shift <= in_shift;
+        end
+      end
+    end else begin : g_rotate
+      localparam data_t Atan = data_t'(ATAN_T[i-1]);
+      logic right_mode;
+      logic [4:0] right_shift;
+      logic [4:0] left_shift;
+      logic [DataW-1:0] round_bit;
+      logic up;
+      data_t x_step;
+      data_t y_step;
+
+      assign up = !g_stage[i-1].y[DataW-1];
+      assign x_step = g_stage[i-1].x >>> (i - 1);
+      assign y_step = g_stage[i-1].y >>> (i - 1);
+
+      always_ff @(posedge clk) begin
+        if (valid[i-1]) begin
+          kind <= g_stage[i-1].kind;
+          tag  <= g_stage[i-1].tag;
+          xneg <= g_stage[i-1].xneg;
+          yneg <= g_stage[i-1].yneg;
+          zero <= g_stage[i-1].zero;
+          x    <= up ? g_stage[i-1].x + y_step : g_stage[i-1].x - y_step;
+          y    <= up ? g_stage[i-1].y - x_step : g_stage[i-1].y + x_step;
+          z    <= up ? g_stage[i-1].z + Atan : g_stage[i-1].z - Atan;
+        end
+      end
+
+      // Magnitude rounding from the normalising shift: right shift by
+      // shift - norm with a half-LSB offset, or left shift by norm - shift
+      if (i == 1) begin : g_round_setup
+        logic [ShiftW-1:0] out_shift;
+        logic [ShiftW-1:0] norm;
+
+        assign out_shift = ShiftW'(g_stage[0].g_norm.shift);
+        assign norm = g_stage[0].g_norm.norm;
+
+        always_ff @(posedge clk) begin
+          if (valid[0]) begin
+            right_mode  <= norm < out_shift;
+            right_shift <= 5'(out_shift - norm);
+            left_shift  <= 5'(norm - out_shift);
+            if (norm < out_shift && out_shift - norm <= ShiftW'(DataW - 1)) begin
+              round_bit <= DataW'(1) << (out_shift - norm - 1'b1);
+            end else begin
+              round_bit <= '0;
+            end
+          end
+        end
+      end else begin : g_round_carry
+        always_ff @(posedge clk) begin
+          if (valid[i-1]) begin
+            right_mode  <= g_stage[i-1].g_rotate.right_mode;
+            right_shift <= g_stage[i-1].g_rotate.right_shift;
+            left_shift  <= g_stage[i-1].g_rotate.left_shift;
+            round_bit   <= g_stage[i-1].g_rotate.round_bit;
+          end
+        end
+      end
+    end
+  end
+
+  // Last iteration folded into the rounding of magnitude and angle
+  localparam data_t AtanLast = data_t'(ATAN_T[Last]);
+
+  logic last_up;
+  data_t last_step;
+  logic [DataW-1:0] rounded;
+  logic [DataW-1:0] right_value;
+  logic [DataW+15:0] left_value;
+  logic [MISS_W-1:0] magnitude;
+  logic [1:0] quadrant;
+  logic mirror;
+  data_t atan_step;
+  logic [DataW-1:0] angle_base;
+  logic [DataW-1:0] angle_full;
+  logic [ANGLE_W-1:0] angle;
+
+  assign last_up = !g_stage[Last].y[DataW-1];
+  assign last_step = g_stage[Last].y >>> Last;
+
+  // x + (y >> 10) or x - (y >> 10), plus the rounding bit
+  assign rounded = last_up ? g_stage[Last].x + last_step + g_stage[Last].g_rotate.round_bit
+                           : g_stage[Last].x + ~last_step + g_stage[Last].g_rotate.round_bit + 1'b1;
+
+  assign right_value = rounded >> g_stage[Last].g_rotate.right_shift;
+  assign left_value = {16'b0, rounded} << g_stage[Last].g_rotate.left_shift;
+
+  always_comb begin
+    if (g_stage[Last].zero) begin
+      magnitude = '0;
+    end else if (g_stage[Last].g_rotate.right_mode) begin
+      magnitude = right_value;
+    end else if (left_value[DataW+15:MISS_W] != '0) begin
+      magnitude = '1;
+    end else begin
+      magnitude = left_value[MISS_W-1:0];
+    end
+  end
+
+  // Angle + 32 as base +/- z, the base folding the quadrant, the
+  // rounding offset and the last arctangent step
+  assign quadrant = {g_stage[Last].xneg, g_stage[Last].yneg};
+  assign mirror = g_stage[Last].xneg ^ g_stage[Last].yneg;
+  assign atan_step = last_up ? AtanLast : -AtanLast;
+
+  always_comb begin
+    case (quadrant)
+      2'b00:   angle_base = DataW'(32) + atan_step;
+      2'b10:   angle_base = DataW'(32768 + 32) - atan_step;
+      2'b11:   angle_base = DataW'(32768 + 32) + atan_step;
+      default: angle_base = DataW'(32) - atan_step;
+    endcase
+  end
+
+  assign angle_full = mirror ? angle_base - g_stage[Last].z : angle_base + g_stage[Last].z;
+  assign angle = ANGLE_W'(angle_full >> (DataW - ANGLE_W));
+
+  always_ff @(posedge clk) begin
+    if (valid[Last]) begin
+      out_kind  <= g_stage[Last].kind;
+      out_tag   <= g_stage[Last].tag;
+      out_mag   <= magnitude;
+      out_angle <= g_stage[Last].zero ? '0 : angle;
+    end
+  end
+
+  assign out_valid = valid[Stages-1];
+
+endmodule

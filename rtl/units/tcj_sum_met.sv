@@ -1,0 +1,504 @@
+// Total ET and missing ET vector from the strip stream
+
+module tcj_sum_met
+  import tcj_pkg::*;
+#(
+    parameter int VEC_W = 44
+) (
+    input logic clk,
+    input logic clear,
+
+    input logic strip_valid,
+    input logic strip_first,
+    input logic strip_last,
+    input logic [TAG_W-1:0] strip_tag,
+    input cal_tower_t [N_PHI-1:0] strip_tower,
+
+    output logic req_valid,
+    output logic [TAG_W-1:0] req_tag,
+    output logic [VEC_W-1:0] req_ax,
+    output logic [VEC_W-1:0] req_ay,
+    output logic req_xneg,
+    output logic req_yneg,
+    output logic [SUM_ET_W-1:0] et_total,
+    output logic et_sat
+);
+
+  // Every build carries the tables of all three phi sizes but reads one
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tcj_trig_tables.svh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int Quarter = N_PHI / 4;
+  localparam int Half = N_PHI / 2;
+  localparam int FoldW = CET_W + 2;
+  localparam int AccW = FoldW + ETA_BITS;
+  localparam int HiW = AccW - 16;
+  localparam int EtFull = CET_W + PHI_BITS + ETA_BITS;
+  localparam int EtW = (EtFull > SUM_ET_W) ? EtFull : SUM_ET_W + 1;
+  localparam int TableW = 16;
+
+  // First-quadrant table entries by phi
+  function automatic logic [TableW-1:0] cos_entry(input int p);
+    if (N_PHI == 32) return COS_T_32[p%32];
+    if (N_PHI == 64) return COS_T_64[p%64];
+    return COS_T_128[p%128];
+  endfunction
+
+  function automatic logic [TableW-1:0] sin_entry(input int p);
+    if (N_PHI == 32) return SIN_T_32[p%32];
+    if (N_PHI == 64) return SIN_T_64[p%64];
+    return SIN_T_128[p%128];
+  endfunction
+
+  // The column fold is exact only where the tables are mirror images
+  function automatic bit tables_fold();
+    for (int p = 0; p < Quarter; p++) begin
+      if (cos_entry(Half - 1 - p) != -cos_entry(p)) return 1'b0;
+      if (cos_entry(Half + p) != -cos_entry(p)) return 1'b0;
+      if (cos_entry(N_PHI - 1 - p) != cos_entry(p)) return 1'b0;
+      if (sin_entry(Half - 1 - p) != sin_entry(p)) return 1'b0;
+      if (sin_entry(Half + p) != -sin_entry(p)) return 1'b0;
+      if (sin_entry(N_PHI - 1 - p) != -sin_entry(p)) return 1'b0;
+      if (cos_entry(p) [TableW-1] || sin_entry(p) [TableW-1]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  if (N_PHI != 32 && N_PHI != 64 && N_PHI != 128) begin : g_check_phi
+    $error("tcj_sum_met has phi tables for N_PHI 32, 64 and 128 only");
+  end
+  if (!tables_fold()) begin : g_check_fold
+    $error("phi tables are not quadrant symmetric");
+  end
+
+  // Product rows: one per set table bit of each folded column
+  function automatic int row_count(input bit use_sin);
+    int count;
+    logic [TableW-1:0] entry;
+    count = 0;
+    for (int p = 0; p < Quarter; p++) begin
+      entry = use_sin ? sin_entry(p) : cos_entry(p);
+      for (int k = 0; k < TableW; k++) count += int'(entry[k]);
+    end
+    return count;
+  endfunction
+
+  function automatic int row_column(input bit use_sin, input int row);
+    int count;
+    logic [TableW-1:0] entry;
+    count = 0;
+    for (int p = 0; p < Quarter; p++) begin
+      entry = use_sin ? sin_entry(p) : cos_entry(p);
+      for (int k = 0; k < TableW; k++) begin
+        if (entry[k]) begin
+          if (count == row) return p;
+          count++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int row_shift(input bit use_sin, input int row);
+    int count;
+    logic [TableW-1:0] entry;
+    count = 0;
+    for (int p = 0; p < Quarter; p++) begin
+      entry = use_sin ? sin_entry(p) : cos_entry(p);
+      for (int k = 0; k < TableW; k++) begin
+        if (entry[k]) begin
+          if (count == row) return k;
+          count++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  localparam int RowsX = row_count(1'b0);
+  localparam int RowsY = row_count(1'b1);
+
+  // Input strip
+  logic in_valid;
+  logic in_first;
+  logic in_last;
+  logic [TAG_W-1:0] in_tag;
+  logic [N_PHI-1:0][CET_W-1:0] in_et;
+  logic [N_PHI-1:0] in_sat;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= strip_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (strip_valid) begin
+      in_first <= strip_first;
+      in_last  <= strip_last;
+      in_tag   <= strip_tag;
+      for (int p = 0; p < N_PHI; p++) begin
+        in_et[p]  <= strip_tower[p].et;
+        in_sat[p] <= strip_tower[p].sat;
+      end
+    end
+  end
+
+  // Follow the event on the strip markers
+  logic open;
+  logic take;
+  logic close;
+
+  assign take  = in_valid && (in_first || open);
+  assign close = take && in_last;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      open <= 1'b0;
+    end else if (in_valid) begin
+      open <= take && !in_last;
+    end
+  end
+
+  // Total ET in carry-save form
+  logic [N_PHI+1:0][EtW-1:0] et_rows;
+  logic [EtW-1:0] et_sum_next;
+  logic [EtW-1:0] et_carry_next;
+  logic [EtW-1:0] et_sum;
+  logic [EtW-1:0] et_carry;
+  logic sat_seen;
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) et_rows[p] = EtW'(in_et[p]);
+    et_rows[N_PHI]   = in_first ? '0 : et_sum;
+    et_rows[N_PHI+1] = in_first ? '0 : et_carry;
+  end
+
+  tcj_sum_csa #(
+      .N_IN(N_PHI + 2),
+      .W   (EtW)
+  ) u_et_tree (
+      .rows (et_rows),
+      .sum  (et_sum_next),
+      .carry(et_carry_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      et_sum   <= et_sum_next;
+      et_carry <= et_carry_next;
+      sat_seen <= (!in_first && sat_seen) || (|in_sat);
+    end
+  end
+
+  // Fold the four mirrored columns of each first-quadrant phi
+  logic fold_valid;
+  logic fold_first;
+  logic fold_last;
+  logic [Quarter-1:0][CET_W:0] fold_ad;
+  logic [Quarter-1:0][CET_W:0] fold_bc;
+  logic [Quarter-1:0][CET_W:0] fold_amd;
+  logic [Quarter-1:0][CET_W:0] fold_bmc;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      fold_valid <= 1'b0;
+    end else begin
+      fold_valid <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      fold_first <= in_first;
+      fold_last  <= in_last;
+      for (int p = 0; p < Quarter; p++) begin
+        fold_ad[p]  <= {1'b0, in_et[p]} + {1'b0, in_et[N_PHI-1-p]};
+        fold_bc[p]  <= {1'b0, in_et[Half-1-p]} + {1'b0, in_et[Half+p]};
+        fold_amd[p] <= {1'b0, in_et[p]} - {1'b0, in_et[N_PHI-1-p]};
+        fold_bmc[p] <= {1'b0, in_et[Half-1-p]} - {1'b0, in_et[Half+p]};
+      end
+    end
+  end
+
+  // Folded columns for x and y
+  logic col_valid;
+  logic col_first;
+  logic col_last;
+  logic [Quarter-1:0][FoldW-1:0] col_x;
+  logic [Quarter-1:0][FoldW-1:0] col_y;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      col_valid <= 1'b0;
+    end else begin
+      col_valid <= fold_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fold_valid) begin
+      col_first <= fold_first;
+      col_last  <= fold_last;
+      for (int p = 0; p < Quarter; p++) begin
+        col_x[p] <= {1'b0, fold_ad[p]} - {1'b0, fold_bc[p]};
+        col_y[p] <= {fold_amd[p][CET_W], fold_amd[p]} + {fold_bmc[p][CET_W], fold_bmc[p]};
+      end
+    end
+  end
+
+  // Accumulate over the event, low slice first and high slice a cycle later
+  logic lo_valid;
+  logic lo_first;
+  logic lo_last;
+  logic [Quarter-1:0][15:0] lo_x;
+  logic [Quarter-1:0][15:0] lo_y;
+  logic [Quarter-1:0] lo_x_carry;
+  logic [Quarter-1:0] lo_y_carry;
+  logic [Quarter-1:0] lo_x_sign;
+  logic [Quarter-1:0] lo_y_sign;
+  logic [Quarter-1:0][HiW-1:0] hi_x;
+  logic [Quarter-1:0][HiW-1:0] hi_y;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      lo_valid <= 1'b0;
+    end else begin
+      lo_valid <= col_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_valid) begin
+      lo_first <= col_first;
+      lo_last  <= col_last;
+      for (int p = 0; p < Quarter; p++) begin
+        {lo_x_carry[p], lo_x[p]} <= 17'(col_first ? 16'b0 : lo_x[p]) + 17'(col_x[p][15:0]);
+        {lo_y_carry[p], lo_y[p]} <= 17'(col_first ? 16'b0 : lo_y[p]) + 17'(col_y[p][15:0]);
+        lo_x_sign[p] <= col_x[p][FoldW-1];
+        lo_y_sign[p] <= col_y[p][FoldW-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lo_valid) begin
+      for (int p = 0; p < Quarter; p++) begin
+        hi_x[p] <= (lo_first ? '0 : hi_x[p]) + {HiW{lo_x_sign[p]}} + HiW'(lo_x_carry[p]);
+        hi_y[p] <= (lo_first ? '0 : hi_y[p]) + {HiW{lo_y_sign[p]}} + HiW'(lo_y_carry[p]);
+      end
+    end
+  end
+
+  // Constant products of the low slices
+  logic prod_lo_valid;
+  logic prod_hi_valid;
+  logic [RowsX-1:0][VEC_W-1:0] lo_rows_x;
+  logic [RowsY-1:0][VEC_W-1:0] lo_rows_y;
+  logic [VEC_W-1:0] lo_sum_x;
+  logic [VEC_W-1:0] lo_carry_x;
+  logic [VEC_W-1:0] lo_sum_y;
+  logic [VEC_W-1:0] lo_carry_y;
+  logic [VEC_W-1:0] part_sum_x;
+  logic [VEC_W-1:0] part_carry_x;
+  logic [VEC_W-1:0] part_sum_y;
+  logic [VEC_W-1:0] part_carry_y;
+
+  for (genvar r = 0; r < RowsX; r++) begin : g_lo_row_x
+    localparam int Column = row_column(1'b0, r);
+    localparam int Shift = row_shift(1'b0, r);
+    assign lo_rows_x[r] = VEC_W'(lo_x[Column]) << Shift;
+  end
+  for (genvar r = 0; r < RowsY; r++) begin : g_lo_row_y
+    localparam int Column = row_column(1'b1, r);
+    localparam int Shift = row_shift(1'b1, r);
+    assign lo_rows_y[r] = VEC_W'(lo_y[Column]) << Shift;
+  end
+
+  tcj_sum_csa #(
+      .N_IN(RowsX),
+      .W   (VEC_W)
+  ) u_lo_tree_x (
+      .rows (lo_rows_x),
+      .sum  (lo_sum_x),
+      .carry(lo_carry_x)
+  );
+
+  tcj_sum_csa #(
+      .N_IN(RowsY),
+      .W   (VEC_W)
+  ) u_lo_tree_y (
+      .rows (lo_rows_y),
+      .sum  (lo_sum_y),
+      .carry(lo_carry_y)
+  );
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      prod_lo_valid <= 1'b0;
+      prod_hi_valid <= 1'b0;
+    end else begin
+      prod_lo_valid <= lo_valid && lo_last;
+      prod_hi_valid <= prod_lo_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lo_valid && lo_last) begin
+      part_sum_x   <= lo_sum_x;
+      part_carry_x <= lo_carry_x;
+      part_sum_y   <= lo_sum_y;
+      part_carry_y <= lo_carry_y;
+    end
+  end
+
+  // Add the products of the high slices
+  logic [RowsX+1:0][VEC_W-1:0] hi_rows_x;
+  logic [RowsY+1:0][VEC_W-1:0] hi_rows_y;
+  logic [VEC_W-1:0] hi_sum_x;
+  logic [VEC_W-1:0] hi_carry_x;
+  logic [VEC_W-1:0] hi_sum_y;
+  logic [VEC_W-1:0] hi_carry_y;
+  logic [VEC_W-1:0] vec_sum_x;
+  logic [VEC_W-1:0] vec_carry_x;
+  logic [VEC_W-1:0] vec_sum_y;
+  logic [VEC_W-1:0] vec_carry_y;
+
+  for (genvar r = 0; r < RowsX; r++) begin : g_hi_row_x
+    localparam int Column = row_column(1'b0, r);
+    localparam int Shift = 16 + row_shift(1'b0, r);
+    assign hi_rows_x[r] = VEC_W'(signed'(hi_x[Column])) << Shift;
+  end
+  for (genvar r = 0; r < RowsY; r++) begin : g_hi_row_y
+    localparam int Column = row_column(1'b1, r);
+    localparam int Shift = 16 + row_shift(1'b1, r);
+    assign hi_rows_y[r] = VEC_W'(signed'(hi_y[Column])) << Shift;
+  end
+  assign hi_rows_x[RowsX]   = part_sum_x;
+  assign hi_rows_x[RowsX+1] = part_carry_x;
+  assign hi_rows_y[RowsY]   = part_sum_y;
+  assign hi_rows_y[RowsY+1] = part_carry_y;
+
+  tcj_sum_csa #(
+      .N_IN(RowsX + 2),
+      .W   (VEC_W)
+  ) u_hi_tree_x (
+      .rows (hi_rows_x),
+      .sum  (hi_sum_x),
+      .carry(hi_carry_x)
+  );
+
+  tcj_sum_csa #(
+      .N_IN(RowsY + 2),
+      .W   (VEC_W)
+  ) u_hi_tree_y (
+      .rows (hi_rows_y),
+      .sum  (hi_sum_y),
+      .carry(hi_carry_y)
+  );
+
+  always_ff @(posedge clk) begin
+    if (prod_lo_valid) begin
+      vec_sum_x   <= hi_sum_x;
+      vec_carry_x <= hi_carry_x;
+      vec_sum_y   <= hi_sum_y;
+      vec_carry_y <= hi_carry_y;
+    end
+  end
+
+  // Resolve the vectors and the total ET
+  logic x_valid;
+  logic y_valid;
+  logic [VEC_W-1:0] x_value;
+  logic [VEC_W-1:0] x_negated;
+  logic [VEC_W-1:0] y_value;
+  logic [VEC_W-1:0] y_negated;
+  logic et_done;
+  logic [EtW-1:0] et_value;
+  logic [EtW-1:0] et_unused;
+
+  tcj_sum_cpa #(
+      .W(VEC_W)
+  ) u_x_cpa (
+      .clk      (clk),
+      .clear    (clear),
+      .in_valid (prod_hi_valid),
+      .in_sum   (vec_sum_x),
+      .in_carry (vec_carry_x),
+      .out_valid(x_valid),
+      .value    (x_value),
+      .negated  (x_negated)
+  );
+
+  tcj_sum_cpa #(
+      .W(VEC_W)
+  ) u_y_cpa (
+      .clk      (clk),
+      .clear    (clear),
+      .in_valid (prod_hi_valid),
+      .in_sum   (vec_sum_y),
+      .in_carry (vec_carry_y),
+      .out_valid(y_valid),
+      .value    (y_value),
+      .negated  (y_negated)
+  );
+
+  tcj_sum_cpa #(
+      .W(EtW)
+  ) u_et_cpa (
+      .clk      (clk),
+      .clear    (clear),
+      .in_valid (close),
+      .in_sum   (et_sum_next),
+      .in_carry (et_carry_next),
+      .out_valid(et_done),
+      .value    (et_value),
+      .negated  (et_unused)
+  );
+
+  // Hold the event tag and saturation until the vectors resolve
+  logic [TAG_W-1:0] close_tag;
+  logic close_sat;
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      close_tag <= in_tag;
+      close_sat <= (!in_first && sat_seen) || (|in_sat);
+    end
+  end
+
+  // Only the x adder's valid and the positive ET sum are needed
+  logic unused;
+  assign unused = &{1'b0, y_valid, et_done, et_unused};
+
+  // Magnitudes and signs, with the sums negated: X = -sum(c cos)
+  logic x_zero;
+  logic y_zero;
+
+  assign x_zero = (x_value == '0);
+  assign y_zero = (y_value == '0);
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      req_valid <= 1'b0;
+    end else begin
+      req_valid <= x_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_valid) begin
+      req_tag  <= close_tag;
+      req_ax   <= x_value[VEC_W-1] ? x_negated : x_value;
+      req_ay   <= y_value[VEC_W-1] ? y_negated : y_value;
+      req_xneg <= !x_value[VEC_W-1] && !x_zero;
+      req_yneg <= !y_value[VEC_W-1] && !y_zero;
+      et_total <= (et_value[EtW-1:SUM_ET_W] != '0) ? '1 : et_value[SUM_ET_W-1:0];
+      et_sat   <= close_sat || (et_value[EtW-1:SUM_ET_W] != '0);
+    end
+  end
+
+endmodule
