@@ -52,9 +52,8 @@ module tcj_rx
     end
   end
 
-  // Arm lock attempts for the first event that starts at or after a marker
+  // Remember a marker for the first event after a resync, which unlocks every lane
   logic lock_armed;
-  logic try_lock;
   logic unlock;
 
   assign unlock = timing.ev_start && timing.ev_resync;
@@ -62,10 +61,8 @@ module tcj_rx
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.soft_rst) begin
       lock_armed <= 1'b0;
-      try_lock   <= 1'b0;
     end else begin
       lock_armed <= !timing.ev_start && (lock_armed || timing.marker);
-      try_lock   <= timing.ev_start && (lock_armed || timing.marker);
     end
   end
 
@@ -85,11 +82,13 @@ module tcj_rx
         .pin_valid(rx_valid[l]),
         .pin_first(rx_first[l]),
         .pin_crc(rx_crc[l*CrcW+:CrcW]),
+        .marker(timing.marker),
+        .starting(timing.ev_start),
         .unlock(unlock),
+        .armed(lock_armed),
         .reading(reading),
         .first_word(first_word),
         .last_word(last_word),
-        .try_lock(try_lock),
         .word(word[l]),
         .masked(masked[l]),
         .crc_error(crc_error[l]),

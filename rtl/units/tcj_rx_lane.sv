@@ -12,11 +12,13 @@ module tcj_rx_lane
     input logic pin_first,
     input logic [tcj_crc_pkg::CRC_W-1:0] pin_crc,
 
+    input logic marker,
+    input logic starting,
     input logic unlock,
+    input logic armed,
     input logic reading,
     input logic first_word,
     input logic last_word,
-    input logic try_lock,
 
     output lane_word_t word,
     output logic masked,
@@ -30,6 +32,7 @@ module tcj_rx_lane
 
   localparam int Depth = 3;
   localparam int PosW = 2;
+  localparam logic [1:0] LateLead = 2'd0;
 
   typedef enum logic [1:0] {
     UNLOCKED,
@@ -84,6 +87,7 @@ module tcj_rx_lane
   assign found = seen && !twice;
 
   // Select the word at the lane's lead
+  logic try_lock;
   logic lock_now;
   logic [PosW-1:0] read_position;
   lane_word_t read_data;
@@ -116,6 +120,25 @@ module tcj_rx_lane
   end
 
   assign crc_error = delivering && last_word && (crc_next != read_crc);
+
+  // Try to lock on the next event if the lane was not LOCKED at the marker. A failure
+  // read in the marker cycle happened before the marker unless the lane is one word late.
+  logic pending;
+  logic missed_marker;
+
+  assign missed_marker = (state != LOCKED && !lock_now) || (fail && position != LateLead);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      pending  <= 1'b0;
+      try_lock <= 1'b0;
+    end else begin
+      pending <= !starting && (pending || (marker && missed_marker));
+      if (starting) begin
+        try_lock <= unlock ? (armed || marker) : (pending || (marker && missed_marker));
+      end
+    end
+  end
 
   // Update the lane state
   always_ff @(posedge clk) begin

@@ -87,6 +87,7 @@ module tcj_rx_tb;
   int n_reset = 0;
   int n_resync_unlock = 0;
   int n_relock = 0;
+  int n_burst = 0;
   int errors = 0;
   int checks = 0;
 
@@ -105,10 +106,10 @@ module tcj_rx_tb;
   function automatic void put(input int lane, input longint when, input lane_word_t data,
                               input bit first, input bit [15:0] crc);
     if (when < 0 || when >= last_edge) return;
-    pin_data[lane][when] = data;
+    pin_data[lane][when]  = data;
     pin_valid[lane][when] = 1;
     pin_first[lane][when] = first;
-    pin_crc[lane][when] = crc;
+    pin_crc[lane][when]   = crc;
   endfunction
 
   // Build the schedule and the lane traffic
@@ -122,24 +123,25 @@ module tcj_rx_tb;
     event_t ev;
     int fault;
     int j;
+    bit burst;
 
     last_edge = Edges;
     foreach (pin_data[l]) begin
-      pin_data[l] = new[Edges];
+      pin_data[l]  = new[Edges];
       pin_valid[l] = new[Edges];
       pin_first[l] = new[Edges];
-      pin_crc[l] = new[Edges];
+      pin_crc[l]   = new[Edges];
       for (int t = 0; t < Edges; t++) begin
         pin_data[l][t] = {$urandom, $urandom};
-        pin_crc[l][t] = 16'($urandom);
+        pin_crc[l][t]  = 16'($urandom);
       end
       lead[l] = $urandom_range(2) - 1;
       hold[l] = 0;
     end
-    start_at = new[Edges];
+    start_at  = new[Edges];
     marker_at = new[Edges];
-    soft_at = new[Edges];
-    reset_at = new[Edges];
+    soft_at   = new[Edges];
+    reset_at  = new[Edges];
     foreach (start_at[t]) start_at[t] = -1;
     words = new[N_ETA];
 
@@ -150,7 +152,7 @@ module tcj_rx_tb;
       ev.tag = k % N_TAGS;
       ev.bank = 1'($urandom);
       ev.resync = 0;
-      if (k > 0 && $urandom_range(99) < 4) begin
+      if (k > 0 && $urandom_range(99) < 6) begin
         // A drain gap as after a resync
         ev.ek = ek + D_MIN + $urandom_range(2, N_ETA);
         ev.resync = $urandom_range(1);
@@ -160,12 +162,24 @@ module tcj_rx_tb;
       start_at[ek+1] = k;
 
       // Markers: between events, with the event start, or inside the previous event
-      if (k == 3 || $urandom_range(99) < 22) begin
-        case ($urandom_range(2))
+      if (k == 3 || $urandom_range(99) < 22 || (ev.resync && $urandom_range(1))) begin
+        case ($urandom_range(
+            3
+        ))
           0: marker_at[ek] = 1;
           1: marker_at[ek-$urandom_range(1, 4)] = 1;
+          2: marker_at[ek+$urandom_range(1, 3)] = 1;
           default: marker_at[ek-$urandom_range(5, N_ETA-1)] = 1;
         endcase
+      end
+
+      // Every lane drops a word after locking on an event whose word 0 coincides
+      // with the next marker
+      burst = (k % 50 == 25);
+      if (burst) begin
+        marker_at[ek-3] = 1;
+        marker_at[ek+1] = 1;
+        n_burst++;
       end
 
       // Lane words with slips, protocol faults and CRC faults
@@ -194,8 +208,12 @@ module tcj_rx_tb;
           at = ek + w + lead[l];
           put(l, at, words[w], w == 0, (w == N_ETA - 1) ? crc : 16'($urandom));
         end
-        j = $urandom_range(N_ETA - 1);
+        j  = $urandom_range(N_ETA - 1);
         at = ek + j + lead[l];
+        if (burst) begin
+          at = ek + N_ETA / 2 + lead[l];
+          fault = 0;
+        end
         if (at >= 0 && at < Edges) begin
           if (fault < 6) begin
             pin_valid[l][at] = 0;
@@ -222,13 +240,13 @@ module tcj_rx_tb;
 
     // Soft resets, some on an event start, and hard resets
     for (int r = 0; r < 8; r++) begin
-      at = events[$urandom_range(40, events.size() - 20)].ek + $urandom_range(N_ETA + 4);
-      if (r % 3 == 0) at = events[$urandom_range(40, events.size() - 20)].ek + 1;
+      at = events[$urandom_range(40, events.size()-20)].ek + $urandom_range(N_ETA + 4);
+      if (r % 3 == 0) at = events[$urandom_range(40, events.size()-20)].ek + 1;
       soft_at[at] = 1;
       if (at >= 1 && start_at[at+1] >= 0) start_at[at+1] = -1;
     end
     for (int r = 0; r < 3; r++) begin
-      at = events[$urandom_range(40, events.size() - 20)].ek + $urandom_range(N_ETA);
+      at = events[$urandom_range(40, events.size()-20)].ek + $urandom_range(N_ETA);
       for (int c = 0; c < r + 1; c++) reset_at[at+c] = 1;
     end
     for (int t = 0; t < 3; t++) reset_at[t] = 1;
@@ -244,9 +262,11 @@ module tcj_rx_tb;
   lane_state_e state[N_LANES];
   int lane_lead[N_LANES];
   bit [15:0] lane_crc[N_LANES];
+  longint fail_pin[N_LANES];
+  bit pending[N_LANES];
+  bit try_lock[N_LANES];
   bit armed;
   int current;
-  bit try_lock;
   bit lane_flag;
   bit crc_flag;
 
@@ -266,10 +286,9 @@ module tcj_rx_tb;
     exp_index[t] = j;
     if (j == 0) begin
       lane_flag = 0;
-      crc_flag = 0;
-      if (try_lock) begin
-        for (int l = 0; l < N_LANES; l++) begin
-          if (state[l] == LOCKED) continue;
+      crc_flag  = 0;
+      for (int l = 0; l < N_LANES; l++) begin
+        if (try_lock[l] && state[l] != LOCKED) begin
           found = 0;
           found_lead = 0;
           for (int d = -1; d <= 1; d++) begin
@@ -299,6 +318,7 @@ module tcj_rx_tb;
       ok = pin_valid[l][at] && (pin_first[l][at] == (j == 0));
       if (!ok) begin
         state[l] = FAILED;
+        fail_pin[l] = at;
         lane_flag = 1;
         if (!quiet) exp_fail[t+1][l] = 1;
         n_fail++;
@@ -308,11 +328,12 @@ module tcj_rx_tb;
       lane_crc[l] = crc_word((j == 0) ? 16'hFFFF : lane_crc[l], pin_data[l][at]);
       if (j == N_ETA - 1 && lane_crc[l] != pin_crc[l][at]) begin
         state[l] = FAILED;
+        fail_pin[l] = at;
         crc_flag = 1;
         n_crc_flag++;
         if (!quiet) begin
           exp_fail[t+1][l] = 1;
-          exp_crc[t+1][l] = 1;
+          exp_crc[t+1][l]  = 1;
         end
       end
     end
@@ -339,33 +360,49 @@ module tcj_rx_tb;
     locked_after = new[Edges + 2];
     foreach (exp_event[t]) begin
       exp_event[t] = -1;
-      exp_post[t] = -1;
+      exp_post[t]  = -1;
     end
-    foreach (state[l]) state[l] = UNLOCKED;
-    armed = 0;
+    foreach (state[l]) begin
+      state[l] = UNLOCKED;
+      pending[l] = 0;
+      try_lock[l] = 0;
+    end
+    armed   = 0;
     current = -1;
-    try_lock = 0;
 
     for (longint t = 0; t < Edges; t++) begin
       // Word of the running event, read in the cycle before this edge
       if (current >= 0) model_word(t);
 
-      // Marker and event start sampled at this edge
-      if (t > 0 && marker_at[t-1]) armed = 1;
+      // A marker at edge m arms every lane that was not LOCKED at m, by the pin edge of
+      // its failure. The first event after a resync is armed by any marker since the last
+      // event start, because every lane is unlocked for it.
+      if (t > 0 && marker_at[t-1]) begin
+        armed = 1;
+        foreach (state[l]) begin
+          if (state[l] == UNLOCKED || (state[l] == FAILED && fail_pin[l] < t - 1)) pending[l] = 1;
+        end
+      end
       if (start_at[t] >= 0) begin
         if (events[start_at[t]].resync) begin
           foreach (state[l]) state[l] = UNLOCKED;
           n_resync_unlock++;
         end
-        try_lock = armed;
-        armed = 0;
+        foreach (state[l]) begin
+          try_lock[l] = events[start_at[t]].resync ? armed : pending[l];
+          pending[l]  = 0;
+        end
+        armed   = 0;
         current = start_at[t];
       end
 
       // Resets
       if (soft_at[t] || reset_at[t]) begin
-        foreach (state[l]) state[l] = UNLOCKED;
-        armed = 0;
+        foreach (state[l]) begin
+          state[l]   = UNLOCKED;
+          pending[l] = 0;
+        end
+        armed   = 0;
         current = -1;
         if (soft_at[t]) n_soft++;
         if (reset_at[t] && t > 0 && !reset_at[t-1]) n_reset++;
@@ -380,7 +417,8 @@ module tcj_rx_tb;
     checks++;
     if (seen != want) begin
       errors++;
-      if (errors <= 20) $display("  FAIL edge %0d: %s: seen %0h, expected %0h", t, what, seen, want);
+      if (errors <= 20)
+        $display("  FAIL edge %0d: %s: seen %0h, expected %0h", t, what, seen, want);
     end
   endtask
 
@@ -447,8 +485,8 @@ module tcj_rx_tb;
 
     $display("summary: locks at lead -1/0/+1: %0d/%0d/%0d, relocks after failure %0d", n_lock[0],
              n_lock[1], n_lock[2], n_relock);
-    $display("summary: %0d slips, %0d out-of-window stretches, %0d valid drops", n_slip,
-             n_out_of_window, n_valid_drop);
+    $display("summary: %0d slips, %0d out-of-window stretches, %0d valid drops, %0d marker bursts",
+             n_slip, n_out_of_window, n_valid_drop, n_burst);
     $display("summary: %0d missing and %0d extra first flags, %0d CRC faults injected",
              n_first_missing, n_first_extra, n_crc_bad);
     $display("summary: %0d lane failures, %0d CRC flags, %0d soft resets, %0d resets, %0d resyncs",
