@@ -635,7 +635,8 @@ Registers
 
 The APB4 slave runs on ``clk``. Addresses are byte addresses of 32-bit
 registers. Register accesses complete with no wait state. RAM window accesses
-insert one to three wait states. ``pprot`` is ignored. For registers, pstrb
+insert two wait states, except one that is refused, which completes with no
+wait state. ``pprot`` is ignored. For registers, pstrb
 selects the bytes written.
 
 PSLVERR answers, with no other effect:
@@ -877,8 +878,9 @@ clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge is
 still refused. Each armed update therefore builds on the one before.
 
 Writing 1 to ARM_CANCEL while ARM_PENDING is set clears the arm and the lock
-at once, and the idle bank keeps what you wrote. After the swap, a cancel has
-no effect. The bank pointer, a pending arm and the lock survive a soft reset.
+at once, sets IRQ_STATUS.UNLOCK, and the idle bank keeps what you wrote. After
+the swap, a cancel has no effect. A cancel that completes at the swap edge
+itself is too late, and the swap happens. The bank pointer, a pending arm and the lock survive a soft reset.
 A soft reset during the lock restarts the copy with the next event on the live
 bank, and the lock ends with that event's frame.
 
@@ -914,6 +916,10 @@ Requests that meet
      - the access is served normally
    * - two register writes to the same address
      - APB serialises them, the later one wins
+   * - a counted event and CTRL.CNT_CLEAR at the same edge
+     - the clear wins, so that event is not counted
+   * - a status event and a W1C clear of its bit at the same edge
+     - the event wins, so the bit stays set
 
 Features not in this release
 ----------------------------
