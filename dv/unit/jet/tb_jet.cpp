@@ -501,6 +501,14 @@ int Bench::run() {
     for (int p = 10; p <= 12; p++) ev.et[6 * kPhi + p] = 2600;
     ring_run = queue_event(ev);
   }
+  int threshold = -1;
+  {
+    Event ev = blank("threshold", 0);
+    ev.et[5 * kPhi + 10] = thr_[0];
+    ev.et[(kEta / 2) * kPhi + 20] = thr_[0] - 1;
+    ev.et[(kEta - 3) * kPhi + 3] = thr_[0] + 1;
+    threshold = queue_event(ev);
+  }
   int flat = -1;
   {
     Event ev = blank("equal event", 0);
@@ -554,6 +562,7 @@ int Bench::run() {
   if (seeds_seen_[strip_ring] != 1) fail("equal strip must give exactly one seed");
   if (seeds_seen_[flat] != 1) fail("equal event must give exactly one seed");
   if (seeds_seen_[ring_run] != 2) fail("closed ring above a short run must give two seeds");
+  if (seeds_seen_[threshold] != 2) fail("towers at and above the threshold must seed, one below must not");
   if (seeds_seen_[straddle] < 1) fail("jet across phi zero not found");
   std::printf("  seeds: plateau %d, equal strip %d, ring above run %d, equal event %d, straddle %d\n",
               seeds_seen_[plateau], seeds_seen_[strip_ring], seeds_seen_[ring_run], seeds_seen_[flat],
