@@ -352,7 +352,8 @@ The calibrated tower has
 A masked tower is zero in every field. A row whose stored parity does not
 match gives unity gain (512) and no mask to every tower of that strip, sets
 FLAG_CAL_PARITY on the event, counts in CNT_CAL_PARITY once per strip and sets
-IRQ_STATUS.CAL_PARITY.
+IRQ_STATUS.CAL_PARITY. Every strip reads its row, so a bad row flags every
+event that uses its bank.
 
 Windows and the tie rule
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -370,8 +371,11 @@ tower of its window.
 One exception closes a ring of equal towers. Where every tower of value v in
 strip ce has another tower of value v at an offset in [−h, −1], the tower of
 value v with the lowest phi in that strip treats its ties at negative offsets
-in its own strip as beaten. A plateau of equal towers therefore yields exactly
-one seed, also across phi zero.
+in its own strip as beaten. A plateau of equal towers that fits in one window
+therefore yields exactly one seed, also across phi zero. A larger plateau can
+give more than one, because each seed is only compared within its own window
+(for example, a full ring of equal towers at eta 7 and a run of the same value
+at eta 6, phi 10 to 12, give seeds at (6, 10) and (7, 0) with W = 9).
 
 Jet finder
 ~~~~~~~~~~
@@ -408,7 +412,7 @@ IRQ_STATUS.JET_PARITY.
    * - quality[0]
      - a saturated tower in the window
    * - quality[1]
-     - the window crosses an eta edge
+     - the W × W window crosses an eta edge
    * - quality[2]
      - 0
 
@@ -418,7 +422,8 @@ e/γ and tau clusterer
 Seeds use half-width 1 (3 × 3) and threshold EG_SEED_THR. Every seed gives a
 tau candidate and, when it passes the e/γ cuts, an e/γ candidate.
 
-The e/γ cluster holds the seed, each other tower of the 3 × 3 window with ET
+A threshold of zero admits every tower, zero towers included. The e/γ
+cluster holds the seed, each other tower of the 3 × 3 window with ET
 at least EG_CLUS_THR, and each tower at (ce, cp ± 2) with ET at least
 EG_CLUS_THR whose neighbour (ce, cp ± 1) is in the cluster. E_eg is the sum of
 the cluster. I_eg is the sum over the 5 × 5 window around the seed less E_eg.
@@ -459,7 +464,7 @@ field or any tower is saturated.
 HT is the sum of the ET of every jet of the event (every seed, not only the
 top N_JET) with ET at least HT_THR, in 0.25 GeV, reported as min(2^24 − 1,
 sum). FLAG_HT_SAT is set when the sum exceeds the field or any of these jets
-is saturated.
+has its saturation quality bit set.
 
 The per-phi tables are COS_T[p] = round(2^15 · cos(φ_p) / K_C) and SIN_T[p] =
 round(2^15 · sin(φ_p) / K_C), with φ_p = (p + 0.5) · 2π / N_PHI and the CORDIC
