@@ -1,0 +1,313 @@
+// e/gamma and tau clusterer testbench
+
+module tb_egc
+  import tcj_pkg::*;
+  import egc_model_pkg::*;
+(
+    input logic clk
+);
+
+  localparam int MaxEvents = 160;
+
+  logic rst_n;
+
+  tcj_cfg_if cfg ();
+  tcj_cal_strip_if strip ();
+  tcj_cand_if #(.N_SLOT(N_EG_SLOTS)) eg ();
+  tcj_cand_if #(.N_SLOT(N_TAU_SLOTS)) tau ();
+
+  assign cfg.live_bank = 1'b0;
+  assign cfg.orbit_length = '0;
+  assign cfg.slot = '0;
+  assign cfg.arm_pending = 1'b0;
+  assign cfg.arm_orbit = '0;
+  assign cfg.refill_req = 1'b0;
+  assign cfg.parity_test = 1'b0;
+
+  tcj_egc dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.unit),
+      .strip(strip.sink),
+      .eg   (eg.source),
+      .tau  (tau.source)
+  );
+
+  // Planned events and resets
+  event_t events[MaxEvents];
+  int start_cycle[MaxEvents];
+  string kind_of[MaxEvents];
+  int n_events = 0;
+  int soft_reset_cycle[$];
+  int hard_reset_from[$];
+  int hard_reset_to[$];
+  int next_start;
+  thr_t [N_BANKS-1:0] thr_now;
+  egc_gen gen = new;
+
+  assign cfg.thr = thr_now;
+
+  function automatic void plan(input string kind, input int gap);
+    event_t ev;
+    int bank;
+    bank = gen.below(2);
+    gen.fill(kind, thr_now[bank], ev);
+    ev.tag  = n_events % N_TAGS;
+    ev.bank = bank;
+    next_start += gap;
+    events[n_events] = ev;
+    start_cycle[n_events] = next_start;
+    kind_of[n_events] = kind;
+    n_events++;
+    next_start += N_ETA;
+  endfunction
+
+  function automatic int strip_event_at(input int at, input int last_reset);
+    for (int k = 0; k < n_events; k++) begin
+      if (start_cycle[k] > last_reset && at >= start_cycle[k] && at < start_cycle[k] + N_ETA)
+        return k;
+    end
+    return -1;
+  endfunction
+
+  // Expected centres, due at the strip edge plus the latency
+  typedef struct {
+    int index;
+    int centre;
+    int due;
+    slot_t [N_EG_SLOTS-1:0] eg;
+    slot_t [N_TAU_SLOTS-1:0] tau;
+  } pending_t;
+
+  pending_t queue[$];
+  int cycle = 0;
+  int last_reset = -1;
+  int errors = 0;
+  int centres_checked = 0;
+  int eg_seen = 0;
+  int tau_seen = 0;
+  int iso_seen = 0;
+  bit in_reset = 1'b1;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= 20) $display("  FAIL cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void expect_event(input int k);
+    pending_t   entry;
+    eg_slots_t  eg_exp;
+    tau_slots_t tau_exp;
+    for (int c = 0; c < N_ETA; c++) begin
+      egc_ref::centre(events[k], thr_now[events[k].bank], c, eg_exp, tau_exp);
+      entry.index = k;
+      entry.centre = c;
+      entry.due = start_cycle[k] + c + EGC_LAT;
+      for (int j = 0; j < N_EG_SLOTS; j++) begin
+        entry.eg[j]  = eg_exp[j];
+        entry.tau[j] = tau_exp[j];
+      end
+      queue.push_back(entry);
+    end
+  endfunction
+
+  function automatic void check_list(input string name, input pending_t entry,
+                                     input slot_t [N_EG_SLOTS-1:0] got,
+                                     input slot_t [N_EG_SLOTS-1:0] want);
+    for (int j = 0; j < N_EG_SLOTS; j++) begin
+      if (got[j] !== want[j]) begin
+        fail($sformatf(
+             "event %0d (%s) centre %0d %s slot %0d: got v%0d et %0d phi %0d q%b, expected v%0d et %0d phi %0d q%b",
+             entry.index,
+             kind_of[entry.index],
+             entry.centre,
+             name,
+             j,
+             got[j].valid,
+             got[j].obj.et,
+             got[j].obj.phi,
+             got[j].obj.quality,
+             want[j].valid,
+             want[j].obj.et,
+             want[j].obj.phi,
+             want[j].obj.quality
+             ));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int k;
+    int c;
+    pending_t entry;
+
+    // Check the centre due at this edge
+    if (queue.size() != 0 && queue[0].due == cycle) begin
+      entry = queue.pop_front();
+      centres_checked++;
+      if (eg.valid !== 1'b1 || tau.valid !== 1'b1) begin
+        fail($sformatf("event %0d centre %0d missing", entry.index, entry.centre));
+      end else begin
+        if (eg.first !== (entry.centre == 0) || eg.last !== (entry.centre == N_ETA - 1)
+            || eg.centre !== ETA_BITS'(entry.centre) || eg.tag !== TAG_W'(events[entry.index].tag)
+            || eg.bank !== events[entry.index].bank[0] || tau.first !== eg.first
+            || tau.last !== eg.last || tau.centre !== eg.centre || tau.tag !== eg.tag
+            || tau.bank !== eg.bank) begin
+          fail($sformatf("event %0d centre %0d markers", entry.index, entry.centre));
+        end
+        check_list("e/gamma", entry, eg.slot, entry.eg);
+        check_list("tau", entry, tau.slot, entry.tau);
+        for (int j = 0; j < N_EG_SLOTS; j++) begin
+          eg_seen += int'(entry.eg[j].valid);
+          tau_seen += int'(entry.tau[j].valid);
+          iso_seen += int'(entry.tau[j].valid && entry.tau[j].obj.quality[0]);
+        end
+      end
+    end else if ((eg.valid !== 1'b0 || tau.valid !== 1'b0) && !in_reset) begin
+      fail("centre off its edge");
+    end
+
+    // Centres in flight at a reset edge are lost
+    if (last_reset == cycle) queue.delete();
+
+    // Resets planned for the next edge
+    in_reset = 1'b0;
+    rst_n <= 1'b1;
+    cfg.soft_rst <= 1'b0;
+    foreach (soft_reset_cycle[i]) begin
+      if (soft_reset_cycle[i] == cycle + 1) begin
+        cfg.soft_rst <= 1'b1;
+        last_reset = cycle + 1;
+      end
+    end
+    foreach (hard_reset_from[i]) begin
+      if (cycle + 1 >= hard_reset_from[i] && cycle + 1 <= hard_reset_to[i]) begin
+        rst_n <= 1'b0;
+        last_reset = cycle + 1;
+      end
+      if (cycle >= hard_reset_from[i] && cycle <= hard_reset_to[i]) in_reset = 1'b1;
+    end
+
+    // Strip for the next edge
+    k = strip_event_at(cycle + 1, last_reset);
+    strip.valid <= (k >= 0);
+    strip.first <= 1'bx;
+    strip.last  <= 1'bx;
+    strip.tag   <= 'x;
+    strip.bank  <= 1'bx;
+    strip.eta   <= 'x;
+    strip.tower <= 'x;
+    if (k >= 0) begin
+      c = cycle + 1 - start_cycle[k];
+      strip.first <= (c == 0);
+      strip.last  <= (c == N_ETA - 1);
+      strip.tag   <= TAG_W'(events[k].tag);
+      strip.bank  <= events[k].bank[0];
+      strip.eta   <= ETA_BITS'(c);
+      strip.tower <= gen.towers(events[k], c);
+      if (c == 0) expect_event(k);
+    end
+
+    cycle++;
+  end
+
+  // Scenario steps: an event shape and the gap before it, or a reset
+  string step_kind[$];
+  int step_gap[$];
+  int runs;
+
+  function automatic void add_step(input string kind, input int gap);
+    step_kind.push_back(kind);
+    step_gap.push_back(gap);
+  endfunction
+
+  initial begin
+    $display("tb_egc: N_ETA %0d N_PHI %0d, centres %0d edges after their strip", N_ETA, N_PHI,
+             EGC_LAT);
+
+    // Reset thresholds in bank 0, tighter cuts in bank 1
+    thr_now[0] = '0;
+    thr_now[0].eg_seed_thr = 16'd128;
+    thr_now[0].eg_clus_thr = 16'd32;
+    thr_now[0].eg_hoe_max = 3'd2;
+    thr_now[0].eg_shape_en = 1'b0;
+    thr_now[0].eg_iso_base = 16'd256;
+    thr_now[0].eg_iso_slope = 8'd26;
+    thr_now[0].tau_clus_thr = 16'd32;
+    thr_now[0].tau_iso_base = 16'd512;
+    thr_now[0].tau_iso_slope = 8'd26;
+    thr_now[1] = thr_now[0];
+    thr_now[1].eg_seed_thr = 16'd1500;
+    thr_now[1].eg_clus_thr = 16'd400;
+    thr_now[1].eg_hoe_max = 3'd1;
+    thr_now[1].eg_shape_en = 1'b1;
+    thr_now[1].eg_iso_base = 16'd40;
+    thr_now[1].eg_iso_slope = 8'd255;
+    thr_now[1].tau_clus_thr = 16'd250;
+    thr_now[1].tau_iso_base = 16'd0;
+    thr_now[1].tau_iso_slope = 8'd77;
+
+    rst_n = 1'b0;
+    cfg.soft_rst = 1'b0;
+    strip.valid = 1'b0;
+    hard_reset_from.push_back(0);
+    hard_reset_to.push_back(4);
+    next_start = 8;
+
+    // Back-to-back events, then gaps and resets in mid-traffic
+    repeat (24) add_step("random", 0);
+    repeat (8) add_step("plateau", 0);
+    repeat (24) add_step("isolation", 0);
+    add_step("saturated", 0);
+    add_step("zero", 0);
+    repeat (8) add_step("random", 0);
+    add_step("random", N_ETA + D_MIN);
+    add_step("plateau", 1);
+    add_step("random", 3);
+    repeat (3) add_step("random", 0);
+    add_step("soft_reset", 6);
+    repeat (3) add_step("random", 1);
+    repeat (2) add_step("plateau", 0);
+    add_step("reset", 9);
+    repeat (3) add_step("random", 2);
+    add_step("plateau", 0);
+
+    foreach (step_kind[n]) begin
+      if (step_kind[n] == "soft_reset") begin
+        soft_reset_cycle.push_back(next_start - step_gap[n]);
+      end else if (step_kind[n] == "reset") begin
+        hard_reset_from.push_back(next_start - step_gap[n]);
+        hard_reset_to.push_back(next_start - step_gap[n] + 2);
+      end else begin
+        plan(step_kind[n], step_gap[n]);
+      end
+    end
+    runs = next_start + EGC_LAT + 20;
+    $display("tb_egc: %0d events planned over %0d cycles", n_events, runs);
+  end
+
+  // Progress and the end of the run
+  always @(posedge clk) begin
+    if (cycle % 500 == 499) begin
+      $display(
+          "tb_egc: cycle %0d, %0d centres checked, %0d e/gamma and %0d tau candidates, %0d errors",
+          cycle, centres_checked, eg_seen, tau_seen, errors);
+    end
+    if (cycle == runs) begin
+      if (queue.size() != 0) fail($sformatf("%0d centres never came", queue.size()));
+      if (eg_seen < 100 || tau_seen < 200 || iso_seen < 20) begin
+        fail($sformatf(
+             "too few candidates: %0d e/gamma, %0d tau, %0d isolated", eg_seen, tau_seen, iso_seen
+             ));
+      end
+      if (errors == 0) begin
+        $display("tb_egc: PASS, %0d centres, %0d e/gamma and %0d tau candidates, %0d isolated taus",
+                 centres_checked, eg_seen, tau_seen, iso_seen);
+        $finish;
+      end else begin
+        $fatal(1, "tb_egc: FAIL, %0d errors", errors);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+// Isolation margin in carry-save form
+
+module tcj_egc_margin #(
+    parameter int W = 30
+) (
+    input  logic [W-1:0] e_sum,
+    input  logic [W-1:0] e_carry,
+    input  logic [W-1:0] i_sum,
+    input  logic [W-1:0] i_carry,
+    input  logic [ 15:0] base,
+    input  logic [  7:0] slope,
+    output logic [W-1:0] m_sum,
+    output logic [W-1:0] m_carry
+);
+
+  // E * slope from both halves of E, then 256 * base, then -256 * I as
+  // 256 * (~s + ~c + 2), all modulo 2^W
+  localparam int Rows = 20;
+
+  logic [Rows-1:0][W-1:0] rows;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      rows[2*k]   = slope[k] ? e_sum << k : '0;
+      rows[2*k+1] = slope[k] ? e_carry << k : '0;
+    end
+    rows[16] = W'(base) << 8;
+    rows[17] = ~i_sum << 8;
+    rows[18] = ~i_carry << 8;
+    rows[19] = W'(512);
+  end
+
+  tcj_sum_csa #(
+      .N_IN(Rows),
+      .W   (W)
+  ) u_tree (
+      .rows (rows),
+      .sum  (m_sum),
+      .carry(m_carry)
+  );
+
+endmodule
