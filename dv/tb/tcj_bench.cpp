@@ -87,6 +87,8 @@ struct Bench::ApbState {
   ApbResult result;
   uint64_t setup_edge = 0;
   uint64_t not_before = 0;
+  uint32_t fill = 0;
+  uint8_t prot = 0;
 };
 
 Bench::Bench(VerilatedContext* context, const Options& opts)
@@ -260,12 +262,15 @@ void Bench::step() {
     timing_lookahead(at, pins);
   }
 
+  // Count simulation time in edges, so design messages name the edge
   drive_inputs();
   top_->clk = 0;
+  context_->time(10 * edge_ + 5);
   top_->eval();
   sample_outputs();
   process_edge();
   top_->clk = 1;
+  context_->time(10 * edge_ + 10);
   top_->eval();
 
   pin_queue_.pop_front();
@@ -542,20 +547,23 @@ void Bench::drive_inputs() {
 
   // Drive the APB request
   ApbState& apb = *apb_;
-  top_->pprot = static_cast<uint8_t>(rng() & 7);
   if (!apb.active && apb.pending && edge_ >= apb.not_before) {
     apb.active = true;
     apb.pending = false;
     apb.access = false;
     apb.setup_edge = edge_;
+    apb.fill = static_cast<uint32_t>(rng());
+    apb.prot = static_cast<uint8_t>(rng() & 7);
   }
   if (apb.active) {
+    // Hold every request signal from setup to the end of the access
     top_->psel = 1;
     top_->penable = apb.access;
     top_->pwrite = apb.request.write;
     top_->paddr = static_cast<uint16_t>(apb.request.addr);
-    top_->pwdata = apb.request.write ? apb.request.wdata : static_cast<uint32_t>(rng());
+    top_->pwdata = apb.request.write ? apb.request.wdata : apb.fill;
     top_->pstrb = apb.request.write ? apb.request.strb : 0;
+    top_->pprot = apb.prot;
   } else if (apb_reset_probe_ && !pins.rst_n) {
     // Offer a transfer while in reset, which must not be taken
     top_->psel = 1;
@@ -563,7 +571,9 @@ void Bench::drive_inputs() {
     top_->pwrite = 0;
     top_->paddr = TCJ_ID;
     top_->pstrb = 0;
+    top_->pprot = 0;
   } else {
+    top_->pprot = static_cast<uint8_t>(rng() & 7);
     top_->psel = 0;
     top_->penable = 0;
     top_->pwrite = rng() & 1;
@@ -654,6 +664,7 @@ void Bench::process_edge() {
     ++counters_[TCJ_CNT_MARKER];
     irq_status_ |= TCJ_IRQ_MARKER;
   }
+  if (timing.marker && options.verbose) note("orbit marker, orbit %u", orbit_);
   if (timing.marker)
     for (auto& lane : lanes_)
       if (lane.state != LaneState::Locked) {
@@ -701,9 +712,7 @@ void Bench::process_edge() {
     }
   }
 
-  check_lane_words(t);
-
-  // Register the locked lanes of the event starting at the next edge
+  // Register the locked lanes of the next edge's event first, because a lane one cycle early sends word 0 now
   auto next_timing = edge_timing_.find(t + 1);
   if (next_timing != edge_timing_.end() && next_timing->second.event >= 0) {
     Event* next = event_mut(next_timing->second.event);
@@ -711,6 +720,8 @@ void Bench::process_edge() {
       for (int lane = 0; lane < n_lanes; ++lane)
         if (lanes_[lane].state == LaneState::Locked) next->active_lead[lane] = lanes_[lane].lead;
   }
+
+  check_lane_words(t);
 
   // Complete the APB transfer of this edge
   if (apb.active) {
@@ -965,6 +976,12 @@ void Bench::finalize_event(Event& e) {
       }
     }
   if (lane_flag) e.flags |= tcjm::FLAG_LANE;
+  if (options.verbose)
+    for (int lane = 0; lane < n_lanes; ++lane)
+      if (e.zero[lane] || e.lead[lane] != lanes_[lane].lead)
+        note("event %ld edge %llu lane %d zero 0x%llx stimulus lead %d lane lead %d", e.index,
+             static_cast<unsigned long long>(e.edge), lane, static_cast<unsigned long long>(e.zero[lane]), e.lead[lane],
+             lanes_[lane].lead);
 
   tcjm::EventIn in;
   in.tower = tcjm::unpack_lanes(build, delivered);
@@ -1062,6 +1079,14 @@ void Bench::check_frame_pins(uint64_t t) {
   if (expect_last) {
     e->last_frame_edge = t;
     ++frames_checked_;
+    if (options.trace_frames > 0 && frames_checked_ <= options.trace_frames) {
+      note("event %ld edge %llu bank %d flags 0x%02x known %d", e->index, static_cast<unsigned long long>(e->edge),
+           e->bank, e->flags, e->data_known);
+      for (int w = 0; w < f; ++w)
+        for (int k = 0; k < 4; ++k)
+          std::printf("  word %d lane %d expected %s seen %s\n", w, k,
+                      e->data_known ? hex(e->expected.frame[w][k]).c_str() : "unknown", hex(e->frame_seen[w][k]).c_str());
+    }
     if (dump_file && e->data_known)
       tcjm::dump_event(dump_file, build, e->bank_model, e->towers, e->frame_seen);
     if (on_frame && e->source_epoch == source_epoch) on_frame(*e);

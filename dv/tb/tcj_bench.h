@@ -120,6 +120,7 @@ struct Options {
   long events = 0;
   std::string dump;
   bool verbose = false;
+  long trace_frames = 0;
 };
 
 class Bench {

@@ -31,6 +31,7 @@ int main(int argc, char** argv) {
     if (plusarg(argv[i], "+seed=", &value)) options.seed = std::strtoull(value.c_str(), nullptr, 0);
     if (plusarg(argv[i], "+events=", &value)) options.events = std::strtol(value.c_str(), nullptr, 0);
     if (plusarg(argv[i], "+dump=", &value)) options.dump = value;
+    if (plusarg(argv[i], "+trace_frames=", &value)) options.trace_frames = std::strtol(value.c_str(), nullptr, 0);
     if (std::strcmp(argv[i], "+verbose") == 0) options.verbose = true;
   }
 

@@ -507,6 +507,7 @@ void test_lut_write_armed(Bench& b) {
   }
   b.apb_write(TCJ_THR_IDLE + TCJ_JET_SEED_THR, 900);
   const tcjm::Bank banks[2] = {b.model_bank(0), b.model_bank(1)};
+  const int old_bank = b.live_bank();
   uint32_t target = b.arm_ahead(1);
   b.note("armed for orbit %u", target);
 
@@ -521,7 +522,7 @@ void test_lut_write_armed(Bench& b) {
     in.flags = e.flags;
     tcjm::EventOut alternative = tcjm::run_event(b.build, other, in);
     bool differs = alternative.frame != e.expected.frame;
-    if (e.edge < b.last_swap_edge() || b.last_swap_edge() == 0) {
+    if (e.bank == old_bank) {
       before = e.index;
       b.check(differs, "the old bank and the new bank give different frames");
     } else if (first_new < 0) {
