@@ -265,12 +265,12 @@ void Bench::step() {
   // Count simulation time in edges, so design messages name the edge
   drive_inputs();
   top_->clk = 0;
-  context_->time(10 * edge_ + 5);
+  context_->time(10 * edge_);
   top_->eval();
   sample_outputs();
   process_edge();
   top_->clk = 1;
-  context_->time(10 * edge_ + 10);
+  context_->time(10 * edge_ + 5);
   top_->eval();
 
   pin_queue_.pop_front();
