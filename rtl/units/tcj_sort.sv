@@ -1,0 +1,170 @@
+// Candidate sorter with running top-N list
+
+module tcj_sort
+  import tcj_pkg::*;
+#(
+    parameter int N_SLOT = 16,
+    parameter int N_OUT  = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    tcj_cfg_if.unit cfg,
+    tcj_cand_if.sink cand,
+    tcj_list_if.source list
+);
+
+  localparam int NKeep = (N_SLOT < N_OUT) ? N_SLOT : N_OUT;
+  localparam int NetLevels = bitonic_stages(N_SLOT);
+
+  if (N_SLOT < 2 || N_OUT < 1) begin : g_check
+    $error("tcj_sort needs N_SLOT >= 2 and N_OUT >= 1");
+  end
+
+  logic clear;
+
+  assign clear = !rst_n || cfg.soft_rst;
+
+  // Input register, empty slots zeroed
+  logic in_valid;
+  logic in_first;
+  logic in_last;
+  logic [TAG_W-1:0] in_tag;
+  slot_t in_slot[N_SLOT];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= cand.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand.valid) begin
+      in_first <= cand.first;
+      in_last  <= cand.last;
+      in_tag   <= cand.tag;
+      for (int s = 0; s < N_SLOT; s++) begin
+        in_slot[s] <= cand.slot[s].valid ? cand.slot[s] : '0;
+      end
+    end
+  end
+
+  // Sort the centre
+  slot_t sorted[NKeep];
+
+  tcj_sort_net #(
+      .N_IN  (N_SLOT),
+      .N_KEEP(NKeep)
+  ) u_net (
+      .clk (clk),
+      .din (in_slot),
+      .dout(sorted)
+  );
+
+  // Carry the markers alongside the network
+  logic pipe_valid[NetLevels];
+  logic pipe_first[NetLevels];
+  logic pipe_last[NetLevels];
+  logic [TAG_W-1:0] pipe_tag[NetLevels];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      for (int l = 0; l < NetLevels; l++) pipe_valid[l] <= 1'b0;
+    end else begin
+      pipe_valid[0] <= in_valid;
+      for (int l = 1; l < NetLevels; l++) pipe_valid[l] <= pipe_valid[l-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_first[0] <= in_first;
+    pipe_last[0]  <= in_last;
+    pipe_tag[0]   <= in_tag;
+    for (int l = 1; l < NetLevels; l++) begin
+      pipe_first[l] <= pipe_first[l-1];
+      pipe_last[l]  <= pipe_last[l-1];
+      pipe_tag[l]   <= pipe_tag[l-1];
+    end
+  end
+
+  logic sorted_valid;
+  logic sorted_first;
+  logic sorted_last;
+  logic [TAG_W-1:0] sorted_tag;
+
+  assign sorted_valid = pipe_valid[NetLevels-1];
+  assign sorted_first = pipe_first[NetLevels-1];
+  assign sorted_last  = pipe_last[NetLevels-1];
+  assign sorted_tag   = pipe_tag[NetLevels-1];
+
+  // Track the open event. A centre that arrives with no open event, as
+  // after a reset in mid-event, is dropped together with its event.
+  logic open;
+  logic absorb;
+  logic close;
+
+  assign absorb = sorted_valid && (sorted_first || open);
+  assign close  = absorb && sorted_last;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      open <= 1'b0;
+    end else if (sorted_valid) begin
+      open <= absorb && !sorted_last;
+    end
+  end
+
+  // Fold the centre into the running list
+  slot_t running[N_OUT];
+  slot_t merged [N_OUT];
+  slot_t restart[N_OUT];
+
+  tcj_sort_merge #(
+      .N_RUN(N_OUT),
+      .N_ADD(NKeep)
+  ) u_merge (
+      .run   (running),
+      .add   (sorted),
+      .merged(merged)
+  );
+
+  for (genvar p = 0; p < N_OUT; p++) begin : g_restart
+    if (p < NKeep) begin : g_sorted
+      assign restart[p] = sorted[p];
+    end else begin : g_empty
+      assign restart[p] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (absorb) begin
+      for (int p = 0; p < N_OUT; p++) running[p] <= sorted_first ? restart[p] : merged[p];
+    end
+  end
+
+  // Hand the list over on the last centre
+  logic list_valid;
+  logic [TAG_W-1:0] list_tag;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      list_valid <= 1'b0;
+    end else begin
+      list_valid <= close;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      list_tag <= sorted_tag;
+    end
+  end
+
+  assign list.valid = list_valid;
+  assign list.tag   = list_tag;
+  for (genvar p = 0; p < N_OUT; p++) begin : g_entry
+    assign list.entry[p] = running[p];
+  end
+
+endmodule
