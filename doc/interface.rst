@@ -173,12 +173,13 @@ Each strobe edge gets a bunch number b and updates the 32-bit orbit counter O.
 The first strobe edge after rst_n gets bunch 0 and leaves O at 0. At every
 later strobe edge, let p be the bunch number of the previous strobe edge.
 
-* Marker present: b = 0. If p = ORBIT_LENGTH − 1 the marker is good.
+* Marker present: b = 0. If p ≥ ORBIT_LENGTH − 1 the marker is good.
   Otherwise it is misplaced, and O advances only if p ≥ ORBIT_LENGTH/2
   (integer division), because a marker in the first half of the count follows
   a wrap that the flywheel has already counted.
-* No marker: b = p + 1, or 0 with O advancing by one when p = ORBIT_LENGTH − 1
-  (flywheel wrap). A flywheel wrap after the counters are synchronised is a
+* No marker: b = p + 1, or 0 with O advancing by one when p ≥ ORBIT_LENGTH − 1
+  (flywheel wrap). The count is above ORBIT_LENGTH − 1 only after a resync
+  has shortened the orbit. A flywheel wrap after the counters are synchronised is a
   missing marker.
 
 The counters are *synchronised* from the first marker after rst_n, which is
@@ -208,14 +209,15 @@ Resync
 
 ``resync`` high at an edge clears the rotation counter (the next strobe edge
 has r = 0), loads SLOT and ORBIT_LENGTH from their registers and makes every
-lane UNLOCKED for events that start after that edge. An event already started
+lane UNLOCKED for events that start after that edge. A strobe edge that
+carries the resync still counts its bunch with the old ORBIT_LENGTH. An event already started
 finishes normally. The bunch and orbit counters are not changed.
 
 After a resync, a slot match at edge t starts an event only if t ≥ E_last +
 N_ETA + D_MIN, where E_last is the reference edge of the last event started. A
 slot match before then starts no event, sends no frame and counts in
 CNT_SLOT_DROP (IRQ_STATUS.SLOT_DROP). The first event that starts after a
-resync carries FLAG_RESYNC. A resync at the same edge as a slot match
+resync carries FLAG_RESYNC, even when a soft reset then drops it. A resync at the same edge as a slot match
 suppresses that match, because the rotation value is cleared first.
 
 Input lanes
@@ -286,9 +288,11 @@ Lane states
      - rst_n, soft reset, and for events after a resync
      - zero, event flagged FLAG_LANE
    * - LOCKED
-     - at an accepted orbit marker (edge m), on the first event with E_k ≥ m
-       whose word 0 carries rx_first at E_k − 1, E_k or E_k + 1; that offset
-       becomes the lane's lead
+     - at an orbit marker (edge m), a lane that is not LOCKED locks on the
+       first event with E_k ≥ m if exactly one of its words at E_k − 1, E_k
+       and E_k + 1 carries rx_valid and rx_first; that offset becomes the
+       lane's lead. A resync between the marker and that event does not
+       cancel the attempt.
      - the lane's words
    * - FAILED
      - a protocol error in an event (from that word), or a CRC mismatch (from

@@ -58,7 +58,7 @@ module tcj_ctl
   logic [ORBIT_W-1:0] orbit;
   logic [ROT_BITS-1:0] rotation;
 
-  // Classify the strobe edge
+  // Classify the strobe edge. A count above the last bunch is left by a resync that shortened the orbit.
   logic marker;
   logic at_last;
   logic past_half;
@@ -71,7 +71,7 @@ module tcj_ctl
   logic [ORBIT_W-1:0] orbit_next;
 
   assign marker = bx_strobe && orbit_marker;
-  assign at_last = bunch == last_bunch;
+  assign at_last = bunch >= last_bunch;
   assign past_half = bunch >= half_bunch;
   assign good_marker = marker && seen_strobe && at_last;
   assign marker_error = bx_strobe && synced && (orbit_marker ? !at_last : at_last);
