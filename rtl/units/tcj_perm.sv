@@ -1,0 +1,189 @@
+// Streaming tower reorderer
+
+module tcj_perm
+  import tcj_pkg::*;
+#(
+    // The parameter takes the package map's name on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter link_map_t LINK_MAP = tcj_pkg::LINK_MAP
+    /* verilator lint_on VARHIDDEN */
+) (
+    input logic clk,
+    input logic rst_n,
+    tcj_cfg_if.unit cfg,
+    tcj_arrival_if.sink arrival,
+    tcj_raw_strip_if.source strip
+);
+
+  import tcj_perm_pkg::*;
+
+  localparam plan_t Plan = decompose(LINK_MAP);
+  localparam int Stages = int'(Plan.count);
+  localparam int Delay = int'(Plan.delay);
+
+  // Refuse a map the exchanges cannot build at minimum delay
+  if (!map_is_bijection(LINK_MAP)) begin : g_not_bijection
+    $fatal(1, "tcj_perm: LINK_MAP is not a bijection of the index bits");
+  end else if (!Plan.complete) begin : g_no_plan
+    $fatal(1, "tcj_perm: no bit-exchange sequence found for LINK_MAP");
+  end else if (Delay != d_min(LINK_MAP)) begin : g_delay_mismatch
+    $fatal(1, "tcj_perm: exchange delays sum to %0d, D_MIN is %0d", Delay, d_min(LINK_MAP));
+  end
+
+  logic open_q;
+  logic accept;
+  logic strip_valid;
+  side_t side_in;
+  logic [Delay:0] valid_tap;
+  side_t [Delay:0] side_tap;
+  word_t arrival_word;
+  word_t sorted_word;
+
+  // Take only whole events, from their first item on
+  assign accept = rst_n && !cfg.soft_rst && arrival.valid && (arrival.first || open_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.soft_rst) begin
+      open_q <= 1'b0;
+    end else if (accept) begin
+      open_q <= !arrival.last;
+    end
+  end
+
+  // Carry markers and the word index along the stages
+  assign side_in = '{
+          first: arrival.first,
+          last: arrival.last,
+          index: arrival.index,
+          tag: arrival.tag,
+          bank: arrival.bank
+      };
+
+  if (Delay > 0) begin : g_side
+    logic  [Delay:1] valid_q;
+    side_t [Delay:1] side_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.soft_rst) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= valid_tap[Delay-1:0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      side_q <= side_tap[Delay-1:0];
+    end
+
+    assign valid_tap = {valid_q, accept};
+    assign side_tap  = {side_q, side_in};
+  end else begin : g_no_side
+    assign valid_tap = accept;
+    assign side_tap  = side_in;
+  end
+
+  // Lane and slot already form the word position
+  assign arrival_word = arrival.tower;
+
+  // Exchange stages, each steered by its own input's word index. An idle
+  // cycle steers like index zero, which is what the tail of the last event
+  // needs to leave the buffers.
+  for (genvar s = 0; s < Stages; s++) begin : g_stage
+    localparam exchange_t Exchange = Plan.exchange[s];
+    localparam int Offset = stage_offset(Plan.exchange, s);
+    localparam int High = int'(Exchange.high);
+    localparam int Low = int'(Exchange.low);
+
+    word_t stage_in;
+    word_t stage_out;
+
+    if (s == 0) begin : g_first
+      assign stage_in = arrival_word;
+    end else begin : g_next
+      assign stage_in = g_stage[s-1].stage_out;
+    end
+
+    if (Exchange.serial_serial) begin : g_serial
+      logic bypass;
+
+      assign bypass = valid_tap[Offset] && side_tap[Offset].index[High] &&
+          !side_tap[Offset].index[Low];
+
+      tcj_perm_ss #(
+          .HIGH_BIT(High),
+          .LOW_BIT (Low)
+      ) u_exchange (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(cfg.soft_rst),
+          .bypass(bypass),
+          .in_word(stage_in),
+          .out_word(stage_out)
+      );
+    end else begin : g_parallel
+      logic swap;
+
+      assign swap = valid_tap[Offset] && side_tap[Offset].index[High];
+
+      tcj_perm_sp #(
+          .SERIAL_BIT  (High),
+          .PARALLEL_BIT(Low)
+      ) u_exchange (
+          .clk(clk),
+          .rst_n(rst_n),
+          .clear(cfg.soft_rst),
+          .swap(swap),
+          .in_word(stage_in),
+          .out_word(stage_out)
+      );
+    end
+  end
+
+  if (Stages == 0) begin : g_wired
+    assign sorted_word = arrival_word;
+  end else begin : g_staged
+    assign sorted_word = g_stage[Stages-1].stage_out;
+  end
+
+  // Swap parallel bits into phi order
+  localparam wiring_t Wiring = phi_wiring(Plan.parallel_bit);
+  localparam int Swaps = int'(Wiring.count);
+
+  for (genvar k = 0; k < Swaps; k++) begin : g_wire
+    localparam int Low = int'(Wiring.pair_low[k]);
+    localparam int High = int'(Wiring.pair_high[k]);
+    localparam int Shift = TOWER_W * ((1 << High) - (1 << Low));
+    localparam word_t Rising = position_mask(Low, 1'b1, High, 1'b0);
+    localparam word_t Falling = position_mask(Low, 1'b0, High, 1'b1);
+
+    word_t wire_in;
+    word_t wire_out;
+
+    if (k == 0) begin : g_first
+      assign wire_in = sorted_word;
+    end else begin : g_next
+      assign wire_in = g_wire[k-1].wire_out;
+    end
+
+    // Move the towers whose two bits differ, which is wiring only
+    assign wire_out = (wire_in & ~(Rising | Falling)) | (wire_in & Rising) << Shift |
+        (wire_in & Falling) >> Shift;
+  end
+
+  if (Swaps == 0) begin : g_in_order
+    assign strip.tower = sorted_word;
+  end else begin : g_swapped
+    assign strip.tower = g_wire[Swaps-1].wire_out;
+  end
+
+  // Present nothing while the next unit is held in reset
+  assign strip_valid = valid_tap[Delay] && rst_n && !cfg.soft_rst;
+
+  assign strip.valid = strip_valid;
+  assign strip.first = strip_valid && side_tap[Delay].first;
+  assign strip.last  = strip_valid && side_tap[Delay].last;
+  assign strip.eta   = side_tap[Delay].index;
+  assign strip.tag   = side_tap[Delay].tag;
+  assign strip.bank  = side_tap[Delay].bank;
+
+endmodule
