@@ -18,14 +18,12 @@ all: lint elab test
 UNIT_TESTS :=
 TOP_TESTS :=
 FORMAL_TARGETS :=
-MUTANT_TARGETS :=
 # Known issues: targets that run in CI but whose failure is listed, not counted
 KNOWN_ISSUES :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include $(sort $(wildcard formal/*/formal.mk))
--include mutants/mutants.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -48,7 +46,10 @@ unit-tests: $(UNIT_TESTS)
 top-tests: $(TOP_TESTS)
 test: unit-tests top-tests
 formal: $(FORMAL_TARGETS)
-mutants: $(MUTANT_TARGETS)
+# Planted faults, each run on a copy of the tree against its catching test
+MUTANT_JOBS ?= 4
+mutants:
+	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step, keep going, and print the totals
 CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS)

@@ -38,7 +38,8 @@ CONTROL_WORDS = re.compile(
     r"done|req|ack|count|cnt|word|phase|enable|en|arm|swap|refill|sync|marker|flag)\w*)\b"
 )
 SKIP_LINE = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|parameter|"
-                       r"typedef|assert|assume|cover|a_|c_|`|function|endfunction|return)")
+                       r"typedef|assert|assume|cover|a_|c_|`|function|endfunction|return|for\s*\(|"
+                       r"if\s*\(.*\)\s*begin\s*:\s*g_|\$(error|fatal|warning|info|display))")
 
 
 NONBLOCKING = re.compile(r"^\s*[\w\[\]\.:+\-\s'()]+?<=")
@@ -60,11 +61,18 @@ def mutate(code):
     return None
 
 
+# Units whose files are tested by another unit's bench or at the top
+TEST_OF = {"lut": "test-cal", "cordic": "test-sum", "tx": "test-top"}
+
+
 def unit_of(path):
     name = os.path.basename(path)
     match = re.match(r"tcj_([a-z]+)", name)
-    unit = match.group(1) if match else "misc"
-    return "csr" if unit == "lut" else unit
+    return match.group(1) if match else "misc"
+
+
+def test_of(unit):
+    return TEST_OF.get(unit, f"test-{unit}")
 
 
 def unit_files():
@@ -140,7 +148,7 @@ def draw(args):
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
             "line": str(number), "old": text.strip(), "new": mutated.strip(),
-            "test": f"test-{unit}", "status": "", "reason": "",
+            "test": test_of(unit), "status": "", "reason": "",
         })
         print(f"draw: M{next_id:02d} {kind} {path}:{number}")
         next_id += 1
@@ -170,10 +178,14 @@ def run(args):
     target = os.path.join(work, row["file"])
     with open(target, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
+    # Follow the drawn line if later edits moved it, as long as it is unique
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        print(f"mutant {row['id']}: line {row['file']}:{row['line']} has changed, not run")
-        return 3
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            print(f"mutant {row['id']}: line {row['file']}:{row['line']} is gone, not run")
+            return 3
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(target, "w", encoding="utf-8") as handle:
@@ -202,6 +214,29 @@ def run(args):
     return 1
 
 
+def run_all(args):
+    import concurrent.futures
+    rows = read_table()
+    print(f"mutants: running {len(rows)} rows, {args.jobs} at a time")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = {row["id"]: pool.submit(subprocess.run,
+                                       [sys.executable, __file__, "run", row["id"],
+                                        "--build", args.build, "--timeout", str(args.timeout)],
+                                       capture_output=True, text=True)
+                for row in rows}
+        results = {}
+        for row in rows:
+            done = jobs[row["id"]].result()
+            print(done.stdout.strip().splitlines()[-1] if done.stdout.strip() else f"mutant {row['id']}: no output")
+            results[row["id"]] = done.returncode
+    killed = [key for key, code in results.items() if code == 0]
+    waived = [row["id"] for row in rows if results[row["id"]] != 0 and row["status"] == "waived"]
+    open_rows = [row["id"] for row in rows if results[row["id"]] != 0 and row["status"] != "waived"]
+    print(f"mutants: {len(killed)} killed, {len(waived)} waived survivors, "
+          f"{len(open_rows)} not killed{': ' + ' '.join(open_rows) if open_rows else ''}")
+    return 1 if open_rows else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -213,6 +248,11 @@ def main():
     p_run.add_argument("--build", default="build")
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.set_defaults(func=run)
+    p_all = sub.add_parser("run-all", help="run every row and summarise")
+    p_all.add_argument("--jobs", type=int, default=4)
+    p_all.add_argument("--build", default="build")
+    p_all.add_argument("--timeout", type=int, default=1200)
+    p_all.set_defaults(func=run_all)
     args = parser.parse_args()
     sys.exit(args.func(args))
 
