@@ -46,29 +46,41 @@ unit-tests: $(UNIT_TESTS)
 top-tests: $(TOP_TESTS)
 test: unit-tests top-tests
 formal: $(FORMAL_TARGETS)
+	@[ -n "$(FORMAL_TARGETS)" ] || { echo "formal: no proof is defined"; exit 1; }
+
 # Planted faults, each run on a copy of the tree against its catching test
 MUTANT_JOBS ?= 4
 mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
-# Run every CI step, keep going, and print the totals
-CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS)
+# Run every CI step in parallel, keep going, and print the totals
+CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) formal mutants
+CI_JOBS ?= $(shell nproc)
+CI_DIR := $(BUILD)/ci
+
 ci:
-	@pass=0; fail=0; known=0; failed=""; \
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@echo "ci: $(words $(CI_STEPS)) steps, $(CI_JOBS) jobs, logs in $(CI_DIR)"
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-step-,$(CI_STEPS)) || true
+	@pass=0; fail=0; known=0; \
 	for step in $(CI_STEPS); do \
-	  echo "=== $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then \
-	    pass=$$((pass + 1)); echo "=== $$step: PASS"; \
-	  elif [[ " $(KNOWN_ISSUES) " == *" $$step "* ]]; then \
-	    known=$$((known + 1)); echo "=== $$step: FAIL (listed known issue)"; \
-	  else \
-	    fail=$$((fail + 1)); failed="$$failed $$step"; echo "=== $$step: FAIL"; \
-	  fi; \
+	  result=$$(cat $(CI_DIR)/$$step.result 2>/dev/null || echo missing); \
+	  if [ "$$result" = pass ]; then pass=$$((pass + 1)); \
+	  elif [[ " $(KNOWN_ISSUES) " == *" $$step "* ]]; then known=$$((known + 1)); \
+	    echo "ci: $$step failed, listed known issue"; \
+	  else fail=$$((fail + 1)); echo "ci: $$step $$result, last lines:"; \
+	    tail -n 20 $(CI_DIR)/$$step.log 2>/dev/null; fi; \
 	done; \
-	[ -z "$$failed" ] || echo "failed steps:$$failed"; \
-	echo "known issues that failed as listed: $$known"; \
+	echo "ci: known issues that failed as listed: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+ci-step-%:
+	@echo "ci: $* started"
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then echo pass > $(CI_DIR)/$*.result; \
+	else echo fail > $(CI_DIR)/$*.result; fi; \
+	echo "ci: $* $$(cat $(CI_DIR)/$*.result) after $$(( $$(date +%s) - start )) s"
 
 clean:
 	rm -rf $(BUILD)
