@@ -5,6 +5,8 @@ module tcj_perm_chk
 (
     input logic clk,
     input link_map_t link_map,
+    input logic [IDX_BITS-1:0] track_pick,
+    input logic track_enable,
     input logic rst_n,
     input logic soft_rst,
     input logic arrival_valid,
@@ -111,17 +113,8 @@ module tcj_perm_chk
     strip_bank_q <= strip_bank;
   end
 
-  // Pick a tower and an event to follow. A formal tool picks freely, a
-  // simulation walks every index in turn.
-`ifdef FORMAL
-  // The solver drives these, so they have no driver here
-  /* verilator lint_off UNDRIVEN */
-  (* anyseq *) logic [IDX_BITS-1:0] free_choice;
-  (* anyseq *) logic free_arm;
-  /* verilator lint_on UNDRIVEN */
-  assign track_choice = free_choice;
-  assign track_arm = free_arm;
-`else
+  // Pick a tower and an event to follow. A simulation walks every index in
+  // turn, and a formal tool adds its own free pick.
   localparam int Towers = N_ETA * N_PHI;
 
   logic [IDX_BITS-1:0] walk_q;
@@ -130,9 +123,8 @@ module tcj_perm_chk
     if (accept && arrival_first) walk_q <= walk_q + IDX_BITS'(Towers / 2 + 1);
   end
 
-  assign track_choice = walk_q;
-  assign track_arm = 1'b1;
-`endif
+  assign track_choice = walk_q ^ track_pick;
+  assign track_arm = track_enable;
 
   // Arrival position of a tower index
   always_comb begin
@@ -225,6 +217,10 @@ module tcj_perm_chk
               (strip_valid && strip_eta == track_index[IDX_BITS-1:PHI_BITS] &&
                strip_tag == (track_now ? arrival_tag : track_tag_q) &&
                strip_at_track == (track_now ? arrival_at_track : track_value_q)));
+
+      // Reach a checked tower, also right after the previous event
+      c_tower_slot : cover (track_due && strip_valid);
+      c_back_to_back : cover (track_due && strip_valid && gap_q == '0 && strip_eta == '0);
     end
   end
 
@@ -277,9 +273,13 @@ module tcj_perm_chk
 
 endmodule
 
+// The formal harness connects its own checker with a free pick
+`ifndef FORMAL
 bind tcj_perm tcj_perm_chk u_perm_chk (
     .clk(clk),
     .link_map(LINK_MAP),
+    .track_pick('0),
+    .track_enable(1'b1),
     .rst_n(rst_n),
     .soft_rst(cfg.soft_rst),
     .arrival_valid(arrival.valid),
@@ -297,3 +297,4 @@ bind tcj_perm tcj_perm_chk u_perm_chk (
     .strip_bank(strip.bank),
     .strip_tower(strip.tower)
 );
+`endif
