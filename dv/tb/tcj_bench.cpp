@@ -665,17 +665,13 @@ void Bench::process_edge() {
     irq_status_ |= TCJ_IRQ_MARKER;
   }
   if (timing.marker && options.verbose) note("orbit marker, orbit %u", orbit_);
-  if (timing.marker)
-    for (auto& lane : lanes_)
-      if (lane.state != LaneState::Locked) {
-        lane.pending = true;
-        lane.pending_edge = t;
-      }
+  if (timing.marker) {
+    marker_seen_ = true;
+    last_marker_edge_ = t;
+  }
+  if (timing.resync && options.verbose) note("resync");
   if (timing.resync)
-    for (auto& lane : lanes_) {
-      lane.state = LaneState::Unlocked;
-      lane.pending = false;
-    }
+    for (auto& lane : lanes_) lane.state = LaneState::Unlocked;
   if (timing.slot_drop) {
     ++counters_[TCJ_CNT_SLOT_DROP];
     irq_status_ |= TCJ_IRQ_SLOT_DROP;
@@ -698,17 +694,20 @@ void Bench::process_edge() {
       e->bank = live_bank_;
       e->bank_model = model_bank(live_bank_, &e->data_known);
       if (copy_pending_ && copy_event_ < 0) copy_event_ = e->index;
+
+      // A lane not locked tries to lock on the first event at or after a marker, whenever it lost its lock
+      bool marker_before = marker_seen_ && (!event_seen_ || last_marker_edge_ > last_event_start_);
       for (int lane = 0; lane < n_lanes; ++lane) {
-        LaneModel& model = lanes_[lane];
         if (e->active_lead[lane] != kNoLead) continue;
-        if (model.state != LaneState::Locked && model.pending) {
+        // A lane failed by the previous event's CRC stays failed on this event, as the design does
+        if (lanes_[lane].state != LaneState::Locked && marker_before && e->zero[lane] == 0)
           e->lock_try[lane] = 1;
-          model.pending = false;
-        } else {
+        else
           e->zero[lane] = word_mask(build.n_eta);
-        }
       }
       e->registered = true;
+      event_seen_ = true;
+      last_event_start_ = t;
     }
   }
 
@@ -802,6 +801,8 @@ void Bench::hard_reset_now(uint64_t t) {
     it = it->first >= t ? expected_words_.erase(it) : std::next(it);
   frame_order_.clear();
   for (auto& lane : lanes_) lane = LaneModel();
+  marker_seen_ = false;
+  event_seen_ = false;
   live_bank_ = 0;
   arm_pending_ = false;
   arm_value_ = 0;
@@ -825,6 +826,7 @@ void Bench::hard_reset_now(uint64_t t) {
 }
 
 void Bench::soft_reset_now(uint64_t t) {
+  if (options.verbose) note("soft reset");
   for (Event& e : events_) {
     if (e.edge > t || e.dropped) continue;
     e.dropped = true;
@@ -835,10 +837,7 @@ void Bench::soft_reset_now(uint64_t t) {
     }
     frame_order_.erase(std::remove(frame_order_.begin(), frame_order_.end(), e.index), frame_order_.end());
   }
-  for (auto& lane : lanes_) {
-    lane.state = LaneState::Unlocked;
-    lane.pending = false;
-  }
+  for (auto& lane : lanes_) lane.state = LaneState::Unlocked;
   if (copy_event_ >= 0) {
     const Event* copy = event(copy_event_);
     if (!copy || copy->dropped) copy_event_ = -1;
@@ -849,7 +848,8 @@ void Bench::soft_reset_now(uint64_t t) {
 // Lanes
 
 void Bench::fail_lane(int lane, long event_index, int word, uint64_t at) {
-  (void)at;
+  if (options.verbose)
+    note("lane %d fails at word %d of event %ld (edge %llu)", lane, word, event_index, static_cast<unsigned long long>(at));
   for (Event& e : events_) {
     if (e.index < event_index || !e.started || e.dropped) continue;
     if (e.index == event_index) {
@@ -889,7 +889,6 @@ void Bench::check_lane_words(uint64_t t) {
         }
         lanes_[lane].state = LaneState::Locked;
         lanes_[lane].lead = found;
-        lanes_[lane].pending = false;
         e.active_lead[lane] = found;
 
         // Check the words that arrived before this edge
@@ -1079,6 +1078,7 @@ void Bench::check_frame_pins(uint64_t t) {
   if (expect_last) {
     e->last_frame_edge = t;
     ++frames_checked_;
+    ++counters_[TCJ_CNT_FRAMES];
     if (options.trace_frames > 0 && frames_checked_ <= options.trace_frames) {
       note("event %ld edge %llu bank %d flags 0x%02x known %d", e->index, static_cast<unsigned long long>(e->edge),
            e->bank, e->flags, e->data_known);
@@ -1151,14 +1151,14 @@ bool Bench::marker_near(uint64_t from, uint64_t to) const {
 }
 
 long Bench::quiet_event(long from_index, int margin_events) const {
-  // Find an event whose neighbourhood holds no orbit marker
-  for (long index = from_index; index < from_index + 1000; ++index) {
+  // Find an event with no orbit marker from the previous event's start to the next event's start
+  for (long index = from_index; index < from_index + 200; ++index) {
     uint64_t start = predict_event_edge(index);
-    uint64_t low = start > static_cast<uint64_t>(build.n_eta * margin_events) ? start - build.n_eta * margin_events : 0;
-    uint64_t high = start + build.n_eta * (margin_events + 1) + 4;
+    uint64_t low = start > static_cast<uint64_t>(build.n_eta + 4) ? start - build.n_eta - 4 : 0;
+    uint64_t high = start + build.n_eta * margin_events + 4;
     if (!marker_near(low, high)) return index;
   }
-  return from_index;
+  return -1;
 }
 
 uint64_t Bench::unlock_edge_prediction() const {
@@ -1579,6 +1579,11 @@ void Bench::clear_status() {
 }
 
 void Bench::bring_up(int orbit_length, int slot, bool random_leads) {
+  read_build();
+  start_traffic(orbit_length, slot, random_leads);
+}
+
+void Bench::read_build() {
   // Hold rst_n low for a few edges
   rst_n_pin_ = false;
   run(5);
@@ -1661,9 +1666,12 @@ void Bench::bring_up(int orbit_length, int slot, bool random_leads) {
   lanes_.assign(n_lanes, LaneModel());
   lane_cnt_.assign(n_lanes, 0);
   stim_lead_.assign(n_lanes, 0);
+  configured_ = true;
+}
+
+void Bench::start_traffic(int orbit_length, int slot, bool random_leads) {
   if (random_leads)
     for (auto& lead : stim_lead_) lead = static_cast<int>(rng() % 3) - 1;
-  configured_ = true;
 
   // Set the orbit and slot, then resync to load them; no length asks for two rotations per orbit
   if (orbit_length <= 0) orbit_length = 2 * build.n_eta;

@@ -93,8 +93,6 @@ struct Event {
 struct LaneModel {
   LaneState state = LaneState::Unlocked;
   int lead = 0;
-  bool pending = false;
-  uint64_t pending_edge = 0;
 };
 
 struct Mismatch {
@@ -130,6 +128,8 @@ class Bench {
 
   // Set-up
   void bring_up(int orbit_length, int slot, bool random_leads);
+  void read_build();
+  void start_traffic(int orbit_length, int slot, bool random_leads);
   void load_idle_bank(const BankImage& image);
   uint32_t arm_ahead(int orbits);
   void wait_unlock();
@@ -182,12 +182,14 @@ class Bench {
   const Event* event(long index) const;
   Event* event_mut(long index);
   uint32_t orbit() const { return orbit_; }
+  int orbit_length() const { return static_cast<int>(reg_orbit_length_); }
   int bunch() const { return bunch_; }
   int live_bank() const { return live_bank_; }
   bool idle_locked() const { return idle_locked_; }
   bool arm_pending() const { return arm_pending_; }
   uint64_t unlock_edge_prediction() const;
   uint64_t last_swap_edge() const { return swap_edge_; }
+  uint64_t last_marker_edge() const { return last_marker_edge_; }
   LaneState lane_state(int lane) const { return lanes_[lane].state; }
   int lane_lead(int lane) const { return lanes_[lane].lead; }
   uint32_t lane_locked_mask() const;
@@ -307,6 +309,10 @@ class Bench {
   uint32_t orbit_ = 0;
   bool synced_ = false;
   std::vector<LaneModel> lanes_;
+  bool marker_seen_ = false;
+  uint64_t last_marker_edge_ = 0;
+  bool event_seen_ = false;
+  uint64_t last_event_start_ = 0;
   std::deque<Event> events_;
   int live_bank_ = 0;
   bool arm_pending_ = false;

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <stdexcept>
 #include <string>
 
 #include "tcj_bench.h"
@@ -47,7 +48,8 @@ bool default_build(const Bench& b) {
 }
 
 void standard_start(Bench& b, bool random_leads = false, bool random_bank = true) {
-  b.bring_up(72, 0, random_leads);
+  b.read_build();
+  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, random_leads);
   BankImage image = random_bank ? b.random_image(b.rng, true) : b.unity_image();
   b.note("loading both banks through the idle bank and an arm");
   b.load_both_banks(image);
@@ -75,6 +77,25 @@ void random_gen(Bench& b) {
   b.gen.jet_et_min = 10;
   b.gen.jet_et_max = 60 + static_cast<double>(b.rng() % 200);
   b.gen.saturate_all = false;
+}
+
+// Pick an event with no marker close by, or stop the test when the orbit leaves no room
+long quiet(Bench& b, long from, int margin = 1) {
+  long k = b.quiet_event(from, margin);
+  if (k < 0) {
+    b.check(false, "an event clear of orbit markers exists");
+    throw std::runtime_error("no event clear of orbit markers");
+  }
+  return k;
+}
+
+void run_past_event(Bench& b, long index) {
+  b.run_until_event_started(index);
+  b.run(b.build.n_eta + 3);
+}
+
+void wait_markers(Bench& b, int count) {
+  for (int i = 0; i < count; ++i) b.run_until_edge(b.next_marker_edge(b.edge()) + 1);
 }
 
 // Random regression
@@ -117,6 +138,119 @@ void test_random(Bench& b) {
     b.note("%ld of %ld events, %ld frames checked, %d bank updates armed", done, total, b.frames_checked(), updates);
   }
   b.drain();
+  b.check(b.frames_checked() > total / 2, "frames were checked");
+}
+
+// Random traffic with faults
+
+bool all_lanes_locked(const Bench& b) {
+  for (int lane = 0; lane < b.n_lanes; ++lane)
+    if (b.lane_state(lane) != LaneState::Locked) return false;
+  return true;
+}
+
+// Wait until an event has started since the last orbit marker and the next one is still far, because the
+// lanes lock on the first event after a marker and the events a soft reset drops make that event hard to place
+bool away_from_markers(Bench& b, uint64_t distance) {
+  uint64_t since = b.build.n_eta + 8;
+  for (long guard = 0; guard < 40L * b.orbit_length(); ++guard) {
+    if (b.edge() >= b.last_marker_edge() + since && !b.marker_near(b.edge(), b.edge() + distance + 8)) return true;
+    b.step();
+  }
+  return false;
+}
+
+void test_random_faults(Bench& b) {
+  b.read_build();
+  int length = b.build.n_eta + 40 + static_cast<int>(b.rng() % 101);
+  b.start_traffic(length, static_cast<int>(b.rng() % (b.build.n_eta / 2)), true);
+  b.note("loading random banks");
+  b.load_both_banks(b.random_image(b.rng, false));
+  b.clear_status();
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_gen(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+
+  const int n = b.build.n_eta;
+  long total = b.options.events > 0 ? b.options.events : 300;
+  std::map<std::string, int> injected;
+  long start = b.events_finalized();
+  while (b.events_finalized() - start < total) {
+    b.run_events(2 + static_cast<long>(b.rng() % 5));
+    int lane = static_cast<int>(b.rng() % b.n_lanes);
+    switch (b.rng() % 9) {
+      case 0: {
+        long k = b.quiet_event(b.next_event_index() + 2);
+        if (k < 0) break;
+        b.set_lead_from(k, lane, static_cast<int>(b.rng() % 3) - 1);
+        ++injected["lead change"];
+        break;
+      }
+      case 1: {
+        long k = b.quiet_event(b.next_event_index() + 2);
+        if (k < 0) break;
+        b.drop_valid(k, lane, static_cast<int>(b.rng() % n));
+        ++injected["valid drop"];
+        break;
+      }
+      case 2: {
+        long k = b.quiet_event(b.next_event_index() + 2, 2);
+        if (k < 0) break;
+        b.corrupt_crc(k, lane);
+        ++injected["CRC error"];
+        break;
+      }
+      case 3:
+        if (!all_lanes_locked(b)) break;
+        b.drop_next_marker();
+        ++injected["missing marker"];
+        break;
+      case 4: {
+        if (!all_lanes_locked(b)) break;
+        int half = std::max(2, static_cast<int>(b.orbit_length() / 2) - 2);
+        int shift = static_cast<int>(b.rng() % (2 * half + 1)) - half;
+        if (shift == 0) shift = 1;
+        b.shift_next_marker(shift);
+        ++injected["shifted marker"];
+        break;
+      }
+      case 5:
+        if (!away_from_markers(b, 4)) break;
+        b.schedule_resync(b.queued_edge() + b.rng() % 2);
+        ++injected["resync"];
+        break;
+      case 6:
+        if (!away_from_markers(b, 6)) break;
+        b.apb_write(TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+        ++injected["soft reset"];
+        break;
+      case 7:
+        if (b.idle_locked() || b.arm_pending()) break;
+        {
+          BankImage image = b.random_image(b.rng, b.rng() % 2);
+          for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
+          int row = static_cast<int>(b.rng() % n);
+          for (size_t w = 0; w < image.cal[row].size(); ++w) b.apb_write(TCJ_CAL_ROW(row, w), image.cal[row][w]);
+          for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(row, w), image.jet[row][w]);
+          b.arm_ahead(1 + static_cast<int>(b.rng() % 2));
+        }
+        ++injected["armed update"];
+        break;
+      default:
+        break;
+    }
+
+    // Let the fault play out and every lane relock before the next one
+    wait_markers(b, 2);
+    b.run_events(1);
+    b.note("%ld of %ld events, %ld frames checked", b.events_finalized() - start, total, b.frames_checked());
+  }
+  b.drain();
+  std::string summary;
+  for (auto& item : injected) summary += " " + item.first + " " + std::to_string(item.second) + ",";
+  b.note("faults injected:%s", summary.c_str());
   b.check(b.frames_checked() > total / 2, "frames were checked");
 }
 
@@ -175,6 +309,8 @@ void test_back_to_back(Bench& b) {
   long total = b.options.events > 0 ? b.options.events : 120;
   b.run_events(total);
   b.drain();
+  uint32_t frames = b.counter(TCJ_CNT_FRAMES);
+  expect_between(b, TCJ_CNT_FRAMES, frames > 0 ? frames - 1 : 0, frames + 1, "CNT_FRAMES");
   b.note("%ld consecutive pairs compared, %ld with a shared result", pairs, same);
   b.check(pairs > total / 2, "back-to-back pairs were formed");
   b.check(same == 0, "every result differs between consecutive events");
@@ -337,20 +473,11 @@ void test_saturation(Bench& b) {
 
 // Lane slips
 
-void run_past_event(Bench& b, long index) {
-  b.run_until_event_started(index);
-  b.run(b.build.n_eta + 3);
-}
-
-void wait_markers(Bench& b, int count) {
-  for (int i = 0; i < count; ++i) b.run_until_edge(b.next_marker_edge(b.edge()) + 1);
-}
-
 void test_slip_late(Bench& b) {
   standard_start(b);
   const int lane = 1 % b.n_lanes;
   b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_LANE);
-  long k = b.quiet_event(b.next_event_index() + 2);
+  long k = quiet(b, b.next_event_index() + 2);
   b.note("lane %d slips one word later from event %ld", lane, k);
   b.set_lead_from(k, lane, b.lane_lead(lane) + 1);
   run_past_event(b, k);
@@ -379,7 +506,7 @@ void test_slip_late(Bench& b) {
 void test_slip_early(Bench& b) {
   standard_start(b);
   const int lane = 5 % b.n_lanes;
-  long k = b.quiet_event(b.next_event_index() + 2);
+  long k = quiet(b, b.next_event_index() + 2);
   b.note("lane %d slips one word earlier from event %ld", lane, k);
   b.set_lead_from(k, lane, b.lane_lead(lane) - 1);
   run_past_event(b, k);
@@ -400,7 +527,7 @@ void test_slip_early(Bench& b) {
 void test_slip_out(Bench& b) {
   standard_start(b);
   const int lane = 7 % b.n_lanes;
-  long k = b.quiet_event(b.next_event_index() + 2);
+  long k = quiet(b, b.next_event_index() + 2);
   b.note("lane %d leaves the window from event %ld", lane, k);
   b.set_lead_from(k, lane, 2);
   run_past_event(b, k);
@@ -433,7 +560,7 @@ void test_slip_out(Bench& b) {
 void test_valid_drop(Bench& b) {
   standard_start(b);
   const int lane = 2 % b.n_lanes, other = 3 % b.n_lanes;
-  long k = b.quiet_event(b.next_event_index() + 2);
+  long k = quiet(b, b.next_event_index() + 2);
   b.note("lane %d drops valid at word 5 of event %ld, lane %d at word 0", lane, k, other);
   b.drop_valid(k, lane, 5);
   b.drop_valid(k, other, 0);
@@ -457,7 +584,7 @@ void test_crc_error(Bench& b) {
   standard_start(b);
   const int lane = 4 % b.n_lanes;
   b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_CRC);
-  long k = b.quiet_event(b.next_event_index() + 2, 2);
+  long k = quiet(b, b.next_event_index() + 2, 2);
   b.note("lane %d sends a bad CRC with event %ld", lane, k);
   b.corrupt_crc(k, lane);
   run_past_event(b, k);
@@ -745,7 +872,7 @@ void test_resync_drain(Bench& b) {
   standard_start(b);
   const int n = b.build.n_eta;
   auto resync_in_event = [&](int offset, int expected_drops) {
-    long k = b.quiet_event(b.next_event_index() + 2);
+    long k = quiet(b, b.next_event_index() + 2);
     uint64_t start = b.predict_event_edge(k);
     uint32_t drops_before = b.counter(TCJ_CNT_SLOT_DROP);
     b.note("resync at word %d of event %ld", offset, k);
@@ -772,7 +899,7 @@ void test_resync_drain(Bench& b) {
   b.run_events(3);
 
   // Resync at the edge of a slot match suppresses it
-  long k = b.quiet_event(b.next_event_index() + 2);
+  long k = quiet(b, b.next_event_index() + 2);
   uint64_t start = b.predict_event_edge(k);
   b.run_until_edge(start - 4);
   b.schedule_resync(start);
@@ -849,6 +976,7 @@ uint64_t edge_inside_frame(Bench& b, int word) {
 
 void test_hard_reset_traffic(Bench& b) {
   standard_start(b);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
   b.apb_write(TCJ_IRQ_ENABLE, 0xFF);
   for (int round = 0; round < 2; ++round) {
     edge_inside_frame(b, 2 + round);
@@ -876,7 +1004,7 @@ void test_hard_reset_traffic(Bench& b) {
     b.expect_read(TCJ_LANE_LOCKED, 0);
 
     // Restore the orbit length and run on
-    b.apb_write(TCJ_ORBIT_LENGTH, 72);
+    b.apb_write(TCJ_ORBIT_LENGTH, length);
     b.run(2);
     b.schedule_resync(b.queued_edge() + 1);
     b.run(4);
@@ -889,6 +1017,7 @@ void test_hard_reset_traffic(Bench& b) {
 
 void test_soft_reset_traffic(Bench& b) {
   standard_start(b);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
 
   // Soft reset while a frame is on the output lanes
   for (int round = 0; round < 2; ++round) {
@@ -900,7 +1029,7 @@ void test_soft_reset_traffic(Bench& b) {
     ApbResult next = b.apb_at(request, reset.edge + 2);
     b.check(!next.error && next.edge == reset.edge + 2, "APB access right after the soft reset");
     b.expect_read(TCJ_CTRL, 0, TCJ_CTRL_SOFT_RESET);
-    b.expect_read(TCJ_ORBIT_LENGTH, 72);
+    b.expect_read(TCJ_ORBIT_LENGTH, length);
     b.check(b.lane_locked_mask() == 0, "lanes unlocked by the soft reset");
     wait_markers(b, 1);
     b.run_events(4);
@@ -1159,7 +1288,7 @@ void test_latency(Bench& b) {
   auto nominal = measure(24);
 
   // Move every lane one cycle early and let them relock
-  long k = b.quiet_event(b.next_event_index() + 2);
+  long k = quiet(b, b.next_event_index() + 2);
   for (int lane = 0; lane < b.n_lanes; ++lane) b.set_lead_from(k, lane, -1);
   b.run_until_event_started(k + 1);
   wait_markers(b, 1);
@@ -1267,6 +1396,7 @@ void test_accuracy(Bench& b) {
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"random", test_random},
+      {"random_faults", test_random_faults},
       {"back_to_back", test_back_to_back},
       {"phi_wrap", test_phi_wrap},
       {"plateau_phi_zero", test_plateau_phi_zero},
