@@ -26,8 +26,7 @@ module tcj_perm_delay
     logic [PointerBits-1:0] pointer;
     logic [WIDTH-1:0] entry_q[DEPTH];
 
-    // Walk a row pointer over the entries. The same pointer reads and writes,
-    // so the delay holds from any pointer value and cannot drift.
+    // One pointer reads and writes, so the delay cannot drift
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         pointer <= '0;
