@@ -106,7 +106,8 @@ module tcj_sort_prop
 
   // Every listed entry came from the event
   p_from_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !list_valid || !listed || due_seen[Latency-1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !list_valid || !listed || due_seen[Latency-1]);
 
   // Every candidate left out ranks below the last entry
   p_top_n :
@@ -114,23 +115,31 @@ module tcj_sort_prop
       !list_valid || !due_seen[Latency-1] || listed || below_last);
 
   // Strictly sorted, valid entries first, empty entries zero
+  logic [N_OUT-1:0] ordered;
+
+  always_comb begin
+    ordered[N_OUT-1] = 1'b1;
+    for (int p = 0; p + 1 < N_OUT; p++) begin
+      ordered[p] = !list_entry[p+1].valid ||
+          (list_entry[p].valid && beats(list_entry[p], list_entry[p+1]));
+    end
+  end
+
   for (genvar p = 0; p < N_OUT; p++) begin : g_entry
     p_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
         !list_valid || list_entry[p].valid || list_entry[p] == '0);
 
-    if (p + 1 < N_OUT) begin : g_pair
-      p_sorted :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !list_valid || !list_entry[p+1].valid
-          || (list_entry[p].valid && beats(
-          list_entry[p], list_entry[p+1]
-      )));
-    end
+    p_sorted :
+    assert property (@(posedge clk) disable iff (!rst_n) !list_valid || ordered[p]);
   end
 
 `ifndef FORMAL
   // Sequence forms of the same properties
+  logic closing_seen;
+
+  assign closing_seen = closing && seen_now;
+
   s_one_list :
   assert property (@(posedge clk) disable iff (clear) closing |-> ##Latency list_valid);
 
@@ -139,12 +148,12 @@ module tcj_sort_prop
 
   s_from_event :
   assert property (@(posedge clk) disable iff (!rst_n) list_valid && listed |-> $past(
-      closing && seen_now, Latency
+      closing_seen, Latency
   ));
 
   s_top_n :
   assert property (@(posedge clk) disable iff (clear)
-      closing && seen_now |-> ##Latency (listed || below_last));
+      closing_seen |-> ##Latency (listed || below_last));
 `endif
 
 endmodule

@@ -58,7 +58,8 @@ module tcj_sort_chk
   assert property (@(posedge clk) disable iff (!rst_n) list_valid == due[Latency-1]);
 
   a_list_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) !list_valid || list_tag == due_tag[Latency-1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !list_valid || list_tag == due_tag[Latency-1]);
 
 `ifndef FORMAL
   a_list_latency :
@@ -70,19 +71,23 @@ module tcj_sort_chk
   assert property (@(posedge clk) disable iff (clear) !(cand_valid && cand_first) || !open);
 
   // Valid entries in key order, then empty ones
+  logic [N_OUT-1:0] ordered;
+
+  always_comb begin
+    ordered[N_OUT-1] = 1'b1;
+    for (int p = 0; p + 1 < N_OUT; p++) begin
+      ordered[p] = !list_entry[p+1].valid ||
+          (list_entry[p].valid && tcj_sort_pkg::ranks_above(list_entry[p], list_entry[p+1]));
+    end
+  end
+
   for (genvar p = 0; p < N_OUT; p++) begin : g_entry
     a_empty_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         !list_valid || list_entry[p].valid || list_entry[p].obj == '0);
 
-    if (p + 1 < N_OUT) begin : g_pair
-      a_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !list_valid || !list_entry[p+1].valid
-          || (list_entry[p].valid && tcj_sort_pkg::ranks_above(
-          list_entry[p], list_entry[p+1]
-      )));
-    end
+    a_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !list_valid || ordered[p]);
   end
 
 endmodule

@@ -388,10 +388,12 @@ package sort_tb_pkg;
       if (watch_listed == 0) fail("watched candidate never listed");
       if (watch_left_out == 0) fail("watched candidate never left out");
       if (pending.size() != 0) fail("lists still pending at the end");
-      $display(
-          "%s: %0d lists (%0d full, %0d partial, %0d empty, %0d with ties), %0d dropped by reset, %0d events cut, watched candidate listed %0d and left out %0d, %0d errors",
-          name, lists_checked, lists_full, lists_partial, lists_empty, lists_with_ties,
-          lists_dropped, events_cut, watch_listed, watch_left_out, errors);
+      $display("%s: %0d lists (%0d full, %0d partial, %0d empty, %0d with ties)", name,
+               lists_checked, lists_full, lists_partial, lists_empty, lists_with_ties);
+      $display("%s: %0d lists dropped and %0d events cut by resets", name, lists_dropped,
+               events_cut);
+      $display("%s: watched candidate listed %0d times and left out %0d times, %0d errors", name,
+               watch_listed, watch_left_out, errors);
     endfunction
   endclass
 
