@@ -272,6 +272,7 @@ module tb_perm;
     StepCutSoft,
     StepCutHard,
     StepSoftReset,
+    StepHardReset,
     StepReport
   } step_kind_t;
 
@@ -281,7 +282,7 @@ module tb_perm;
     string note;
   } step_t;
 
-  step_t steps[23];
+  step_t steps[28];
 
 
   int event_count;
@@ -436,6 +437,11 @@ module tb_perm;
         '{StepIdle, N_ETA / 2 + 5, ""},
         '{StepEvents, 2, ""},
         '{StepReport, 0, "reset mid-event, two events"},
+        '{StepSoftReset, 0, ""},
+        '{StepEvents, 1, ""},
+        '{StepHardReset, 0, ""},
+        '{StepEvents, 2, ""},
+        '{StepReport, 0, "events right after each reset"},
         '{StepIdle, 2 * N_ETA + MaxDelay + 2, ""},
         '{StepReport, 0, "flushed"}
     };
@@ -459,6 +465,12 @@ module tb_perm;
           note_reset();
           idle(1);
           cfg.soft_rst <= 1'b0;
+        end
+        StepHardReset: begin
+          rst_n <= 1'b0;
+          note_reset();
+          idle(1);
+          rst_n <= 1'b1;
         end
         default: report(steps[step].note);
       endcase

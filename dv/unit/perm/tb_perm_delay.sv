@@ -63,7 +63,7 @@ module tb_perm_delay;
     rst_n <= 1'b0;
     clear <= 1'b0;
     din   <= '0;
-    repeat (2) @(posedge clk);
+    @(posedge clk);
     rst_n <= 1'b1;
 
     // Random words, with a clear and a reset on the way
@@ -76,7 +76,8 @@ module tb_perm_delay;
     end
 
     if (errors == 0 && checked > Depths * (Cycles - 100)) begin
-      $display("PASS tb_perm_delay: depths 1 to %0d, %0d words checked", Depths, checked);
+      $display("PASS tb_perm_delay: depths 1 to %0d, %0d words checked from a random start",
+               Depths, checked);
       $finish;
     end else begin
       $display("FAIL tb_perm_delay: %0d errors, %0d words checked", errors, checked);

@@ -6,6 +6,7 @@ PERM_BUILD := $(BUILD)/perm
 PERM_MAP_SIZES := 16x32 32x32
 PERM_SIZES := $(PERM_MAP_SIZES) 16x64 32x64 32x128 64x64
 PERM_SEED := 7
+PERM_DELAY_SEEDS := 1 2 3 4 5 6 7 8
 PERM_RTL := rtl/tcj_pkg.sv rtl/tcj_perm_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_arrival_if.sv \
 	rtl/if/tcj_raw_strip_if.sv rtl/tcj_ram_sp.sv rtl/units/tcj_perm_delay.sv \
 	rtl/units/tcj_perm_sp.sv rtl/units/tcj_perm_ss.sv rtl/units/tcj_perm.sv \
@@ -42,7 +43,9 @@ $(PERM_BUILD)/%/Vtb_perm: $(PERM_BUILD)/%/Vtb_perm.mk $(PERM_BUILD)/runtime/.don
 	$(MAKE) -s -C $(@D) -f Vtb_perm.mk \
 		VM_PARALLEL_BUILDS=$(if $(filter $*,$(PERM_MAP_SIZES)),1,0) > $(@D)/build.log
 
-# The delay line alone, at every depth from 1 to 12
+# The delay line alone, at every depth from 1 to 12. It runs from several
+# random initial states, because a pointer that starts out of range only shows
+# when the reset fails to clear it.
 PERM_DELAY_RTL := rtl/tcj_pkg.sv rtl/tcj_perm_pkg.sv rtl/tcj_ram_sp.sv rtl/units/tcj_perm_delay.sv
 
 $(PERM_BUILD)/delay/Vtb_perm_delay: $(PERM_DELAY_RTL) dv/unit/perm/tb_perm_delay.sv \
@@ -70,9 +73,11 @@ test-perm-elab:
 test-perm: test-perm-elab
 	@$(MAKE) --no-print-directory -j2 $(foreach size,$(PERM_SIZES),$(PERM_BUILD)/$(size)/Vtb_perm) \
 		$(PERM_BUILD)/delay/Vtb_perm_delay
-	@set -o pipefail; $(PERM_BUILD)/delay/Vtb_perm_delay +verilator+seed+$(PERM_SEED) \
-		+verilator+rand+reset+2 2>&1 | tee $(PERM_BUILD)/delay/run.log | grep -v "^- " || \
-		{ echo "FAIL test-perm: delay line"; exit 1; }
+	@set -o pipefail; for seed in $(PERM_DELAY_SEEDS); do \
+		$(PERM_BUILD)/delay/Vtb_perm_delay +verilator+seed+$$seed +verilator+rand+reset+2 \
+			2>&1 | tee $(PERM_BUILD)/delay/run-$$seed.log | grep "^PASS\|^FAIL\|ERROR" || \
+			{ echo "FAIL test-perm: delay line, seed $$seed"; exit 1; }; \
+	done
 	@set -o pipefail; for size in $(PERM_SIZES); do \
 		$(PERM_BUILD)/$$size/Vtb_perm +verilator+seed+$(PERM_SEED) +verilator+rand+reset+2 \
 			2>&1 | tee $(PERM_BUILD)/$$size/run.log | grep -v "^- " || \
