@@ -1,5 +1,4 @@
-# Reorderer proofs at N_ETA 4 and N_PHI 8. The proof tasks are unbounded
-# (abc pdr), the cover task is a bounded search of depth 16.
+# Reorderer proofs
 [tasks]
 sp proof
 ss proof
