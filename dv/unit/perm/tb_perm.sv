@@ -167,7 +167,6 @@ module tb_perm;
 
     assign arrival.tower = arrival_word[n];
 
-    assign out_word[n]   = strip.tower;
     tcj_perm #(
         .LINK_MAP(Map)
     ) u_dut (
@@ -184,6 +183,7 @@ module tb_perm;
     assign out_eta[n]   = strip.eta;
     assign out_tag[n]   = strip.tag;
     assign out_bank[n]  = strip.bank;
+    assign out_word[n]  = strip.tower;
   end
 
   // Compare every reorderer with the item taken D_MIN edges earlier
@@ -283,8 +283,6 @@ module tb_perm;
   } step_t;
 
   step_t steps[28];
-
-
   int event_count;
   int sure_events;
   int possible_events;
@@ -387,6 +385,8 @@ module tb_perm;
     int serial_serial;
     tcj_perm_pkg::plan_t plan;
 
+    // Loop bounds kept in variables stop Verilator from unrolling the checks
+    // once per map, which would make the build far slower.
     void'($urandom(Seed));
     map_count = Maps;
     phi_count = N_PHI;
@@ -413,8 +413,10 @@ module tb_perm;
     possible_events = 0;
     since_event_end = MaxDelay + 1;
     fill_slot(IdleSlot);
+
     // A soft reset first cuts an event whose tail keeps coming, then lands
-    // right after an event. The drain gap is the shortest a resync allows.
+    // right after an event. The drain gap is the shortest a resync allows,
+    // and the last events start in the first cycle after each reset.
     steps = '{
         '{StepIdle, 5, ""},
         '{StepReport, 0, "reset done"},
