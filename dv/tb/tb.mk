@@ -10,7 +10,7 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
 TB_RANDOM_SEEDS ?= 2 3
-TB_CORNER_CASES ?= random:1:60 back_to_back:1:40 latency:1
+TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
 TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtcj_top \
@@ -40,7 +40,8 @@ tb-force:
 # Default build: every directed test, the random regression, latency and dead time
 test-top: $(BUILD)/top-default/Vtcj_tb
 	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) \
-	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS))
+	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
+	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS))
 
 # Corner builds: a short regression and the latency on each
 test-corners:

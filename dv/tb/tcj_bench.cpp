@@ -1125,6 +1125,8 @@ uint64_t Bench::predict_event_edge(long index) const {
 
 uint64_t Bench::next_marker_edge(uint64_t after) const {
   // Follow the stimulus without faults from the last queued edge
+  for (auto& item : edge_timing_)
+    if (item.second.marker && item.first > after) return item.first;
   if (!markers_on_) return UINT64_MAX;
   uint64_t at = queued_edge_ - 1;
   long position = gen_bunch_;
@@ -1540,11 +1542,10 @@ void Bench::load_idle_bank(const BankImage& image) {
 
 uint32_t Bench::arm_ahead(int orbits) {
   for (int attempt = 0; attempt < 4; ++attempt) {
-    uint32_t target = orbit_ + orbits + attempt;
     // Keep clear of an orbit boundary so the target is still ahead when the write completes
     uint64_t marker = next_marker_edge(edge_);
     if (marker != UINT64_MAX && marker <= edge_ + 6) run_until_edge(marker + 2);
-    target = orbit_ + orbits + attempt;
+    uint32_t target = orbit_ + orbits;
     ApbResult result = apb_write(TCJ_ARM, target);
     if (!result.error) return target;
   }

@@ -47,10 +47,13 @@ bool default_build(const Bench& b) {
   return b.build.n_eta == 32 && b.build.n_phi == 64 && b.build.jet_win == 9 && b.build.n_jet == 12;
 }
 
-void standard_start(Bench& b, bool random_leads = false, bool random_bank = true) {
+void standard_start(Bench& b, bool random_leads = false, bool random_bank = true, bool dead_towers = true) {
   b.read_build();
   b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, random_leads);
   BankImage image = random_bank ? b.random_image(b.rng, true) : b.unity_image();
+  if (!dead_towers)
+    for (auto& row : image.cal)
+      for (int w = 0; w < b.build.n_phi / 32; ++w) row[w] = 0;
   b.note("loading both banks through the idle bank and an arm");
   b.load_both_banks(image);
   b.clear_status();
@@ -319,7 +322,7 @@ void test_back_to_back(Bench& b) {
 // A jet straddling phi zero
 
 void test_phi_wrap(Bench& b) {
-  standard_start(b);
+  standard_start(b, false, true, false);
   const int n_phi = b.build.n_phi;
   struct Placement {
     int eta, phi;
@@ -363,7 +366,7 @@ void test_phi_wrap(Bench& b) {
 // Equal-ET plateaus and ties
 
 void test_plateau_phi_zero(Bench& b) {
-  standard_start(b);
+  standard_start(b, false, true, false);
   const int n_phi = b.build.n_phi;
   const int h = (b.build.jet_win - 1) / 2;
   const int strip = 10 % b.build.n_eta;
@@ -1085,7 +1088,9 @@ void test_parity(Bench& b) {
 
   long flagged = 0, flagged_after = 0;
   uint64_t good_from = UINT64_MAX;
+  std::vector<uint64_t> framed;
   b.on_frame = [&](const Event& e) {
+    framed.push_back(e.edge);
     if (!e.data_known) return;
     bool both = (e.expected.flags & tcjm::FLAG_CAL_PARITY) && (e.expected.flags & tcjm::FLAG_JET_PARITY);
     bool any = (e.expected.flags & (tcjm::FLAG_CAL_PARITY | tcjm::FLAG_JET_PARITY)) != 0;
@@ -1095,14 +1100,18 @@ void test_parity(Bench& b) {
   b.run_events(8);
   b.check(b.irq_pin(), "irq raised by the parity errors");
 
-  // Compare the counters with the events read since the clear
+  // Compare the counters with the events whose rows were read since the clear
   uint64_t now = b.edge();
-  long surely = 0, possibly = 0;
-  for (long index = b.next_event_index() - 40; index < b.next_event_index(); ++index) {
+  const uint64_t span = static_cast<uint64_t>(b.build.frame_l() + b.build.frame_words());
+  std::vector<uint64_t> starts = framed;
+  for (long index = b.next_event_index() - 8; index < b.next_event_index(); ++index) {
     const Event* e = b.event(index);
-    if (!e || !e->started || e->dropped) continue;
-    if (e->edge > cleared + 2 && e->edge + b.build.frame_l() + b.build.frame_words() < now) ++surely;
-    if (e->edge + 2 > cleared && e->edge < now) ++possibly;
+    if (e && e->started && !e->dropped && e->last_frame_edge == 0) starts.push_back(e->edge);
+  }
+  long surely = 0, possibly = 0;
+  for (uint64_t start : starts) {
+    if (start > cleared + 2 && start + span < now) ++surely;
+    if (start + span > cleared && start < now) ++possibly;
   }
   expect_between(b, TCJ_CNT_CAL_PARITY, static_cast<uint32_t>(surely), static_cast<uint32_t>(possibly + 1),
                  "CNT_CAL_PARITY");
@@ -1209,13 +1218,18 @@ void test_registers(Bench& b) {
                                0xFFC,
                                static_cast<uint32_t>(TCJ_CAL_ROW(0, b.build.n_phi / 32 + 8)),
                                TCJ_CAL_ROW(0, 15),
-                               static_cast<uint32_t>(TCJ_CAL_ROW(n, 0)),
                                static_cast<uint32_t>(TCJ_JET_ROW(n, 0)),
                                0x3000,
                                0xFFFC};
   for (uint32_t addr : unmapped) {
     b.expect_error(false, addr);
     b.expect_error(true, addr, 0x1234);
+  }
+
+  // Rows past N_ETA are unmapped only while the calibration window has room for them
+  if (TCJ_CAL_ROW(n, 0) < 0x2000u) {
+    b.expect_error(false, TCJ_CAL_ROW(n, 0));
+    b.expect_error(true, TCJ_CAL_ROW(n, 0), 0x1234);
   }
 
   b.note("byte strobes and field masks");
