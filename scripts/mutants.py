@@ -190,6 +190,8 @@ def run(args):
     lines[number] = indent + row["new"]
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
+    if getattr(args, "apply_only", False):
+        return 0
 
     print(f"mutant {row['id']}: {row['file']}:{row['line']} running {row['test']}")
     log = os.path.join(work, "run.log")
@@ -214,6 +216,45 @@ def run(args):
     return 1
 
 
+def prove(args):
+    """Prove a surviving row equivalent with eqy on the module that holds its line."""
+    rows = {row["id"]: row for row in read_table()}
+    row = rows[args.id]
+    status = run(argparse.Namespace(id=args.id, build=args.build, timeout=0, apply_only=True))
+    if status != 0:
+        return status
+    work = os.path.abspath(os.path.join(args.build, "mutants", row["id"]))
+    gold_root = os.path.abspath(".")
+    top = args.top or os.path.splitext(os.path.basename(row["file"]))[0]
+    wrapper = f" {gold_root}/{args.wrapper}" if args.wrapper else ""
+    script = "\n".join([
+        "[gold]",
+        f"read_slang --allow-toplevel-iface-ports -f {gold_root}/rtl/tcj_rtl.f{wrapper} --top {top}",
+        f"prep -top {top}",
+        "memory_map",
+        "[gate]",
+        f"read_slang --allow-toplevel-iface-ports -f {work}/rtl/tcj_rtl.f{wrapper} --top {top}",
+        f"prep -top {top}",
+        "memory_map",
+        "[strategy sby]",
+        "use sby",
+        "depth 2",
+        "engine smtbmc bitwuzla",
+        "",
+    ])
+    config = os.path.join(work, "equiv.eqy")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write(script.replace(f"-f {work}/rtl/tcj_rtl.f", f"-f rtl/tcj_rtl.f"))
+    print(f"mutant {row['id']}: proving {top} equivalent with eqy")
+    result = subprocess.run(["eqy", "-f", "equiv.eqy", "-d", "eqy", "--force"], cwd=work,
+                            capture_output=True, text=True, timeout=args.timeout)
+    tail = (result.stdout + result.stderr).strip().splitlines()[-3:]
+    print("\n".join(tail))
+    verdict = "EQUIVALENT" if result.returncode == 0 else "NOT PROVED"
+    print(f"mutant {row['id']}: {verdict}")
+    return 0 if result.returncode == 0 else 1
+
+
 def run_all(args):
     import concurrent.futures
     rows = read_table()
@@ -230,9 +271,10 @@ def run_all(args):
             print(done.stdout.strip().splitlines()[-1] if done.stdout.strip() else f"mutant {row['id']}: no output")
             results[row["id"]] = done.returncode
     killed = [key for key, code in results.items() if code == 0]
-    waived = [row["id"] for row in rows if results[row["id"]] != 0 and row["status"] == "waived"]
-    open_rows = [row["id"] for row in rows if results[row["id"]] != 0 and row["status"] != "waived"]
-    print(f"mutants: {len(killed)} killed, {len(waived)} waived survivors, "
+    accepted = ("waived", "equivalent")
+    waived = [row["id"] for row in rows if results[row["id"]] != 0 and row["status"] in accepted]
+    open_rows = [row["id"] for row in rows if results[row["id"]] != 0 and row["status"] not in accepted]
+    print(f"mutants: {len(killed)} killed, {len(waived)} survivors waived or proved equivalent, "
           f"{len(open_rows)} not killed{': ' + ' '.join(open_rows) if open_rows else ''}")
     return 1 if open_rows else 0
 
@@ -248,6 +290,13 @@ def main():
     p_run.add_argument("--build", default="build")
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.set_defaults(func=run)
+    p_prove = sub.add_parser("prove", help="prove a row equivalent with eqy")
+    p_prove.add_argument("id")
+    p_prove.add_argument("--top", default="")
+    p_prove.add_argument("--wrapper", default="", help="extra source holding the top")
+    p_prove.add_argument("--build", default="build")
+    p_prove.add_argument("--timeout", type=int, default=1800)
+    p_prove.set_defaults(func=prove)
     p_all = sub.add_parser("run-all", help="run every row and summarise")
     p_all.add_argument("--jobs", type=int, default=4)
     p_all.add_argument("--build", default="build")

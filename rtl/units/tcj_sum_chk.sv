@@ -21,7 +21,9 @@ module tcj_sum_chk
     input logic met_valid,
     input logic [TAG_W-1:0] met_tag,
     input logic mht_valid,
-    input logic [TAG_W-1:0] mht_tag
+    input logic [TAG_W-1:0] mht_tag,
+    input logic [SUM_ET_W+MISS_W+ANGLE_W:0] met_group,
+    input logic [SUM_HT_W+MISS_W+ANGLE_W:0] mht_group
 );
 
   logic clear;
@@ -91,6 +93,13 @@ module tcj_sum_chk
   a_jet_first_closed :
   assert property (@(posedge clk) disable iff (clear) !(jet_valid && jet_first) || !jet_open);
 
+  // Check that each output group holds its value between its valid pulses
+  a_met_hold :
+  assert property (@(posedge clk) disable iff (clear) !met_valid |-> $stable({met_tag, met_group}));
+
+  a_mht_hold :
+  assert property (@(posedge clk) disable iff (clear) !mht_valid |-> $stable({mht_tag, mht_group}));
+
 endmodule
 
 bind tcj_sum tcj_sum_chk #(
@@ -112,5 +121,7 @@ bind tcj_sum tcj_sum_chk #(
     .met_valid(sums.met_valid),
     .met_tag(sums.met_tag),
     .mht_valid(sums.mht_valid),
-    .mht_tag(sums.mht_tag)
+    .mht_tag(sums.mht_tag),
+    .met_group({sums.et_total, sums.et_sat, sums.met, sums.met_phi}),
+    .mht_group({sums.ht, sums.ht_sat, sums.mht, sums.mht_phi})
 );
