@@ -55,7 +55,7 @@ mutants:
 
 # Run every CI step in parallel, keep going, and print the totals
 CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) formal mutants
-CI_JOBS ?= $(shell nproc)
+CI_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 6 ? 6 : n )))
 CI_DIR := $(BUILD)/ci
 
 ci:
@@ -74,6 +74,9 @@ ci:
 	echo "ci: known issues that failed as listed: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# The accuracy run reuses the default top that test-top builds
+ci-step-accuracy: ci-step-test-top
 
 ci-step-%:
 	@echo "ci: $* started"

@@ -18,11 +18,15 @@ TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtc
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
 	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath sw/include) -I$(abspath $(TB_DIR))"
 
-TOP_TESTS += test-top
-.PHONY: test-top test-corners tb-force
+TOP_TESTS += test-top test-corners
+.PHONY: test-top test-corners
+
+# Rebuild a top when any design or testbench source changes
+TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv) \
+	$(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(wildcard dv/model/*.h) $(TB_DIR)/tb.mk
 
 # Build one top; every build reads its parameters back from the BUILD register
-$(BUILD)/top-%/Vtcj_tb: tb-force
+$(BUILD)/top-%/Vtcj_tb: $(TB_DEPS)
 	@test -f rtl/tcj_$*.f || { echo "tb: rtl/tcj_$*.f is missing, the $* top cannot be built"; exit 1; }
 	@for source in $(TB_MODEL_SRCS); do \
 	  test -f $$source || { echo "tb: $$source is missing, the testbench cannot be built"; exit 1; }; \
@@ -35,26 +39,17 @@ $(BUILD)/top-%/Vtcj_tb: tb-force
 	@cp $(BUILD)/top-$*/obj/Vtcj_tb $@
 	@echo "tb: built $@"
 
-tb-force:
-
 # Default build: every directed test, the random regression, latency and dead time
 test-top: $(BUILD)/top-default/Vtcj_tb
 	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) \
 	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
 	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS))
 
-# Corner builds: a short regression and the latency on each
-test-corners:
-	@failed=""; \
-	for corner in $(TB_CORNERS); do \
-	  echo "=== corner $$corner"; \
-	  if $(MAKE) --no-print-directory $(BUILD)/top-$$corner/Vtcj_tb && \
-	     bash $(TB_DIR)/run_tests.sh $(BUILD)/top-$$corner/Vtcj_tb $(BUILD)/top-$$corner/logs $(TB_JOBS) \
-	       $(TB_CORNER_CASES); then \
-	    echo "=== corner $$corner: PASS"; \
-	  else \
-	    echo "=== corner $$corner: FAIL"; failed="$$failed $$corner"; \
-	  fi; \
-	done; \
-	[ -z "$$failed" ] || { echo "corners failed:$$failed"; exit 1; }; \
-	echo "every corner passed"
+# Corner builds: a short regression and the latency on each, built in parallel
+test-corners: $(addprefix test-corner-,$(TB_CORNERS))
+	@echo "every corner passed"
+
+test-corner-%: $(BUILD)/top-%/Vtcj_tb
+	@echo "=== corner $*"
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-$*/logs $(TB_JOBS) $(TB_CORNER_CASES)
+	@echo "=== corner $*: PASS"
