@@ -11,3 +11,4 @@ rtl/units/tcj_sort_chk.sv
 rtl/units/tcj_sum_chk.sv
 rtl/units/tcj_tx_bind.sv
 rtl/units/tcj_tx_chk.sv
+rtl/units/tcj_top_cov.sv
