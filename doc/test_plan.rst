@@ -1,0 +1,127 @@
+Test plan
+=========
+
+Verification of Tisdale-CJT rests on one transaction-level model, written from
+the interface specification by engineers who do not read the RTL. The
+top-level testbench drives the pins of ``tcj_top`` under Verilator, predicts
+every frame with the model and compares every word on every output lane at its
+edge. The hardest units also have testbenches of their own, with models of
+their own written from the specification. Expected values never come from the
+design. Every run starts from random register values, with the bound checkers'
+assertions on.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Builds
+     - Main checks
+   * - ``test-rx``
+     - tcj_rx
+     - default, N_PHI 32
+     - lock at each lead, slips both ways and out of the window, valid drops,
+       CRC errors, output edges, resets
+   * - ``test-ctl``
+     - tcj_ctl
+     - default, N_ETA 16
+     - marker faults and the orbit count, resync and drain, swap, records,
+       frame edges, resets
+   * - ``test-perm``
+     - tcj_perm
+     - six sizes, 50 random maps
+     - every tower exactly once, in processing order, after exactly D_MIN
+   * - ``test-cal``
+     - tcj_cal, tcj_lut_banks
+     - default
+     - calibration, masks, saturation, parity fallback, bank per strip,
+       refill
+   * - ``test-csr``
+     - tcj_csr
+     - default
+     - register map, every PSLVERR case, arming, cancel, lock and unlock,
+       interrupt, resets
+   * - ``test-jet``
+     - tcj_jet
+     - W 7, 9, 11 and N_PHI 32, 128
+     - seeds with the tie rule, S, A, pile-up, calibration, back-to-back
+       events, exact centre edges
+   * - ``test-egc``
+     - tcj_egc
+     - 32 × 64, 32 × 128, 16 × 32
+     - seeds, clusters with growth, cuts, isolation, exact centre edges
+   * - ``test-sum``
+     - tcj_sum, tcj_cordic
+     - 32 × 64, 32 × 128, 16 × 32
+     - total ET, HT, MET and MHT bit-exact, output edges
+   * - ``test-sort``
+     - tcj_sort
+     - eleven slot and list sizes
+     - every list against a full sort, plateaus, exact list edge
+   * - ``test-model``
+     - reference model
+     - all sizes
+     - CRC vectors, CORDIC against double precision, hand-worked events
+
+Top-level tests
+---------------
+
+``make test-top`` runs the directed tests listed in ``dv/tb/README.rst``, the
+random regression and the random fault regression on the default build. They
+cover the corner cases of the requirements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Test
+   * - a jet straddling phi zero
+     - ``phi_wrap``
+   * - an equal-ET plateau, also across phi zero
+     - ``plateau_phi_zero``
+   * - saturated towers into jets and sums
+     - ``saturation``, ``dead_time``
+   * - a lane slipping one word mid-run, both ways and out of the window
+     - ``slip_early``, ``slip_late``, ``slip_out``
+   * - a LUT write armed during traffic
+     - ``lut_write_armed``, ``arm_two_updates``
+   * - each reset alone in mid-traffic, with an access right after it
+     - ``hard_reset_traffic``, ``soft_reset_traffic``
+
+``make test-corners`` builds each corner of the tested range and runs a short
+random regression, the random fault regression, back-to-back events and the
+latency measurement on it.
+
+Targets
+-------
+
+The latency and dead-time targets are measured by ``make test-top`` (tests
+``latency`` and ``dead_time``) and on every corner by ``make test-corners``.
+The accuracy targets are measured by ``make accuracy``, which runs generated
+events through the default build and compares MET and the calibrated jets with
+a double-precision NumPy model. The same run checks the jet finder's seeds and
+sums with SciPy's ndimage window sums and maximum filter, wrapped in phi, on
+events with no tie.
+
+Cover points
+------------
+
+The cover points of this plan are the ``cover property`` statements of the
+bound checkers. ``tcj_top_cov`` holds the top-level ones: a frame with each
+event flag and a clean frame, a bank swap, the end of a frame, a soft reset
+during a frame, each error report (marker, slot drop, lane failure, CRC,
+calibration and jet parity), full jet, e/γ and tau lists, saturated total ET
+and HT, a refused APB access and the interrupt. The jet checker covers a
+centre with every slot filled and the end of a refill.
+
+Formal proofs and planted faults
+--------------------------------
+
+``make formal`` proves at small sizes that the reorderer delivers every tower
+of an event exactly once at its processing slot, and that the sorter's list is
+the top N of its candidates. ``make mutants`` applies each of the 30 planted
+faults of ``mutants/mutants.tsv`` to a copy of the tree and runs the unit's
+test against it.
