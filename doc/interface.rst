@@ -299,13 +299,15 @@ Lane states
        the next event)
      - zero, event flagged FLAG_LANE
 
-A LOCKED lane expects, for every event, rx_valid high at all N_ETA words
+Every orbit marker at a strobe edge arms the lock attempt, whether it is good
+or misplaced. A LOCKED lane expects, for every event, rx_valid high at all N_ETA words
 E_k + lead .. E_k + lead + N_ETA − 1 and rx_first high at word 0 only. The
 first word that breaks this (valid low, rx_first missing at word 0 or present
 at another word) fails the lane. Its towers are zero from that word to the end
 of the event and in later events. A CRC mismatch at the end of an event keeps
 that event's towers, sets FLAG_CRC on it and fails the lane from the next
-event. An UNLOCKED or FAILED lane tries to lock at every accepted orbit
+event, even when a marker has armed a lock attempt on that next event. A lane
+that fails inside an event is not CRC-checked in that event. An UNLOCKED or FAILED lane tries to lock at every accepted orbit
 marker. Masking never moves timing. A lane entering FAILED sets its
 LANE_FAIL bit, counts in CNT_LANE_FAIL and its LANE_CNT, and sets
 IRQ_STATUS.LANE. A CRC mismatch sets LANE_CRC, counts in CNT_CRC and its
@@ -811,7 +813,9 @@ PSLVERR answers, with no other effect:
      - not reset
      - jet gain row r of the idle bank
 
-Counters are 32 bits (16 in LANE_CNT) and saturate. CTRL.CNT_CLEAR clears
+Counters are 32 bits (16 in LANE_CNT) and saturate. Counters, sticky bits and
+IRQ_STATUS change two edges after the edge of the event that sets them, so you
+see them settled once the event's frame has been sent. CTRL.CNT_CLEAR clears
 them all. IRQ_STATUS bits are set by the events named in this document.
 ``irq`` is high while any IRQ_STATUS bit is set with its IRQ_ENABLE bit.
 SWAP is set at a bank swap and UNLOCK when the bank lock ends.
@@ -881,7 +885,8 @@ STATUS.IDLE_LOCKED. At the strobe edge where the orbit counter advances to the
 armed orbit, the banks swap: LIVE_BANK flips, ARM_PENDING clears and
 IRQ_STATUS.SWAP is set. Events with E_k at or after that edge use the new bank.
 During the first event on the new bank, the block copies every calibration and
-jet gain row it reads into the idle bank. When the last word of that event's
+jet gain row it reads into the idle bank. Each word is copied with the parity
+it was stored with, so a row with bad parity stays bad in the copy. When the last word of that event's
 frame is sent, the live thresholds are copied into the idle bank, IDLE_LOCKED
 clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge is
 still refused. Each armed update therefore builds on the one before.
