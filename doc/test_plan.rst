@@ -125,3 +125,18 @@ of an event exactly once at its processing slot, and that the sorter's list is
 the top N of its candidates. ``make mutants`` applies each of the 30 planted
 faults of ``mutants/mutants.tsv`` to a copy of the tree and runs the unit's
 test against it.
+
+Planned tests
+-------------
+
+The spy buffers, playback and the triplicated configuration are not built, so
+their tests are not written yet. They will cover these cases:
+
+* Playback with every lane UNLOCKED and with lanes locked one cycle late must
+  deliver the stored towers, and real data must not be masked when playback
+  ends.
+* A netlist test flips one copy of a triplicated configuration bit in the
+  synthesised design and expects the correction and a count, which fails if
+  synthesis has merged the copies.
+* Spy captures at N_ETA 16 and 64, triggered on an error flag that is set late
+  in the pipeline, must hold the selected event.
