@@ -163,6 +163,7 @@ module tcj_jet
   logic read_bank;
   logic [ETA_BITS-1:0] read_row;
   logic refill_event;
+  logic refill_spent;
   logic refill_now;
   logic refill_wr;
   logic [N_BINS-1:0][GAIN_W-1:0] gain_row;
@@ -171,19 +172,30 @@ module tcj_jet
 
   assign read_valid = ctl[9+HALF].valid;
   assign read_first = ctl[9+HALF].first;
-  assign read_last  = ctl[9+HALF].last;
-  assign read_bank  = ctl[9+HALF].bank;
-  assign read_row   = ctl[9+HALF].eta;
-  assign refill_now = read_first ? (cfg.refill_req && (read_bank == cfg.live_bank)) : refill_event;
-  assign refill_wr  = read_valid && refill_now;
+  assign read_last = ctl[9+HALF].last;
+  assign read_bank = ctl[9+HALF].bank;
+  assign read_row = ctl[9+HALF].eta;
+
+  // Copy one event per lock
+  // A second copy must not start, because the next event's first centre is read
+  // before the lock ends and its copy would overwrite rows written after the unlock.
+  assign refill_now = read_first ? (cfg.refill_req && (read_bank == cfg.live_bank) && !refill_spent)
+      : refill_event;
+  assign refill_wr = !cfg.soft_rst && read_valid && refill_now;
 
   always_ff @(posedge clk) begin
     if (clear) begin
       refill_event <= 1'b0;
+      refill_spent <= 1'b0;
       cfg.jet_refill_done <= 1'b0;
     end else begin
       if (read_valid && read_first) refill_event <= refill_now;
       if (read_valid && read_last) refill_event <= 1'b0;
+      if (!cfg.refill_req) begin
+        refill_spent <= 1'b0;
+      end else if (read_valid && read_first && refill_now) begin
+        refill_spent <= 1'b1;
+      end
       cfg.jet_refill_done <= refill_wr && read_last;
     end
   end
