@@ -258,12 +258,15 @@ def main():
     exclusions = read_exclusions(args.exclusions)
     measured = []
     skipped = set()
+    raw = {"line": [0, 0], "branch": [0, 0]}
     for point in points:
         if point["type"] not in ("line", "branch"):
             continue
         if not point["file"].startswith("rtl/") or is_checker(point["file"]):
             skipped.add(point["file"])
             continue
+        raw[point["type"]][1] += 1
+        raw[point["type"]][0] += point["count"] > 0
         exclusion = excluded_by(point, exclusions)
         if exclusion:
             exclusion["matched"] += 1
@@ -319,6 +322,9 @@ def main():
             log()
         log(f"{name:<38} {figure(*entry['line']):>19} {figure(*entry['branch']):>19} {entry['excluded']:>9}")
 
+    for kind in ("line", "branch"):
+        if total[kind][1] == 0:
+            failures.append(f"no {kind} point is measured")
     line_figure = percent(*total["line"])
     branch_figure = percent(*total["branch"])
     if line_figure < LINE_TARGET:
@@ -356,6 +362,7 @@ def main():
 
     # Give the verdict
     log()
+    log(f"cov: before exclusions line {percent(*raw['line']):.1f}%, branch {percent(*raw['branch']):.1f}%")
     log(f"cov: line {line_figure:.1f}%, branch {branch_figure:.1f}% (target {LINE_TARGET:.0f}% each), "
         f"{sum(1 for point in users if point['count'] > 0)} of {len(users)} cover points hit")
     for failure in failures:
