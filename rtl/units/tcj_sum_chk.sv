@@ -93,12 +93,17 @@ module tcj_sum_chk
   a_jet_first_closed :
   assert property (@(posedge clk) disable iff (clear) !(jet_valid && jet_first) || !jet_open);
 
-  // Check that each output group holds its value between its valid pulses
+  // Check that each output group holds its value between its valid pulses.
+  // A reset cycle may load a discarded result, so the check restarts after it.
+  logic clear_q;
+
+  always_ff @(posedge clk) clear_q <= clear;
+
   a_met_hold :
-  assert property (@(posedge clk) disable iff (clear) !met_valid |-> $stable({met_tag, met_group}));
+  assert property (@(posedge clk) disable iff (clear) !met_valid && !clear_q |-> $stable({met_tag, met_group}));
 
   a_mht_hold :
-  assert property (@(posedge clk) disable iff (clear) !mht_valid |-> $stable({mht_tag, mht_group}));
+  assert property (@(posedge clk) disable iff (clear) !mht_valid && !clear_q |-> $stable({mht_tag, mht_group}));
 
 endmodule
 
