@@ -17,7 +17,7 @@ rtl/units/tcj_perm_ss.sv
 rtl/units/tcj_perm.sv
 rtl/units/tcj_lut_banks.sv
 rtl/units/tcj_cal.sv
-rtl/units/tcj_jet_csa.sv
+rtl/units/tcj_csa.sv
 rtl/units/tcj_jet_ring.sv
 rtl/units/tcj_jet_eta.sv
 rtl/units/tcj_jet_seed.sv
@@ -27,7 +27,6 @@ rtl/units/tcj_jet.sv
 rtl/units/tcj_egc_margin.sv
 rtl/units/tcj_egc_slot.sv
 rtl/units/tcj_egc.sv
-rtl/units/tcj_sum_csa.sv
 rtl/units/tcj_sum_cpa.sv
 rtl/units/tcj_sum_met.sv
 rtl/units/tcj_sum_mht.sv

@@ -30,13 +30,12 @@ module tcj_egc_margin #(
     rows[19] = W'(512);
   end
 
-  tcj_sum_csa #(
-      .N_IN(Rows),
-      .W   (W)
+  tcj_csa #(
+      .N_IN (Rows),
+      .WIDTH(W)
   ) u_tree (
-      .rows (rows),
-      .sum  (m_sum),
-      .carry(m_carry)
+      .rows(rows),
+      .reduced({m_carry, m_sum})
   );
 
 endmodule

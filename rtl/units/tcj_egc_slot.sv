@@ -121,40 +121,36 @@ module tcj_egc_slot
   logic [SumW-1:0] tau_i_sum_next;
   logic [SumW-1:0] tau_i_carry_next;
 
-  tcj_sum_csa #(
-      .N_IN(EgRows),
-      .W   (SumW)
+  tcj_csa #(
+      .N_IN (EgRows),
+      .WIDTH(SumW)
   ) u_eg_e (
-      .rows (eg_in_rows),
-      .sum  (eg_e_sum_next),
-      .carry(eg_e_carry_next)
+      .rows(eg_in_rows),
+      .reduced({eg_e_carry_next, eg_e_sum_next})
   );
 
-  tcj_sum_csa #(
-      .N_IN(EgRows),
-      .W   (SumW)
+  tcj_csa #(
+      .N_IN (EgRows),
+      .WIDTH(SumW)
   ) u_eg_i (
-      .rows (eg_out_rows),
-      .sum  (eg_i_sum_next),
-      .carry(eg_i_carry_next)
+      .rows(eg_out_rows),
+      .reduced({eg_i_carry_next, eg_i_sum_next})
   );
 
-  tcj_sum_csa #(
-      .N_IN(TauRows),
-      .W   (SumW)
+  tcj_csa #(
+      .N_IN (TauRows),
+      .WIDTH(SumW)
   ) u_tau_e (
-      .rows (tau_in_rows),
-      .sum  (tau_e_sum_next),
-      .carry(tau_e_carry_next)
+      .rows(tau_in_rows),
+      .reduced({tau_e_carry_next, tau_e_sum_next})
   );
 
-  tcj_sum_csa #(
-      .N_IN(TauRows),
-      .W   (SumW)
+  tcj_csa #(
+      .N_IN (TauRows),
+      .WIDTH(SumW)
   ) u_tau_i (
-      .rows (tau_out_rows),
-      .sum  (tau_i_sum_next),
-      .carry(tau_i_carry_next)
+      .rows(tau_out_rows),
+      .reduced({tau_i_carry_next, tau_i_sum_next})
   );
 
   logic [2:0] seed_pipe;

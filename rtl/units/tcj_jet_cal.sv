@@ -62,7 +62,7 @@ module tcj_jet_cal
       rows[GAIN_W] = PROD_W'(1) << RoundBit;
     end
 
-    tcj_jet_csa #(
+    tcj_csa #(
         .N_IN  (Rows),
         .WIDTH (PROD_W),
         .LEVELS(3)
@@ -102,7 +102,7 @@ module tcj_jet_cal
     logic low_carry;
     logic [1:0] top;
 
-    tcj_jet_csa #(
+    tcj_csa #(
         .N_IN  (Rows1),
         .WIDTH (PROD_W),
         .LEVELS(2)

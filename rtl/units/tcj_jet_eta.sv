@@ -22,10 +22,6 @@ module tcj_jet_eta
 
   localparam int PairLine = WIN + 3;
 
-  function automatic int wrap(input int phi);
-    return (phi + 2 * N_PHI) % N_PHI;
-  endfunction
-
   function automatic logic owned(input strip_ctl_t record, input logic sel);
     // verilator lint_off UNUSEDSIGNAL
     // Ownership reads the valid and select fields only

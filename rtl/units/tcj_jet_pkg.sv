@@ -69,6 +69,11 @@ package tcj_jet_pkg;
     return k_max;
   endfunction
 
+  // Phi index around the ring
+  function automatic int wrap(input int phi);
+    return (phi + 2 * N_PHI) % N_PHI;
+  endfunction
+
   // Rows left after a number of 3:2 carry-save levels
   function automatic int csa_rows_after(input int count, input int levels);
     int left;

@@ -134,7 +134,7 @@ module tcj_jet_pu
       rows[K_W] = {sum_2[j], RoundUp};
     end
 
-    tcj_jet_csa #(
+    tcj_csa #(
         .N_IN  (Rows),
         .WIDTH (Q_W),
         .LEVELS(3)
@@ -171,7 +171,7 @@ module tcj_jet_pu
     // verilator lint_on UNUSEDSIGNAL
     logic low_carry;
 
-    tcj_jet_csa #(
+    tcj_csa #(
         .N_IN  (Rows1),
         .WIDTH (Q_W),
         .LEVELS(2)

@@ -19,10 +19,6 @@ module tcj_jet_ring
     $error("tcj_jet_ring: LEN must be 7, 9, 11 or 13");
   end
 
-  function automatic int wrap(input int phi);
-    return (phi + 2 * N_PHI) % N_PHI;
-  endfunction
-
   // Add pairs
   logic [N_PHI-1:0][PairW-1:0] pair;
   logic [N_PHI-1:0][CET_W-1:0] et_q;

@@ -20,10 +20,6 @@ module tcj_jet_seed
 
   typedef logic [CET_W-1:0] et_t;
 
-  function automatic int wrap(input int phi);
-    return (phi + 2 * N_PHI) % N_PHI;
-  endfunction
-
   function automatic et_t max2(input et_t a, input et_t b);
     return (a > b) ? a : b;
   endfunction

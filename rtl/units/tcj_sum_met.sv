@@ -177,13 +177,12 @@ module tcj_sum_met
     et_rows[N_PHI+1] = in_first ? '0 : et_carry;
   end
 
-  tcj_sum_csa #(
-      .N_IN(N_PHI + 2),
-      .W   (EtW)
+  tcj_csa #(
+      .N_IN (N_PHI + 2),
+      .WIDTH(EtW)
   ) u_et_tree (
-      .rows (et_rows),
-      .sum  (et_sum_next),
-      .carry(et_carry_next)
+      .rows(et_rows),
+      .reduced({et_carry_next, et_sum_next})
   );
 
   always_ff @(posedge clk) begin
@@ -318,22 +317,20 @@ module tcj_sum_met
     assign lo_rows_y[r] = VEC_W'(lo_y[Column]) << Shift;
   end
 
-  tcj_sum_csa #(
-      .N_IN(RowsX),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (RowsX),
+      .WIDTH(VEC_W)
   ) u_lo_tree_x (
-      .rows (lo_rows_x),
-      .sum  (lo_sum_x),
-      .carry(lo_carry_x)
+      .rows(lo_rows_x),
+      .reduced({lo_carry_x, lo_sum_x})
   );
 
-  tcj_sum_csa #(
-      .N_IN(RowsY),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (RowsY),
+      .WIDTH(VEC_W)
   ) u_lo_tree_y (
-      .rows (lo_rows_y),
-      .sum  (lo_sum_y),
-      .carry(lo_carry_y)
+      .rows(lo_rows_y),
+      .reduced({lo_carry_y, lo_sum_y})
   );
 
   always_ff @(posedge clk) begin
@@ -382,22 +379,20 @@ module tcj_sum_met
   assign hi_rows_y[RowsY]   = part_sum_y;
   assign hi_rows_y[RowsY+1] = part_carry_y;
 
-  tcj_sum_csa #(
-      .N_IN(RowsX + 2),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (RowsX + 2),
+      .WIDTH(VEC_W)
   ) u_hi_tree_x (
-      .rows (hi_rows_x),
-      .sum  (hi_sum_x),
-      .carry(hi_carry_x)
+      .rows(hi_rows_x),
+      .reduced({hi_carry_x, hi_sum_x})
   );
 
-  tcj_sum_csa #(
-      .N_IN(RowsY + 2),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (RowsY + 2),
+      .WIDTH(VEC_W)
   ) u_hi_tree_y (
-      .rows (hi_rows_y),
-      .sum  (hi_sum_y),
-      .carry(hi_carry_y)
+      .rows(hi_rows_y),
+      .reduced({hi_carry_y, hi_sum_y})
   );
 
   always_ff @(posedge clk) begin

@@ -139,22 +139,20 @@ module tcj_sum_mht
       assign rows_y[k] = sel_et[s][k] ? VEC_W'(signed'(sel_sin[s])) << k : '0;
     end
 
-    tcj_sum_csa #(
-        .N_IN(OBJ_ET_W),
-        .W   (VEC_W)
+    tcj_csa #(
+        .N_IN (OBJ_ET_W),
+        .WIDTH(VEC_W)
     ) u_tree_x (
-        .rows (rows_x),
-        .sum  (sum_x),
-        .carry(carry_x)
+        .rows(rows_x),
+        .reduced({carry_x, sum_x})
     );
 
-    tcj_sum_csa #(
-        .N_IN(OBJ_ET_W),
-        .W   (VEC_W)
+    tcj_csa #(
+        .N_IN (OBJ_ET_W),
+        .WIDTH(VEC_W)
     ) u_tree_y (
-        .rows (rows_y),
-        .sum  (sum_y),
-        .carry(carry_y)
+        .rows(rows_y),
+        .reduced({carry_y, sum_y})
     );
 
     always_ff @(posedge clk) begin
@@ -169,13 +167,12 @@ module tcj_sum_mht
     assign ht_rows[s] = HtW'(sel_et[s]);
   end
 
-  tcj_sum_csa #(
-      .N_IN(Slots),
-      .W   (HtW)
+  tcj_csa #(
+      .N_IN (Slots),
+      .WIDTH(HtW)
   ) u_ht_tree (
-      .rows (ht_rows),
-      .sum  (ht_sum_next),
-      .carry(ht_carry_next)
+      .rows(ht_rows),
+      .reduced({ht_carry_next, ht_sum_next})
   );
 
   always_ff @(posedge clk) begin
@@ -223,22 +220,20 @@ module tcj_sum_mht
     end
   end
 
-  tcj_sum_csa #(
-      .N_IN(2 * Slots),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (2 * Slots),
+      .WIDTH(VEC_W)
   ) u_slot_tree_x (
-      .rows (slot_rows_x),
-      .sum  (slot_sum_x),
-      .carry(slot_carry_x)
+      .rows(slot_rows_x),
+      .reduced({slot_carry_x, slot_sum_x})
   );
 
-  tcj_sum_csa #(
-      .N_IN(2 * Slots),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (2 * Slots),
+      .WIDTH(VEC_W)
   ) u_slot_tree_y (
-      .rows (slot_rows_y),
-      .sum  (slot_sum_y),
-      .carry(slot_carry_y)
+      .rows(slot_rows_y),
+      .reduced({slot_carry_y, slot_sum_y})
   );
 
   always_ff @(posedge clk) begin
@@ -295,31 +290,28 @@ module tcj_sum_mht
   assign acc_rows_ht[2] = tree_first ? '0 : acc_ht_sum;
   assign acc_rows_ht[3] = tree_first ? '0 : acc_ht_carry;
 
-  tcj_sum_csa #(
-      .N_IN(4),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (4),
+      .WIDTH(VEC_W)
   ) u_acc_x (
-      .rows (acc_rows_x),
-      .sum  (next_sum_x),
-      .carry(next_carry_x)
+      .rows(acc_rows_x),
+      .reduced({next_carry_x, next_sum_x})
   );
 
-  tcj_sum_csa #(
-      .N_IN(4),
-      .W   (VEC_W)
+  tcj_csa #(
+      .N_IN (4),
+      .WIDTH(VEC_W)
   ) u_acc_y (
-      .rows (acc_rows_y),
-      .sum  (next_sum_y),
-      .carry(next_carry_y)
+      .rows(acc_rows_y),
+      .reduced({next_carry_y, next_sum_y})
   );
 
-  tcj_sum_csa #(
-      .N_IN(4),
-      .W   (HtW)
+  tcj_csa #(
+      .N_IN (4),
+      .WIDTH(HtW)
   ) u_acc_ht (
-      .rows (acc_rows_ht),
-      .sum  (next_ht_sum),
-      .carry(next_ht_carry)
+      .rows(acc_rows_ht),
+      .reduced({next_ht_carry, next_ht_sum})
   );
 
   always_ff @(posedge clk) begin

@@ -8,7 +8,7 @@ EGC_SOURCES := \
 	rtl/if/tcj_cfg_if.sv \
 	rtl/if/tcj_cal_strip_if.sv \
 	rtl/if/tcj_cand_if.sv \
-	rtl/units/tcj_sum_csa.sv \
+	rtl/units/tcj_csa.sv \
 	rtl/units/tcj_egc_margin.sv \
 	rtl/units/tcj_egc_slot.sv \
 	rtl/units/tcj_egc.sv \

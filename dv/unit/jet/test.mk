@@ -20,7 +20,7 @@ JET_SOURCES := \
 	rtl/tcj_ram_sp.sv \
 	rtl/units/tcj_lut_banks.sv \
 	rtl/units/tcj_jet_pkg.sv \
-	rtl/units/tcj_jet_csa.sv \
+	rtl/units/tcj_csa.sv \
 	rtl/units/tcj_jet_ring.sv \
 	rtl/units/tcj_jet_eta.sv \
 	rtl/units/tcj_jet_seed.sv \

@@ -9,7 +9,7 @@ SUM_SOURCES := \
 	rtl/if/tcj_cal_strip_if.sv \
 	rtl/if/tcj_cand_if.sv \
 	rtl/if/tcj_sums_if.sv \
-	rtl/units/tcj_sum_csa.sv \
+	rtl/units/tcj_csa.sv \
 	rtl/units/tcj_sum_cpa.sv \
 	rtl/units/tcj_cordic.sv \
 	rtl/units/tcj_sum_met.sv \

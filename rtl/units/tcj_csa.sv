@@ -1,25 +1,45 @@
-// Jet carry-save reduction
+// Carry-save reduction tree
 
-module tcj_jet_csa
-  import tcj_jet_pkg::*;
-#(
+module tcj_csa #(
     parameter  int N_IN   = 3,
     parameter  int WIDTH  = 16,
-    parameter  int LEVELS = 1,
-    localparam int N_OUT  = csa_rows_after(N_IN, LEVELS)
+    parameter  int LEVELS = full_levels(N_IN),
+    localparam int N_OUT  = rows_after(N_IN, LEVELS)
 ) (
     input  logic [ N_IN-1:0][WIDTH-1:0] rows,
     output logic [N_OUT-1:0][WIDTH-1:0] reduced
 );
 
+  // Rows left after a number of 3:2 levels. This repeats csa_rows_after in the jet package,
+  // so the sums and clusterer units build without that package. Keep the two alike.
+  function automatic int rows_after(input int count, input int levels);
+    int left;
+    left = count;
+    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
+    return left;
+  endfunction
+
+  // Levels down to two rows
+  function automatic int full_levels(input int count);
+    int left;
+    int levels;
+    left   = count;
+    levels = 0;
+    while (left > 2) begin
+      left = 2 * (left / 3) + left % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
-    localparam int Count = csa_rows_after(N_IN, l);
+    localparam int Count = rows_after(N_IN, l);
     logic [Count-1:0][WIDTH-1:0] row;
 
     if (l == 0) begin : g_input
       assign row = rows;
     end else begin : g_compress
-      localparam int Prev = csa_rows_after(N_IN, l - 1);
+      localparam int Prev = rows_after(N_IN, l - 1);
       localparam int Groups = Prev / 3;
 
       // Add each group of three
