@@ -11,7 +11,7 @@ export TMPDIR ?= /tmp
 BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all ci lint elab test unit-tests top-tests formal mutants clean
+.PHONY: all ci lint elab test unit-tests top-tests coverage formal mutants clean
 all: lint elab test
 
 # Unit and top-level tests add themselves to these lists
@@ -23,6 +23,7 @@ KNOWN_ISSUES :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+-include cov/coverage.mk
 -include $(sort $(wildcard formal/*/formal.mk))
 
 # Lint every shipped build with Verilator and slang
@@ -54,7 +55,7 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step in parallel, keep going, and print the totals
-CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) formal mutants
+CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) coverage formal mutants
 CI_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 6 ? 6 : n )))
 CI_DIR := $(BUILD)/ci
 
