@@ -66,6 +66,7 @@ parallel, writes each log to `build/ci/`, and ends with `N passed, N failed`.
 | `make test-corners` | a short random regression, back-to-back events and the latency on each corner build |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
+| `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the 30 planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
@@ -95,6 +96,7 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all nine builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
+| Coverage | line 98.8% and branch 99.3% of the RTL after 21 exclusions with reasons in `cov/exclusions.tsv` (80.3% and 91.0% before them); all 25 cover points of the test plan hit | `make coverage` |
 | Planted faults | 30 rows: 28 killed by their tests, one proved equivalent with eqy, one waived as equivalent (reasons in the table) | `make mutants` |
 
 ## Known issues
@@ -126,4 +128,5 @@ test, a probe or by reasoning.
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
   and its bound assertions.
-- Line, branch and cover-point coverage is not measured in CI.
+- Verilator counts coverage only on procedural statements, so logic written
+  as continuous assignments is not measured by `make coverage`.
