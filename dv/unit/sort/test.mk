@@ -26,6 +26,7 @@ test-sort: $(SORT_BUILD)/tb/Vtb_sort
 # look back one sorter latency, up to 23 cycles. Loops stay rolled and the
 # C++ is built at -O1 to keep the compile of eleven sorters short.
 $(SORT_BUILD)/tb/Vtb_sort: $(SORT_SOURCES) dv/unit/sort/test.mk
+	@mkdir -p $(SORT_BUILD)/tb
 	verilator --binary --timing --assert -O2 --build-jobs 2 --unroll-count 1 \
 		--x-assign unique --x-initial unique -Wno-TICKCOUNT -MAKEFLAGS "OPT_FAST=-O1" \
 		+incdir+rtl --top-module tb_sort --Mdir $(SORT_BUILD)/tb $(SORT_SOURCES)
