@@ -56,6 +56,9 @@ SG13G2 macros.
 The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the Python packages and then calls it. `make ci` runs every step below in
 parallel, writes each log to `build/ci/`, and ends with `N passed, N failed`.
+Every step, all nine builds included, runs in CI. On an 8-core machine with six
+parallel jobs `make ci` takes about 26 minutes, most of it in the planted
+faults, the coverage build and the corner builds.
 
 | Target | What it runs |
 | --- | --- |
