@@ -133,6 +133,7 @@ package tcj_pkg;
   localparam int FLAG_RESYNC = 5;
   localparam int FLAG_ET_SAT = 6;
   localparam int FLAG_HT_SAT = 7;
+  localparam int FLAG_PLAYBACK = 8;
   typedef logic [FLAG_W-1:0] flags_t;
 
   // Timing counters

@@ -11,5 +11,6 @@ rtl/if/tcj_timing_if.sv
 rtl/if/tcj_cfg_if.sv
 rtl/if/tcj_ram_if.sv
 rtl/if/tcj_status_if.sv
+rtl/if/tcj_spy_bus_if.sv
 -f rtl/tcj_units.f
 rtl/tcj_top.sv

@@ -4,6 +4,8 @@ rtl/units/tcj_jet_pkg.sv
 rtl/units/tcj_sort_pkg.sv
 rtl/units/tcj_csr_pkg.sv
 rtl/tcj_ram_sp.sv
+rtl/units/tcj_tmr_copy.sv
+rtl/units/tcj_tmr.sv
 rtl/units/tcj_csr_cfg.sv
 rtl/units/tcj_csr_cnt.sv
 rtl/units/tcj_csr_status.sv
