@@ -19,12 +19,15 @@ interface tcj_spy_bus_if;
   logic frozen_event;
   logic play_done_event;
 
+  // Disagreement between the copies of a triplicated spy setting
+  logic tmr_mismatch;
+
   modport master(
       output req, we, addr, wdata, strb,
-      input ack, err, rdata, frozen_event, play_done_event
+      input ack, err, rdata, frozen_event, play_done_event, tmr_mismatch
   );
   modport slave(
       input req, we, addr, wdata, strb,
-      output ack, err, rdata, frozen_event, play_done_event
+      output ack, err, rdata, frozen_event, play_done_event, tmr_mismatch
   );
 endinterface
