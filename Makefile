@@ -50,13 +50,13 @@ formal: $(FORMAL_TARGETS)
 	@[ -n "$(FORMAL_TARGETS)" ] || { echo "formal: no proof is defined"; exit 1; }
 
 # Planted faults, each run on a copy of the tree against its catching test
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step in parallel, keep going, and print the totals
 CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) coverage formal mutants
-CI_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 6 ? 6 : n )))
+CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 
 ci:
