@@ -102,6 +102,35 @@ RAMs sit behind ``tcj_ram_sp``, which maps arrays above 4,096 bits to IHP
 SG13G2 single-port macros when ``TCJ_SRAM_IHP`` is defined and uses a
 behavioural model otherwise.
 
+Register block
+--------------
+
+``tcj_csr`` decodes the page from paddr[15:12]. Page 0 holds the registers,
+which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
+pages 3 to 15 belong to ``tcj_spy``. An access to a window or a spy page
+sends one request in its first access cycle, on ``tcj_ram_if`` or on
+``tcj_spy_bus_if``, and holds pready low until the owner acknowledges, so at
+most one request is outstanding. The spy bus also brings the spy unit's
+interrupt events and the mismatch of its triplicated settings.
+
+Configuration lives in ``tcj_csr_cfg``. Each setting is a ``tcj_tmr``: three
+``tcj_tmr_copy`` instances and a bit-by-bit majority voter. The voted value
+drives the block and is loaded back into every copy at every edge, unless a
+write, a swap, an unlock or the lock logic loads a new value computed from the
+voted one. The bank lock is a two-bit state whose next value comes from the
+voted state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
+``tcj_ctl`` keeps the live orbit length and slot the same way. The mismatch
+outputs of the csr's copies and the spy unit's are ORed, sampled like a unit
+event and counted in CNT_TMR. In the default build the triplicated state is
+390 bits held in 1,170 flip-flops.
+
+Synthesis would merge the three copies, because their inputs are equal, and
+reduce the voter to a wire. ``tcj_tmr_copy`` therefore carries
+``keep_hierarchy``, the flow's keep list names it so that layout keeps it
+too, and ``make synth`` checks in the netlist that every ``tcj_tmr`` holds
+three copies with one flip-flop per bit each and a voter that reads all
+three.
+
 Assertions
 ----------
 

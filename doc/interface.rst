@@ -136,9 +136,11 @@ Resets
 
 ``rst_n`` is synchronous. At every edge that samples it low, all control
 state, the configuration registers and both threshold banks take their reset
-values. The RAM contents (calibration and jet gain rows) are not reset. While
-rst_n is low, the lanes and timing inputs are ignored, ``tx_valid`` is low,
-``pready`` and ``pslverr`` are low and ``irq`` is low.
+values, in all three copies of every triplicated register. The RAM contents
+(calibration and jet gain rows) are not reset. While rst_n is low, the lanes
+and timing inputs are ignored, ``tx_valid`` is low, ``pready`` and
+``pslverr`` are low and ``irq`` is low. A transfer to the spy pages that is
+waiting when rst_n goes low is abandoned without an answer.
 
 The first edge that samples rst_n high is edge R. From edge R on:
 
@@ -154,9 +156,10 @@ control: every lane becomes UNLOCKED, every pipeline and running state is
 emptied, and every event with E_k ≤ a + 1 is dropped, so it sends no frame or
 no remaining frame word. It keeps the configuration, both threshold banks, the
 RAM contents, the bank pointer, a pending arm, the bank lock, the counters, the
-sticky status, and the bunch, orbit and rotation counters. APB stays open
-during a soft reset, so a setup phase at edge a + 1 is accepted. The first
-event after a soft reset is the first slot match after edge a + 1.
+sticky status, and the bunch, orbit and rotation counters. The copies of the
+triplicated registers keep their values, and voting goes on through it. APB
+stays open during a soft reset, so a setup phase at edge a + 1 is accepted.
+The first event after a soft reset is the first slot match after edge a + 1.
 
 Timing inputs and the event schedule
 ------------------------------------
@@ -650,7 +653,15 @@ insert two wait states, except one that is refused, which completes with no
 wait state. ``pprot`` is ignored. For registers, pstrb
 selects the bytes written.
 
-PSLVERR answers, with no other effect:
+Every access at 0x3000 or above goes to the spy unit, aligned or not, with
+its address, direction, write data and pstrb unchanged. The spy unit decides
+the wait states (at least one), the read data and PSLVERR, as its own section
+specifies. A read that the spy unit refuses returns zero. These pages stay
+open while STATUS.IDLE_LOCKED is set and during a soft reset. An access whose
+setup phase is at edge R, the first edge after rst_n, is forwarded like any
+other.
+
+Below 0x3000, PSLVERR answers, with no other effect:
 
 * an unaligned or unmapped address, including unused words in a RAM window,
 * a write to a read-only register,
@@ -726,7 +737,8 @@ PSLVERR answers, with no other effect:
      - W1C
      - 0
      - [0] LANE, [1] CRC, [2] CAL_PARITY, [3] JET_PARITY, [4] MARKER,
-       [5] SWAP, [6] UNLOCK, [7] SLOT_DROP
+       [5] SWAP, [6] UNLOCK, [7] SLOT_DROP, [8] TMR, [9] SPY_FROZEN,
+       [10] PLAY_DONE
    * - 0x02C
      - IRQ_ENABLE
      - RW
@@ -787,6 +799,12 @@ PSLVERR answers, with no other effect:
      - RO
      - 0
      - frames sent
+   * - 0x05C
+     - CNT_TMR
+     - RO
+     - 0
+     - cycles in which the copies of a triplicated register disagree
+       (`Triplicated configuration`_)
    * - 0x100 + 4l
      - LANE_CNT[l]
      - RO
@@ -812,13 +830,20 @@ PSLVERR answers, with no other effect:
      - RW
      - not reset
      - jet gain row r of the idle bank
+   * - 0x3000 to 0xFFFF
+     - spy pages
+     - spy unit
+     - spy unit
+     - forwarded to the spy unit
 
 Counters are 32 bits (16 in LANE_CNT) and saturate. Counters, sticky bits and
 IRQ_STATUS change two edges after the edge of the event that sets them, so you
 see them settled once the event's frame has been sent. CTRL.CNT_CLEAR clears
 them all. IRQ_STATUS bits are set by the events named in this document.
 ``irq`` is high while any IRQ_STATUS bit is set with its IRQ_ENABLE bit.
-SWAP is set at a bank swap and UNLOCK when the bank lock ends.
+SWAP is set at a bank swap and UNLOCK when the bank lock ends. SPY_FROZEN and
+PLAY_DONE are set by the spy unit's events, with the same two-edge delay as
+the other unit events.
 
 .. list-table:: Thresholds (offset from 0x200 or 0x240)
    :header-rows: 1
@@ -928,6 +953,19 @@ Requests that meet
        the new bank; lanes waiting to lock lock on this event
    * - soft reset and an APB access at the next edge
      - the access is served normally
+   * - rst_n low while a spy page access waits for the spy unit
+     - the transfer ends without pready, and no request is sent while rst_n
+       is low
+   * - a spy page access while the idle bank is locked
+     - forwarded, the lock does not apply to the spy pages
+   * - an APB write or a hardware update of a triplicated register and an
+       upset of one of its copies at the same edge
+     - the write or update wins in all three copies, and the cycle of
+       disagreement before it still counts in CNT_TMR
+   * - the same bit of a triplicated register upset in two copies
+     - the upset wins, see `Triplicated configuration`_
+   * - a copy disagreement counted and CTRL.CNT_CLEAR at the same edge
+     - the clear wins, as for every counter, but IRQ_STATUS.TMR is still set
    * - two register writes to the same address
      - APB serialises them, the later one wins
    * - a counted event and CTRL.CNT_CLEAR at the same edge
@@ -935,17 +973,157 @@ Requests that meet
    * - a status event and a W1C clear of its bit at the same edge
      - the event wins, so the bit stays set
 
+Triplicated configuration
+-------------------------
+
+Every register whose upset would change what the block computes, or when, is
+held in three copies. The copies are voted bit by bit. The voted value drives
+the block, answers APB reads and feeds the next-state logic. At every edge
+each copy is written with the voted value, or with the new value when an APB
+write or the hardware updates the register at that edge. An APB write
+therefore loads the three copies at the same edge, and an upset of one copy
+lasts until the next edge only.
+
+The copies are the register ``q`` of the instances ``g_copy[0].u_copy``,
+``g_copy[1].u_copy`` and ``g_copy[2].u_copy`` (module ``tcj_tmr_copy``) under
+each instance of the table, where the paths start at ``tcj_top``. Bit 0 of
+``q`` is bit 0 of the register value. To inject an upset, your testbench
+changes ``q`` of one copy between two edges, through a bound force or a
+public signal. Every copy of an instance has the full width and takes the
+same reset value.
+
+.. list-table:: Triplicated registers
+   :header-rows: 1
+
+   * - Register
+     - Instance
+     - Width
+     - Value
+   * - CTRL.PARITY_TEST
+     - ``u_csr.u_cfg.u_tmr_parity_test``
+     - 1
+     - as read in CTRL[1]
+   * - ORBIT_LENGTH
+     - ``u_csr.u_cfg.u_tmr_orbit_length``
+     - 12
+     - as read
+   * - SLOT
+     - ``u_csr.u_cfg.u_tmr_slot``
+     - log2(N_ETA/2)
+     - as read
+   * - IRQ_ENABLE
+     - ``u_csr.u_cfg.u_tmr_irq_enable``
+     - 11
+     - as read
+   * - thresholds of bank b (0 or 1)
+     - ``u_csr.u_cfg.g_bank[b].u_tmr_thr``
+     - 132
+     - the fields of the threshold table below, packed
+   * - STATUS.LIVE_BANK
+     - ``u_csr.u_cfg.u_tmr_live_bank``
+     - 1
+     - as read
+   * - bank lock (STATUS.ARM_PENDING, STATUS.IDLE_LOCKED)
+     - ``u_csr.u_cfg.u_tmr_bank_state``
+     - 2
+     - [0] armed, [1] refilling
+   * - ARM
+     - ``u_csr.u_cfg.u_tmr_arm_orbit``
+     - 32
+     - the armed orbit, as read
+   * - orbit before the armed one
+     - ``u_csr.u_cfg.u_tmr_arm_before``
+     - 32
+     - ARM − 1, which the orbit counter is compared with for the swap
+   * - refill progress
+     - ``u_csr.u_cfg.u_tmr_refill_seen``
+     - 2
+     - [0] calibration refill done, [1] jet refill done, since the swap
+   * - soft reset request
+     - ``u_csr.u_tmr_soft_reset``
+     - 1
+     - high in the cycle after a CTRL.SOFT_RESET write
+   * - live ORBIT_LENGTH − 1
+     - ``u_ctl.u_tmr_last_bunch``
+     - 12
+     - loaded from ORBIT_LENGTH at resync
+   * - live ORBIT_LENGTH / 2 (rounded down)
+     - ``u_ctl.u_tmr_half_bunch``
+     - 12
+     - loaded from ORBIT_LENGTH at resync
+   * - live SLOT
+     - ``u_ctl.u_tmr_slot``
+     - log2(N_ETA/2)
+     - loaded from SLOT at resync
+
+The packed thresholds hold, from bit 131 down: JET_SEED_THR [131:116], HT_THR
+[115:100], EG_SEED_THR [99:84], EG_CLUS_THR [83:68], EG_HOE_MAX [67:65],
+EG_SHAPE_EN [64], EG_ISO_BASE [63:48], EG_ISO_SLOPE [47:40], TAU_CLUS_THR
+[39:24], TAU_ISO_BASE [23:8] and TAU_ISO_SLOPE [7:0]. The bank lock is 0
+when open,
+1 while armed and 2 while the idle bank is refilled. A lock value of 3, which
+only an upset of the same bit in two copies can make, reads as IDLE_LOCKED
+without ARM_PENDING and opens the lock at the next edge with no interrupt.
+
+The spy unit holds its own triplicated settings under the same rules, listed
+in its section. Everything else is held once. This covers the counters, the
+sticky registers and IRQ_STATUS, the samples of unit events, the state of an
+APB transfer that waits for a RAM owner or the spy unit, the ARM check's
+registers (loaded at every setup phase and read once in the access phase),
+the bunch, orbit and rotation counters and the rest of the datapath.
+
+Voting and counting
+~~~~~~~~~~~~~~~~~~~
+
+Let one copy of a register change between edges t and t + 1, the other two
+being intact. Then:
+
+* the voted value does not change, so reads, ``irq`` and the datapath see no
+  effect,
+* at edge t + 1 the changed copy takes the voted value again (or the value of
+  a write or update at that edge),
+* CNT_TMR counts that cycle at edge t + 2, and IRQ_STATUS.TMR (bit 8) is set
+  at edge t + 2, so a read that completes at edge t + 3 or later sees both.
+
+In general, CNT_TMR adds one at edge e + 1 for every edge e at which any two
+copies of any register of the table in ``u_csr``, or of a triplicated spy
+setting, differ. It counts cycles, not registers or bits, so upsets of
+several registers, or of different bits in different copies of one register,
+in the same cycle add one. Each bit is voted on its own, so all of them are
+corrected at the next edge. A copy that is held at a wrong value for n edges
+counts n. CNT_TMR saturates at 2^32 − 1 and is cleared by CTRL.CNT_CLEAR.
+``irq`` follows IRQ_STATUS.TMR when IRQ_ENABLE.TMR is set.
+
+The live ORBIT_LENGTH and SLOT copies in ``u_ctl`` are voted and corrected by
+the same rule, but their disagreement is not counted in CNT_TMR.
+
+When the same bit is upset in two copies in the same cycle, the upset wins.
+The voted value takes the upset bit from that cycle on, the block acts on it
+exactly as if it had been written, and at the next edge the third copy takes
+it as well. The cycle is counted and IRQ_STATUS.TMR is set, which is the only
+sign of it. For the bank pointer, the bank lock and the refill progress this
+can swap the banks, start or end a lock, or end a refill early. Software that
+sees TMR set should read back the configuration and rewrite what differs.
+
+A copy changed while rst_n is low is reset at that edge and is not counted.
+A soft reset keeps the copies and does not stop the voting or the count.
+
+Keeping the copies apart
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis merges flip-flops with equal inputs, which would leave one copy and
+a voter reduced to a wire. Each copy is therefore an instance of
+``tcj_tmr_copy``, whose hierarchy is kept through synthesis and layout. ``make
+synth`` checks that the netlist holds three copy instances for every
+triplicated register, each with one flip-flop per bit of the register, and
+that the voter reads all three, and it fails otherwise.
+
 Features not in this release
 ----------------------------
 
-The spy buffers, playback and the triplication of the configuration are not
-built yet. The rules below bind them when they are.
+The spy buffers and playback are not built yet. The rules below bind them
+when they are.
 
-* The configuration registers, the bank pointer and a pending arm are kept in
-  three copies under continuous majority voting. Each copy sits in its own
-  instance whose hierarchy is kept through synthesis and layout, so the
-  copies are never merged, and a netlist test flips one copy and expects the
-  correction and a count.
 * Playback replaces the aligned and masked lane data, not the pins. It
   switches only at event boundaries, and the lane state machines keep
   following the pins while it runs, so played-back towers are delivered

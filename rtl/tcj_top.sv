@@ -62,6 +62,7 @@ module tcj_top
   tcj_list_if #(.N(N_EG)) eg_list ();
   tcj_list_if #(.N(N_TAU)) tau_list ();
   tcj_sums_if sums ();
+  tcj_spy_bus_if spy_bus ();
 
   // Registers and configuration
   tcj_csr u_csr (
@@ -81,6 +82,7 @@ module tcj_top
       .cal_ram(cal_ram.master),
       .jet_ram(jet_ram.master),
       .status(status.csr),
+      .spy(spy_bus.master),
       .irq(irq)
   );
 

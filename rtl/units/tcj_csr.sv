@@ -20,6 +20,7 @@ module tcj_csr
     tcj_ram_if.master cal_ram,
     tcj_ram_if.master jet_ram,
     tcj_status_if.csr status,
+    tcj_spy_bus_if.master spy,
     output logic irq
 );
 
@@ -57,6 +58,7 @@ module tcj_csr
   logic is_reg_page;
   logic is_cal_page;
   logic is_jet_page;
+  logic is_spy_page;
   logic is_lane_cnt;
   logic is_thr_idle;
   logic is_thr_live;
@@ -69,6 +71,7 @@ module tcj_csr
   assign is_reg_page = page == PAGE_REGS;
   assign is_cal_page = page == PAGE_CAL_ROW;
   assign is_jet_page = page == PAGE_JET_ROW;
+  assign is_spy_page = page >= PAGE_SPY;
   assign is_lane_cnt = (word >= 10'(WORD_LANE_CNT0)) && (word < 10'(WORD_LANE_CNT0 + N_LANES));
   assign is_thr_idle = (word >= 10'(WORD_THR_IDLE0)) && (word < 10'(WORD_THR_IDLE0 + THR_WORDS));
   assign is_thr_live = (word >= 10'(WORD_THR_LIVE0)) && (word < 10'(WORD_THR_LIVE0 + THR_WORDS));
@@ -164,6 +167,8 @@ module tcj_csr
   logic ram_page;
   logic ram_error;
   logic ram_start;
+  logic spy_busy;
+  logic spy_start;
   logic reg_error;
   logic reg_done;
   logic reg_write;
@@ -172,11 +177,12 @@ module tcj_csr
   logic writable;
 
   assign access = psel && penable;
-  assign first_cycle = access && !ram_busy;
+  assign first_cycle = access && !ram_busy && !spy_busy;
   assign ram_page = is_cal_page || is_jet_page;
   assign ram_error = !(cal_hit || jet_hit) || idle_locked || (pwrite && pstrb != 4'hF);
   assign ram_start = first_cycle && ram_page && !ram_error;
-  assign reg_done = first_cycle && !ram_start;
+  assign spy_start = first_cycle && is_spy_page;
+  assign reg_done = first_cycle && !ram_start && !spy_start;
   assign reg_write = reg_done && !reg_error && pwrite;
 
   // Look up the register, its read value and its write checks
@@ -271,15 +277,23 @@ module tcj_csr
   assign cnt_clear = wr_reg_page && word == 10'(WORD_CTRL) && set_bits[CTRL_CNT_CLEAR];
 
   // Soft reset one edge after the write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfg.soft_rst <= 1'b0;
-    end else begin
-      cfg.soft_rst <= soft_rst_req;
-    end
-  end
+  logic soft_rst_mismatch;
+
+  tcj_tmr #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_tmr_soft_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(1'b1),
+      .load_value(soft_rst_req),
+      .value(cfg.soft_rst),
+      .mismatch(soft_rst_mismatch)
+  );
 
   // Configuration state
+  logic cfg_mismatch;
+
   tcj_csr_cfg u_cfg (
       .clk(clk),
       .rst_n(rst_n),
@@ -312,7 +326,8 @@ module tcj_csr
       .refill_req(cfg.refill_req),
       .swap(swap),
       .unlock(unlock),
-      .lock_end(lock_end)
+      .lock_end(lock_end),
+      .mismatch(cfg_mismatch)
   );
 
   assign cfg.thr = thr;
@@ -336,11 +351,14 @@ module tcj_csr
       .frame_sent(status.frame_sent),
       .swap(swap),
       .unlock(lock_end),
+      .tmr_mismatch(cfg_mismatch || soft_rst_mismatch || spy.tmr_mismatch),
+      .spy_frozen(spy.frozen_event),
+      .play_done(spy.play_done_event),
       .cnt_clear(cnt_clear),
       .clear_irq(wr_reg_page && word == 10'(WORD_IRQ_STATUS)),
       .clear_lane_fail(wr_reg_page && word == 10'(WORD_LANE_FAIL)),
       .clear_lane_crc(wr_reg_page && word == 10'(WORD_LANE_CRC)),
-      .clear_bits(set_bits[N_LANES-1:0]),
+      .clear_bits(set_bits[CLEAR_W-1:0]),
       .irq_enable(irq_enable),
       .counter(counter),
       .lane_counter(lane_counter),
@@ -377,6 +395,23 @@ module tcj_csr
   assign jet_ram.word = jet_word;
   assign jet_ram.wdata = pwdata;
 
+  // Forward the spy pages, holding the transfer until the spy answers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_busy <= 1'b0;
+    end else if (spy_start) begin
+      spy_busy <= 1'b1;
+    end else if (spy.ack) begin
+      spy_busy <= 1'b0;
+    end
+  end
+
+  assign spy.req = rst_n && spy_start;
+  assign spy.we = pwrite;
+  assign spy.addr = paddr;
+  assign spy.wdata = pwdata;
+  assign spy.strb = pstrb;
+
   // Answer the transfer
   logic ram_ack;
   logic [31:0] ram_rdata;
@@ -392,6 +427,10 @@ module tcj_csr
       if (ram_busy) begin
         pready = ram_ack;
         if (ram_ack && !pwrite) prdata = ram_rdata;
+      end else if (spy_busy || spy_start) begin
+        pready  = spy_busy && spy.ack;
+        pslverr = pready && spy.err;
+        if (pready && !pwrite && !pslverr) prdata = spy.rdata;
       end else if (!ram_start) begin
         pready  = 1'b1;
         pslverr = ram_page || reg_error;

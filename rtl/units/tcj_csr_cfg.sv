@@ -41,43 +41,39 @@ module tcj_csr_cfg
     output logic refill_req,
     output logic swap,
     output logic unlock,
-    output logic lock_end
+    output logic lock_end,
+    output logic mismatch
 );
 
-  // Write the plain registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      parity_test <= 1'b0;
-      orbit_length <= BUNCH_W'(ORBIT_LENGTH_DEFAULT);
-      slot <= '0;
-      irq_enable <= '0;
-    end else begin
-      if (wr_ctrl) parity_test <= wr_data[CTRL_PARITY_TEST];
-      if (wr_orbit_length) orbit_length <= wr_data[BUNCH_W-1:0];
-      if (wr_slot) slot <= wr_data[ROT_BITS-1:0];
-      if (wr_irq_enable) irq_enable <= wr_data[IRQ_W-1:0];
-    end
-  end
+  localparam int ThrW = $bits(thr_t);
+  localparam int PlainRegs = 9;
 
   // Bank lock from ARM to the end of the refill
   typedef enum logic [1:0] {
-    BANK_OPEN,
-    BANK_ARMED,
-    BANK_REFILL
+    BANK_OPEN   = 2'b00,
+    BANK_ARMED  = 2'b01,
+    BANK_REFILL = 2'b10
   } bank_state_e;
 
+  logic [1:0] bank_state_bits;
   bank_state_e bank_state;
+  bank_state_e bank_state_next;
   logic cancel;
-  logic [ORBIT_W-1:0] arm_minus_one;
+  logic [ORBIT_W-1:0] arm_before;
+  logic [1:0] refill_seen;
+  logic [1:0] refill_seen_next;
   logic cal_seen;
   logic jet_seen;
 
+  assign bank_state = bank_state_e'(bank_state_bits);
   assign arm_pending = bank_state == BANK_ARMED;
   assign idle_locked = bank_state != BANK_OPEN;
   assign refill_req = bank_state == BANK_REFILL;
+  assign cal_seen = refill_seen[0];
+  assign jet_seen = refill_seen[1];
 
   // Swap at the edge that moves the orbit counter onto the armed orbit
-  assign swap = arm_pending && orbit_advance && (orbit == arm_minus_one);
+  assign swap = arm_pending && orbit_advance && (orbit == arm_before);
   assign unlock = refill_req && frame_done && (frame_done_bank == live_bank)
       && (cal_seen || cal_refill_done) && (jet_seen || jet_refill_done);
 
@@ -85,57 +81,170 @@ module tcj_csr_cfg
   assign cancel = wr_cancel && arm_pending && !swap;
   assign lock_end = unlock || cancel;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bank_state <= BANK_OPEN;
-      live_bank  <= 1'b0;
-      arm_orbit  <= '0;
+  // Step the bank lock. The code 3 only follows a double upset and opens the lock.
+  always_comb begin
+    bank_state_next = bank_state;
+    case (bank_state)
+      BANK_OPEN: begin
+        if (wr_arm) bank_state_next = BANK_ARMED;
+      end
+      BANK_ARMED: begin
+        if (swap) begin
+          bank_state_next = BANK_REFILL;
+        end else if (cancel) begin
+          bank_state_next = BANK_OPEN;
+        end
+      end
+      BANK_REFILL: begin
+        if (unlock) bank_state_next = BANK_OPEN;
+      end
+      default: bank_state_next = BANK_OPEN;
+    endcase
+  end
+
+  // Collect refill completions since the swap, forgotten at a soft reset
+  always_comb begin
+    if (soft_rst || swap) begin
+      refill_seen_next = '0;
     end else begin
-      if (wr_arm) arm_orbit <= wr_data;
-      case (bank_state)
-        BANK_OPEN: begin
-          if (wr_arm) bank_state <= BANK_ARMED;
-        end
-        BANK_ARMED: begin
-          if (swap) begin
-            bank_state <= BANK_REFILL;
-            live_bank  <= !live_bank;
-          end else if (cancel) begin
-            bank_state <= BANK_OPEN;
-          end
-        end
-        BANK_REFILL: begin
-          if (unlock) bank_state <= BANK_OPEN;
-        end
-        default: bank_state <= BANK_OPEN;
-      endcase
+      refill_seen_next = refill_seen | {jet_refill_done, cal_refill_done};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (wr_arm) arm_minus_one <= wr_arm_minus_one;
+  // Hold every setting in three voted copies
+  logic [PlainRegs+N_BANKS-1:0] copy_mismatch;
+
+  tcj_tmr #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_tmr_parity_test (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(wr_ctrl),
+      .load_value(wr_data[CTRL_PARITY_TEST]),
+      .value(parity_test),
+      .mismatch(copy_mismatch[0])
+  );
+
+  tcj_tmr #(
+      .WIDTH(BUNCH_W),
+      .RESET_VALUE(BUNCH_W'(ORBIT_LENGTH_DEFAULT))
+  ) u_tmr_orbit_length (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(wr_orbit_length),
+      .load_value(wr_data[BUNCH_W-1:0]),
+      .value(orbit_length),
+      .mismatch(copy_mismatch[1])
+  );
+
+  tcj_tmr #(
+      .WIDTH(ROT_BITS),
+      .RESET_VALUE('0)
+  ) u_tmr_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(wr_slot),
+      .load_value(wr_data[ROT_BITS-1:0]),
+      .value(slot),
+      .mismatch(copy_mismatch[2])
+  );
+
+  tcj_tmr #(
+      .WIDTH(IRQ_W),
+      .RESET_VALUE('0)
+  ) u_tmr_irq_enable (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(wr_irq_enable),
+      .load_value(wr_data[IRQ_W-1:0]),
+      .value(irq_enable),
+      .mismatch(copy_mismatch[3])
+  );
+
+  tcj_tmr #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_tmr_live_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(swap),
+      .load_value(!live_bank),
+      .value(live_bank),
+      .mismatch(copy_mismatch[4])
+  );
+
+  tcj_tmr #(
+      .WIDTH(2),
+      .RESET_VALUE(BANK_OPEN)
+  ) u_tmr_bank_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(1'b1),
+      .load_value(bank_state_next),
+      .value(bank_state_bits),
+      .mismatch(copy_mismatch[5])
+  );
+
+  tcj_tmr #(
+      .WIDTH(ORBIT_W),
+      .RESET_VALUE('0)
+  ) u_tmr_arm_orbit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(wr_arm),
+      .load_value(wr_data),
+      .value(arm_orbit),
+      .mismatch(copy_mismatch[6])
+  );
+
+  tcj_tmr #(
+      .WIDTH(ORBIT_W),
+      .RESET_VALUE('0)
+  ) u_tmr_arm_before (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(wr_arm),
+      .load_value(wr_arm_minus_one),
+      .value(arm_before),
+      .mismatch(copy_mismatch[7])
+  );
+
+  tcj_tmr #(
+      .WIDTH(2),
+      .RESET_VALUE('0)
+  ) u_tmr_refill_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(1'b1),
+      .load_value(refill_seen_next),
+      .value(refill_seen),
+      .mismatch(copy_mismatch[8])
+  );
+
+  // Write the idle thresholds, or refill them from the live bank at unlock
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+    logic idle;
+    logic load;
+    thr_t load_value;
+
+    assign idle = live_bank != 1'(b);
+    assign load = idle && (unlock || wr_thr);
+    assign load_value = unlock ? thr[live_bank] : thr_write(thr[b], wr_thr_index, wr_data);
+
+    tcj_tmr #(
+        .WIDTH(ThrW),
+        .RESET_VALUE(THR_RESET)
+    ) u_tmr_thr (
+        .clk(clk),
+        .rst_n(rst_n),
+        .load(load),
+        .load_value(load_value),
+        .value(thr[b]),
+        .mismatch(copy_mismatch[PlainRegs+b])
+    );
   end
 
-  // Refill completions since the swap, forgotten at a soft reset
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_rst || swap) begin
-      cal_seen <= 1'b0;
-      jet_seen <= 1'b0;
-    end else begin
-      if (cal_refill_done) cal_seen <= 1'b1;
-      if (jet_refill_done) jet_seen <= 1'b1;
-    end
-  end
-
-  // Write the idle thresholds, or refill them at unlock
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      thr <= {N_BANKS{THR_RESET}};
-    end else if (unlock) begin
-      thr[!live_bank] <= thr[live_bank];
-    end else if (wr_thr) begin
-      thr[!live_bank] <= thr_write(thr[!live_bank], wr_thr_index, wr_data);
-    end
-  end
+  assign mismatch = |copy_mismatch;
 
 endmodule

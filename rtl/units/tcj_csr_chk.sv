@@ -12,6 +12,10 @@ module tcj_csr_chk (
     input logic pslverr,
     input logic ram_busy,
     input logic ram_start,
+    input logic spy_busy,
+    input logic spy_start,
+    input logic spy_req,
+    input logic spy_ack,
     input logic cal_req,
     input logic cal_ack,
     input logic jet_req,
@@ -22,7 +26,13 @@ module tcj_csr_chk (
     input logic soft_rst,
     input logic swap,
     input logic ctl_swap,
-    input logic unlock
+    input logic unlock,
+    input logic own_mismatch,
+    input logic copy_mismatch,
+    input logic tmr_seen,
+    input logic cnt_clear,
+    input logic irq_tmr,
+    input logic [31:0] cnt_tmr
 );
 
   // APB master rules the slave relies on
@@ -47,7 +57,21 @@ module tcj_csr_chk (
 
   a_registers_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && !ram_busy && !ram_start |-> pready);
+    psel && penable && !ram_busy && !ram_start && !spy_busy && !spy_start |-> pready);
+
+  // Spy forwarding
+  a_spy_req_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req |=> !spy_req);
+
+  a_spy_req_in_first_access :
+  assert property (@(posedge clk) spy_req |-> rst_n && psel && penable && !spy_busy && !ram_busy
+      && paddr >= 16'h3000);
+
+  a_spy_waits_for_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> pready == spy_ack);
+
+  a_spy_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> !spy_req);
 
   // RAM window handshake
   a_cal_req_one_cycle :
@@ -87,6 +111,27 @@ module tcj_csr_chk (
       ctl_swap
   ) |-> ctl_swap);
 
+  // Copy disagreement reaches IRQ_STATUS.TMR and CNT_TMR two edges later
+  a_copies_agree_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(!rst_n) |-> !own_mismatch);
+
+  a_tmr_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_mismatch |=> tmr_seen);
+
+  a_tmr_sets_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) tmr_seen |=> irq_tmr);
+
+  a_tmr_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tmr_seen && !cnt_clear && cnt_tmr != '1 |=> cnt_tmr == $past(
+      cnt_tmr
+  ) + 32'd1);
+
+  a_tmr_count_only_on_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) !tmr_seen && !cnt_clear |=> cnt_tmr == $past(
+      cnt_tmr
+  ));
+
   a_soft_reset_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |=> !soft_rst);
 
@@ -104,6 +149,10 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .pslverr(pslverr),
     .ram_busy(ram_busy),
     .ram_start(ram_start),
+    .spy_busy(spy_busy),
+    .spy_start(spy_start),
+    .spy_req(spy.req),
+    .spy_ack(spy.ack),
     .cal_req(cal_ram.req),
     .cal_ack(cal_ram.ack),
     .jet_req(jet_ram.req),
@@ -114,5 +163,11 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .soft_rst(cfg.soft_rst),
     .swap(swap),
     .ctl_swap(cfg.swap),
-    .unlock(unlock)
+    .unlock(unlock),
+    .own_mismatch(cfg_mismatch || soft_rst_mismatch),
+    .copy_mismatch(cfg_mismatch || soft_rst_mismatch || spy.tmr_mismatch),
+    .tmr_seen(u_status.tmr_mismatch_q),
+    .cnt_clear(cnt_clear),
+    .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),
+    .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR])
 );

@@ -15,6 +15,9 @@ package tcj_csr_pkg;
   localparam int CAL_ROW_SHIFT = 6;
   localparam int JET_ROW_SHIFT = 5;
 
+  // Pages from here up belong to the spy unit
+  localparam logic [3:0] PAGE_SPY = 4'h3;
+
   // Register words on page 0
   localparam int WORD_ID = 'h00;
   localparam int WORD_BUILD = 'h01;
@@ -49,7 +52,7 @@ package tcj_csr_pkg;
   localparam int STATUS_SYNCED = 3;
 
   // IRQ_STATUS and IRQ_ENABLE bits
-  localparam int IRQ_W = 8;
+  localparam int IRQ_W = 11;
   localparam int IRQ_LANE = 0;
   localparam int IRQ_CRC = 1;
   localparam int IRQ_CAL_PARITY = 2;
@@ -58,9 +61,15 @@ package tcj_csr_pkg;
   localparam int IRQ_SWAP = 5;
   localparam int IRQ_UNLOCK = 6;
   localparam int IRQ_SLOT_DROP = 7;
+  localparam int IRQ_TMR = 8;
+  localparam int IRQ_SPY_FROZEN = 9;
+  localparam int IRQ_PLAY_DONE = 10;
+
+  // Bits a W1C write can clear, in IRQ_STATUS or the lane sticky registers
+  localparam int CLEAR_W = N_LANES > IRQ_W ? N_LANES : IRQ_W;
 
   // Counters in address order
-  localparam int N_COUNTERS = 7;
+  localparam int N_COUNTERS = 8;
   localparam int CNT_LANE_FAIL = 0;
   localparam int CNT_CRC = 1;
   localparam int CNT_CAL_PARITY = 2;
@@ -68,6 +77,7 @@ package tcj_csr_pkg;
   localparam int CNT_MARKER = 4;
   localparam int CNT_SLOT_DROP = 5;
   localparam int CNT_FRAMES = 6;
+  localparam int CNT_TMR = 7;
   localparam int CNT_W = 32;
   localparam int LANE_CNT_W = 16;
 

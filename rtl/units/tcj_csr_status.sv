@@ -17,13 +17,16 @@ module tcj_csr_status
     input logic frame_sent,
     input logic swap,
     input logic unlock,
+    input logic tmr_mismatch,
+    input logic spy_frozen,
+    input logic play_done,
 
     // Register writes
     input logic cnt_clear,
     input logic clear_irq,
     input logic clear_lane_fail,
     input logic clear_lane_crc,
-    input logic [N_LANES-1:0] clear_bits,
+    input logic [CLEAR_W-1:0] clear_bits,
     input logic [IRQ_W-1:0] irq_enable,
 
     // Register values
@@ -47,6 +50,9 @@ module tcj_csr_status
   logic marker_err_q;
   logic slot_drop_q;
   logic frame_sent_q;
+  logic tmr_mismatch_q;
+  logic spy_frozen_q;
+  logic play_done_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -59,6 +65,9 @@ module tcj_csr_status
       marker_err_q <= 1'b0;
       slot_drop_q <= 1'b0;
       frame_sent_q <= 1'b0;
+      tmr_mismatch_q <= 1'b0;
+      spy_frozen_q <= 1'b0;
+      play_done_q <= 1'b0;
     end else begin
       lane_fail_q <= lane_fail;
       lane_crc_q <= lane_crc;
@@ -69,6 +78,9 @@ module tcj_csr_status
       marker_err_q <= marker_err;
       slot_drop_q <= slot_drop;
       frame_sent_q <= frame_sent;
+      tmr_mismatch_q <= tmr_mismatch;
+      spy_frozen_q <= spy_frozen;
+      play_done_q <= play_done;
     end
   end
 
@@ -102,6 +114,7 @@ module tcj_csr_status
   assign single_event[CNT_MARKER] = marker_err_q;
   assign single_event[CNT_SLOT_DROP] = slot_drop_q;
   assign single_event[CNT_FRAMES] = frame_sent_q;
+  assign single_event[CNT_TMR] = tmr_mismatch_q;
 
   for (genvar c = CNT_CAL_PARITY; c < N_COUNTERS; c++) begin : g_cnt
     tcj_csr_cnt #(
@@ -151,6 +164,9 @@ module tcj_csr_status
   assign irq_set[IRQ_SWAP] = swap;
   assign irq_set[IRQ_UNLOCK] = unlock;
   assign irq_set[IRQ_SLOT_DROP] = slot_drop_q;
+  assign irq_set[IRQ_TMR] = tmr_mismatch_q;
+  assign irq_set[IRQ_SPY_FROZEN] = spy_frozen_q;
+  assign irq_set[IRQ_PLAY_DONE] = play_done_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,9 +174,9 @@ module tcj_csr_status
       lane_crc_sticky <= '0;
       irq_status <= '0;
     end else begin
-      lane_fail_sticky <= (lane_fail_sticky & ~({N_LANES{clear_lane_fail}} & clear_bits))
+      lane_fail_sticky <= (lane_fail_sticky & ~({N_LANES{clear_lane_fail}} & clear_bits[N_LANES-1:0]))
           | lane_fail_q;
-      lane_crc_sticky <= (lane_crc_sticky & ~({N_LANES{clear_lane_crc}} & clear_bits)) | lane_crc_q;
+      lane_crc_sticky <= (lane_crc_sticky & ~({N_LANES{clear_lane_crc}} & clear_bits[N_LANES-1:0])) | lane_crc_q;
       irq_status <= (irq_status & ~({IRQ_W{clear_irq}} & clear_bits[IRQ_W-1:0])) | irq_set;
     end
   end

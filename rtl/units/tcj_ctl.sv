@@ -34,22 +34,53 @@ module tcj_ctl
     $error("tcj_ctl has more events in flight than tags");
   end
 
-  // Load the live orbit length and slot
-  logic [ BUNCH_W-1:0] last_bunch;
-  logic [ BUNCH_W-1:0] half_bunch;
+  // Load the live orbit length and slot, each in three voted copies
+  logic [BUNCH_W-1:0] last_bunch;
+  logic [BUNCH_W-1:0] half_bunch;
   logic [ROT_BITS-1:0] slot;
+  logic [2:0] live_mismatch;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_bunch <= BUNCH_W'(ORBIT_LENGTH_DEFAULT - 1);
-      half_bunch <= BUNCH_W'(ORBIT_LENGTH_DEFAULT / 2);
-      slot <= '0;
-    end else if (resync) begin
-      last_bunch <= cfg.orbit_length - BUNCH_W'(1);
-      half_bunch <= cfg.orbit_length >> 1;
-      slot <= cfg.slot;
-    end
-  end
+  tcj_tmr #(
+      .WIDTH(BUNCH_W),
+      .RESET_VALUE(BUNCH_W'(ORBIT_LENGTH_DEFAULT - 1))
+  ) u_tmr_last_bunch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(resync),
+      .load_value(cfg.orbit_length - BUNCH_W'(1)),
+      .value(last_bunch),
+      .mismatch(live_mismatch[0])
+  );
+
+  tcj_tmr #(
+      .WIDTH(BUNCH_W),
+      .RESET_VALUE(BUNCH_W'(ORBIT_LENGTH_DEFAULT / 2))
+  ) u_tmr_half_bunch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(resync),
+      .load_value(cfg.orbit_length >> 1),
+      .value(half_bunch),
+      .mismatch(live_mismatch[1])
+  );
+
+  tcj_tmr #(
+      .WIDTH(ROT_BITS),
+      .RESET_VALUE('0)
+  ) u_tmr_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(resync),
+      .load_value(cfg.slot),
+      .value(slot),
+      .mismatch(live_mismatch[2])
+  );
+
+  // The copies correct themselves, and no port carries their mismatch to the counter
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_live_mismatch;
+  assign unused_live_mismatch = |live_mismatch;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic seen_strobe;
   logic synced;

@@ -37,6 +37,9 @@
 #define TCJ_IRQ_SWAP         (1u << 5)
 #define TCJ_IRQ_UNLOCK       (1u << 6)
 #define TCJ_IRQ_SLOT_DROP    (1u << 7)
+#define TCJ_IRQ_TMR          (1u << 8)
+#define TCJ_IRQ_SPY_FROZEN   (1u << 9)
+#define TCJ_IRQ_PLAY_DONE    (1u << 10)
 #define TCJ_LANE_LOCKED     0x030u
 #define TCJ_LANE_FAIL       0x034u
 #define TCJ_LANE_CRC        0x038u
@@ -53,6 +56,7 @@
 #define TCJ_CNT_MARKER      0x050u
 #define TCJ_CNT_SLOT_DROP   0x054u
 #define TCJ_CNT_FRAMES      0x058u
+#define TCJ_CNT_TMR         0x05Cu
 #define TCJ_LANE_CNT(l)     (0x100u + 4u * (l))
 
 /* Thresholds, idle bank (read-write) and live bank (read-only) */
@@ -86,6 +90,9 @@
 #define TCJ_JET_GAIN_WORD(g) ((g) / 2u)
 #define TCJ_GAIN_SHIFT(g)   (16u * ((g) & 1u))
 #define TCJ_GAIN_UNITY      512u
+
+/* Spy pages, answered by the spy unit */
+#define TCJ_SPY_BASE        0x3000u
 
 /* Event flags in the frame */
 #define TCJ_FLAG_LANE        (1u << 0)

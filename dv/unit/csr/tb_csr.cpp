@@ -1,22 +1,26 @@
 // Register block unit test
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <random>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "Vtb_csr_top.h"
+#include "Vtb_csr_top___024root.h"
 #include "tcj_regs.h"
 #include "verilated.h"
 
 namespace {
 
 constexpr int kThrWords = 8;
-constexpr int kCounters = 7;
+constexpr int kCounters = 8;
 constexpr uint32_t kThrFieldMask[kThrWords] = {0xFFFFu, 0xFFFFu,     0xFFFFu, 0xFFFFu,
                                                0x0107u, 0x00FFFFFFu, 0xFFFFu, 0x00FFFFFFu};
 constexpr uint32_t kThrReset[kThrWords] = {
@@ -25,7 +29,7 @@ constexpr uint32_t kThrReset[kThrWords] = {
 constexpr uint32_t kCounterAddr[kCounters] = {TCJ_CNT_LANE_FAIL,  TCJ_CNT_CRC,
                                                TCJ_CNT_CAL_PARITY, TCJ_CNT_JET_PARITY,
                                                TCJ_CNT_MARKER,     TCJ_CNT_SLOT_DROP,
-                                               TCJ_CNT_FRAMES};
+                                               TCJ_CNT_FRAMES,     TCJ_CNT_TMR};
 
 int n_eta = 0;
 int n_phi = 0;
@@ -117,6 +121,10 @@ struct Pulses {
   bool marker_err = false;
   bool slot_drop = false;
   bool frame_sent = false;
+  bool tmr_mismatch = false;
+  bool copy_upset = false;
+  bool spy_frozen = false;
+  bool play_done = false;
   bool frame_done = false;
   int frame_done_bank = 0;
   bool cal_refill_done = false;
@@ -135,6 +143,26 @@ struct RamSlave {
 RamSlave cal_slave;
 RamSlave jet_slave;
 int ram_delay = 2;
+
+// Spy responder: answers after spy_delay edges, refuses addresses with bit 1 set
+struct SpySlave {
+  std::map<uint32_t, uint32_t> memory;
+  uint64_t ack_edge = 0;
+  bool ack_err = false;
+  uint32_t ack_data = 0;
+  uint64_t last_req_edge = 0;
+  int reads = 0;
+  int writes = 0;
+  int refused = 0;
+  uint32_t last_addr = 0;
+  uint32_t last_strb = 0;
+  bool last_we = false;
+};
+SpySlave spy_slave;
+int spy_delay = 1;
+
+bool spy_refuses(uint32_t addr) { return (addr & 2u) != 0; }
+uint32_t spy_error_data(uint32_t addr) { return 0xE0000000u | addr; }
 
 bool in_rst_n = true;
 bool expect_soft_rst = false;
@@ -171,6 +199,7 @@ bool jet_window(uint32_t addr) {
 }
 
 bool ram_page(uint32_t addr) { return addr >= 0x1000u && addr < 0x3000u; }
+bool spy_page(uint32_t addr) { return addr >= TCJ_SPY_BASE; }
 
 uint32_t expected_timing() {
   int d_min = n_eta / 2;
@@ -273,7 +302,7 @@ void model_edge(uint64_t edge) {
   int live_next = model.live;
   auto thr_next = model.thr;
 
-  if (completion.valid && completion.write) {
+  if (completion.valid && completion.write && !spy_page(completion.addr)) {
     Expect e = model_register(true, completion.addr, completion.data, completion.strb, edge);
     uint32_t a = completion.addr;
     uint32_t set = completion.data & strobe_mask(completion.strb);
@@ -297,7 +326,7 @@ void model_edge(uint64_t edge) {
       } else if (a == TCJ_IRQ_STATUS) {
         irq_clear = set;
       } else if (a == TCJ_IRQ_ENABLE) {
-        model.irq_enable = merge(model.irq_enable, completion.data, completion.strb) & 0xFFu;
+        model.irq_enable = merge(model.irq_enable, completion.data, completion.strb) & 0x7FFu;
       } else if (a == TCJ_LANE_FAIL) {
         fail_clear = set;
       } else if (a == TCJ_LANE_CRC) {
@@ -348,6 +377,7 @@ void model_edge(uint64_t edge) {
     model.counter[4] = saturate(model.counter[4] + seen.marker_err, max32);
     model.counter[5] = saturate(model.counter[5] + seen.slot_drop, max32);
     model.counter[6] = saturate(model.counter[6] + seen.frame_sent, max32);
+    model.counter[7] = saturate(model.counter[7] + (seen.tmr_mismatch || seen.copy_upset), max32);
     for (int l = 0; l < n_lanes; l++) {
       uint32_t& cnt = model.lane_cnt[l];
       uint32_t fails = (cnt & 0xFFFFu) + ((seen.lane_fail >> l) & 1u);
@@ -358,7 +388,10 @@ void model_edge(uint64_t edge) {
   irq_set |= (seen.lane_fail ? TCJ_IRQ_LANE : 0u) | (seen.lane_crc ? TCJ_IRQ_CRC : 0u) |
              (seen.cal_parity ? TCJ_IRQ_CAL_PARITY : 0u) |
              (seen.jet_parity ? TCJ_IRQ_JET_PARITY : 0u) |
-             (seen.marker_err ? TCJ_IRQ_MARKER : 0u) | (seen.slot_drop ? TCJ_IRQ_SLOT_DROP : 0u);
+             (seen.marker_err ? TCJ_IRQ_MARKER : 0u) | (seen.slot_drop ? TCJ_IRQ_SLOT_DROP : 0u) |
+             (seen.tmr_mismatch || seen.copy_upset ? TCJ_IRQ_TMR : 0u) |
+             (seen.spy_frozen ? TCJ_IRQ_SPY_FROZEN : 0u) |
+             (seen.play_done ? TCJ_IRQ_PLAY_DONE : 0u);
   model.irq_status = (model.irq_status & ~irq_clear) | irq_set;
   model.lane_fail = (model.lane_fail & ~fail_clear) | seen.lane_fail;
   model.lane_crc = (model.lane_crc & ~crc_clear) | seen.lane_crc;
@@ -392,6 +425,12 @@ void drive_env(uint64_t edge) {
   top->cal_rdata = cal_slave.ack_edge == edge ? cal_slave.ack_data : 0xDEADBEEFu;
   top->jet_ack = jet_slave.ack_edge == edge;
   top->jet_rdata = jet_slave.ack_edge == edge ? jet_slave.ack_data : 0xDEADBEEFu;
+  top->spy_ack = spy_slave.ack_edge == edge;
+  top->spy_err = spy_slave.ack_edge == edge ? spy_slave.ack_err : rand_below(2);
+  top->spy_rdata = spy_slave.ack_edge == edge ? spy_slave.ack_data : 0xDEADBEEFu;
+  top->spy_tmr_mismatch = pulse.tmr_mismatch;
+  top->spy_frozen_event = pulse.spy_frozen;
+  top->spy_play_done_event = pulse.play_done;
   top->eval();
 
   // The event schedule swaps at the edge the orbit reaches the armed one
@@ -423,9 +462,132 @@ void serve_ram(RamSlave& slave, bool req, bool we, uint32_t key, uint32_t wdata,
   slave.ack_edge = edge + ram_delay;
 }
 
+// Three copies of one triplicated register, upset by writing q between edges
+struct Copies {
+  const char* name;
+  int width;
+  std::array<void*, 3> q;
+};
+
+bool copy_bit(const Copies& r, int c, int bit) {
+  if (r.width <= 8) return (*static_cast<uint8_t*>(r.q[c]) >> bit) & 1u;
+  if (r.width <= 16) return (*static_cast<uint16_t*>(r.q[c]) >> bit) & 1u;
+  if (r.width <= 32) return (*static_cast<uint32_t*>(r.q[c]) >> bit) & 1u;
+  return (static_cast<uint32_t*>(r.q[c])[bit / 32] >> (bit % 32)) & 1u;
+}
+
+void flip_bit(Copies& r, int c, int bit) {
+  if (r.width <= 8) {
+    *static_cast<uint8_t*>(r.q[c]) ^= static_cast<uint8_t>(1u << bit);
+  } else if (r.width <= 16) {
+    *static_cast<uint16_t*>(r.q[c]) ^= static_cast<uint16_t>(1u << bit);
+  } else if (r.width <= 32) {
+    *static_cast<uint32_t*>(r.q[c]) ^= 1u << bit;
+  } else {
+    static_cast<uint32_t*>(r.q[c])[bit / 32] ^= 1u << (bit % 32);
+  }
+}
+
+bool copies_agree(const Copies& r) {
+  for (int bit = 0; bit < r.width; bit++) {
+    if (copy_bit(r, 0, bit) != copy_bit(r, 1, bit) || copy_bit(r, 0, bit) != copy_bit(r, 2, bit)) {
+      return false;
+    }
+  }
+  return true;
+}
+
+std::vector<Copies> tmr_regs;
+int rot_bits = 1;
+
+#define CSR_COPY(path, c)                                                                 \
+  static_cast<void*>(&top->rootp->tb_csr_top__DOT__u_dut__DOT__##path##__DOT__g_copy__BRA__##c \
+                         ##__KET____DOT__u_copy__DOT__q)
+#define CSR_COPIES(name, path, width) \
+  Copies { name, width, {CSR_COPY(path, 0), CSR_COPY(path, 1), CSR_COPY(path, 2)} }
+
+// Every triplicated register of the block, as the specification lists them
+void find_copies() {
+  tmr_regs = {
+      CSR_COPIES("PARITY_TEST", u_cfg__DOT__u_tmr_parity_test, 1),
+      CSR_COPIES("ORBIT_LENGTH", u_cfg__DOT__u_tmr_orbit_length, 12),
+      CSR_COPIES("SLOT", u_cfg__DOT__u_tmr_slot, rot_bits),
+      CSR_COPIES("IRQ_ENABLE", u_cfg__DOT__u_tmr_irq_enable, 11),
+      CSR_COPIES("thresholds bank 0", u_cfg__DOT__g_bank__BRA__0__KET____DOT__u_tmr_thr, 132),
+      CSR_COPIES("thresholds bank 1", u_cfg__DOT__g_bank__BRA__1__KET____DOT__u_tmr_thr, 132),
+      CSR_COPIES("LIVE_BANK", u_cfg__DOT__u_tmr_live_bank, 1),
+      CSR_COPIES("bank lock", u_cfg__DOT__u_tmr_bank_state, 2),
+      CSR_COPIES("ARM", u_cfg__DOT__u_tmr_arm_orbit, 32),
+      CSR_COPIES("orbit before ARM", u_cfg__DOT__u_tmr_arm_before, 32),
+      CSR_COPIES("refill progress", u_cfg__DOT__u_tmr_refill_seen, 2),
+      CSR_COPIES("soft reset request", u_tmr_soft_reset, 1),
+  };
+}
+
+Copies& tmr_reg(const char* name) {
+  for (Copies& r : tmr_regs) {
+    if (std::string(r.name) == name) return r;
+  }
+  std::printf("[csr] no triplicated register %s\n", name);
+  std::exit(2);
+}
+
+// Upsets applied just before the next edge, and random single-copy upsets
+struct Upset {
+  Copies* reg;
+  int copy;
+  int bit;
+};
+std::vector<Upset> pending_upsets;
+int random_upset_rate = 0;
+int random_upsets = 0;
+
+void apply_upsets() {
+  if (random_upset_rate && in_rst_n && rand_below(random_upset_rate) == 0) {
+    Copies& r = tmr_regs[rand_below(tmr_regs.size())];
+    int copy = rand_below(3);
+    int first = rand_below(r.width);
+    int flips = std::min(r.width, 1 + static_cast<int>(rand_below(3)));
+    for (int i = 0; i < flips; i++) pending_upsets.push_back({&r, copy, (first + i) % r.width});
+    random_upsets++;
+  }
+  if (pending_upsets.empty()) return;
+  for (Upset& u : pending_upsets) flip_bit(*u.reg, u.copy, u.bit);
+  pending_upsets.clear();
+  pulse.copy_upset = true;
+}
+
+// Take a spy request sampled at this edge and schedule its answer
+void serve_spy(uint64_t edge) {
+  SpySlave& slave = spy_slave;
+  uint32_t addr = top->spy_addr;
+  if (slave.ack_edge >= edge) check("spy request while one is outstanding", 0, 1);
+  if (slave.last_req_edge + 1 == edge) check("spy request longer than one cycle", 0, 1);
+  slave.last_req_edge = edge;
+  slave.last_addr = addr;
+  slave.last_strb = top->spy_strb;
+  slave.last_we = top->spy_we;
+  slave.ack_err = spy_refuses(addr);
+  slave.ack_data = 0;
+  if (slave.ack_err) {
+    slave.refused++;
+    slave.ack_data = spy_error_data(addr);
+  } else if (top->spy_we) {
+    uint32_t old = slave.memory.count(addr) ? slave.memory[addr] : ~addr;
+    slave.memory[addr] = merge(old, top->spy_wdata, top->spy_strb);
+    slave.writes++;
+  } else {
+    slave.ack_data = slave.memory.count(addr) ? slave.memory[addr] : ~addr;
+    slave.reads++;
+  }
+  slave.ack_edge = edge + spy_delay;
+}
+
 void tick() {
   uint64_t edge = cycle + 1;
+  apply_upsets();
   drive_env(edge);
+  bool spy_req = top->spy_req;
 
   bool cal_req = top->cal_req;
   bool jet_req = top->jet_req;
@@ -439,6 +601,7 @@ void tick() {
     check("pready in reset", 0, top->pready);
     check("pslverr in reset", 0, top->pslverr);
     check("irq in reset", 0, top->irq);
+    check("spy request in reset", 0, top->spy_req);
   }
 
   if (in_rst_n) {
@@ -450,6 +613,7 @@ void tick() {
     soft_rst_due = false;
     cal_slave.ack_edge = 0;
     jet_slave.ack_edge = 0;
+    spy_slave.ack_edge = 0;
   }
   completion.valid = false;
 
@@ -464,6 +628,7 @@ void tick() {
   if (in_rst_n) {
     serve_ram(cal_slave, cal_req, cal_we, cal_key, cal_wdata, edge);
     serve_ram(jet_slave, jet_req, jet_we, jet_key, jet_wdata, edge);
+    if (spy_req) serve_spy(edge);
   }
   if (adv_now(edge)) env_orbit++;
   pulse = Pulses();
@@ -497,7 +662,17 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
       r.data = top->prdata;
       r.err = top->pslverr;
       completion = {true, write, addr, data, write ? strb : 0u};
-      if (ram_page(addr)) {
+      if (spy_page(addr)) {
+        check("spy pslverr", spy_refuses(addr), r.err);
+        if (!write) {
+          uint32_t stored = spy_slave.memory.count(addr) ? spy_slave.memory[addr] : ~addr;
+          check("spy prdata, zero when refused", spy_refuses(addr) ? 0u : stored, r.data);
+        }
+        check("spy wait states", spy_delay, r.waits);
+        check("spy request address", addr, spy_slave.last_addr);
+        check("spy request direction", write, spy_slave.last_we);
+        check("spy request strobes", write ? strb : 0u, spy_slave.last_strb);
+      } else if (ram_page(addr)) {
         bool locked = model.lock != Lock::kOpen;
         bool err = !(cal_window(addr) || jet_window(addr)) || locked || (write && strb != 0xFu);
         check("window pslverr", err, r.err);
@@ -512,8 +687,8 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
       break;
     }
     tick();
-    if (++r.waits > 4) {
-      check("pready within four cycles", 1, 0);
+    if (++r.waits > (spy_page(addr) ? spy_delay : 4)) {
+      check("pready in time", 1, 0);
       break;
     }
   }
@@ -550,7 +725,7 @@ void phase_end() {
 
 std::vector<uint32_t> all_register_addresses() {
   std::vector<uint32_t> list;
-  for (uint32_t a = 0; a <= TCJ_CNT_FRAMES; a += 4) list.push_back(a);
+  for (uint32_t a = 0; a <= TCJ_CNT_TMR; a += 4) list.push_back(a);
   for (int l = 0; l < n_lanes; l++) list.push_back(TCJ_LANE_CNT(l));
   for (int w = 0; w < kThrWords; w++) {
     list.push_back(TCJ_THR_IDLE + 4 * w);
@@ -596,6 +771,62 @@ void random_thresholds_to_idle() {
   }
 }
 
+// Register word and bit of a packed threshold bit, from the specification's layout
+std::pair<int, int> thr_field_bit(int bit) {
+  if (bit < 8) return {7, 16 + bit};
+  if (bit < 24) return {7, bit - 8};
+  if (bit < 40) return {6, bit - 24};
+  if (bit < 48) return {5, 16 + bit - 40};
+  if (bit < 64) return {5, bit - 48};
+  if (bit == 64) return {4, 8};
+  if (bit < 68) return {4, bit - 65};
+  if (bit < 84) return {3, bit - 68};
+  if (bit < 100) return {2, bit - 84};
+  if (bit < 116) return {1, bit - 100};
+  return {0, bit - 116};
+}
+
+// Upset bits of one copy now, between two edges, and mark the cycle for the count
+void upset_now(Copies& r, int copy, const std::vector<int>& bits) {
+  for (int bit : bits) flip_bit(r, copy, bit);
+  top->eval();
+  pulse.copy_upset = true;
+}
+
+std::vector<int> distinct_bits(int width, int n) {
+  std::vector<int> bits;
+  while (static_cast<int>(bits.size()) < std::min(n, width)) {
+    int bit = rand_below(width);
+    if (std::find(bits.begin(), bits.end(), bit) == bits.end()) bits.push_back(bit);
+  }
+  return bits;
+}
+
+// Upset one copy of the bank pointer, bank lock or armed orbit at the swap edge
+void swap_with_upset(const char* name, int copy, bool after_swap) {
+  random_thresholds_to_idle();
+  std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
+  arm_for(env_orbit + 1);
+  uint64_t swap_edge = advance_in(3);
+  int live_before = model.live;
+  Copies& r = tmr_reg(name);
+  while (cycle + 1 < swap_edge + (after_swap ? 1 : 0)) tick();
+  std::vector<int> bits = distinct_bits(r.width, 1 + rand_below(r.width));
+  upset_now(r, copy, bits);
+  tick();
+  check("copies agree after the edge", 1, copies_agree(r));
+  check("banks swapped", live_before ^ 1, top->live_bank);
+  pulse.cal_refill_done = true;
+  pulse.jet_refill_done = true;
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check("unlocked after the refill", 0, read_reg(TCJ_STATUS) & 0x6u);
+  for (int w = 0; w < kThrWords; w++) {
+    check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -613,6 +844,8 @@ int main(int argc, char** argv) {
               jet_win, n_jet);
   model.reset();
   counted.assign(1, Pulses());
+  while ((1 << rot_bits) < n_eta / 2) rot_bits++;
+  find_copies();
 
   phase("reset values of every register, read in the first cycle after reset");
   reset_block(3);
@@ -649,8 +882,8 @@ int main(int argc, char** argv) {
   phase_end();
 
   phase("every PSLVERR case");
-  for (uint32_t addr : {0x001u, 0x002u, 0x003u, 0x05Cu, 0x060u, 0x0FCu, 0x220u, 0x23Cu, 0x260u,
-                        0x800u, 0x3000u, 0xFFFCu, 0x1001u, 0x2002u}) {
+  for (uint32_t addr : {0x001u, 0x002u, 0x003u, 0x060u, 0x0FCu, 0x220u, 0x23Cu, 0x260u, 0x800u,
+                        0x2FFCu, 0x1001u, 0x2002u}) {
     Response r = apb(rand_below(2), addr, rng());
     check("unmapped or unaligned", 1, r.err);
   }
@@ -713,6 +946,64 @@ int main(int argc, char** argv) {
   check("cal slave writes", 18, cal_slave.writes);
   check("jet slave reads", 18, jet_slave.reads);
   ram_delay = 2;
+  phase_end();
+
+  phase("spy pages: one request per access, wait states until ack, PSLVERR from the spy");
+  int spy_reads = spy_slave.reads;
+  int spy_writes = spy_slave.writes;
+  int spy_refused = spy_slave.refused;
+  for (int delay : {1, 2, 5, 3}) {
+    spy_delay = delay;
+    for (int i = 0; i < 8; i++) {
+      uint32_t addr = TCJ_SPY_BASE + (rand_below(0x3400) << 2);
+      if (i == 0) addr = TCJ_SPY_BASE;
+      if (i == 1) addr = 0xFFFCu;
+      uint32_t value = rng();
+      uint32_t strb = i < 4 ? 0xFu : rand_below(16);
+      Response w = apb(true, addr & ~2u, value, strb);
+      check("spy write accepted", 0, w.err);
+      Response r = apb(false, addr & ~2u);
+      check("spy read back", merge(~(addr & ~2u), value, strb), r.data);
+      Response e = apb(rand_below(2), addr | 2u, value);
+      check("spy refusal", 1, e.err);
+    }
+  }
+  check("spy writes forwarded", 32, spy_slave.writes - spy_writes);
+  check("spy reads forwarded", 32, spy_slave.reads - spy_reads);
+  check("spy refusals forwarded", 32, spy_slave.refused - spy_refused);
+  check("unaligned spy address forwarded", 0, apb(false, TCJ_SPY_BASE + 0x11u).err);
+  spy_delay = 1;
+
+  // Spy pages stay open while the idle bank is locked
+  arm_for(env_orbit + 5);
+  check("spy write while locked", 0, apb(true, TCJ_SPY_BASE + 0x40u, 0xA5A5u).err);
+  check("spy read while locked", 0xA5A5u, apb(false, TCJ_SPY_BASE + 0x40u).data);
+  apb(true, TCJ_ARM_CANCEL, 1);
+
+  // Spy events and the copy mismatch reach IRQ_STATUS and CNT_TMR
+  apb(true, TCJ_IRQ_STATUS, 0x7FFu);
+  apb(true, TCJ_IRQ_ENABLE, TCJ_IRQ_SPY_FROZEN);
+  check("IRQ_ENABLE holds the spy bits", TCJ_IRQ_SPY_FROZEN, read_reg(TCJ_IRQ_ENABLE));
+  pulse.spy_frozen = true;
+  idle(3);
+  check("frozen event sets SPY_FROZEN", TCJ_IRQ_SPY_FROZEN, read_reg(TCJ_IRQ_STATUS));
+  check("irq from SPY_FROZEN", 1, top->irq);
+  pulse.play_done = true;
+  idle(3);
+  check("playback end sets PLAY_DONE", TCJ_IRQ_SPY_FROZEN | TCJ_IRQ_PLAY_DONE,
+        read_reg(TCJ_IRQ_STATUS));
+  apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
+  check("irq off with PLAY_DONE masked", 0, top->irq);
+  uint32_t tmr_before = read_reg(TCJ_CNT_TMR);
+  for (int i = 0; i < 5; i++) {
+    pulse.tmr_mismatch = true;
+    tick();
+  }
+  idle(3);
+  check("spy copy mismatch counted per cycle", tmr_before + 5, read_reg(TCJ_CNT_TMR));
+  check("spy copy mismatch sets TMR", TCJ_IRQ_TMR | TCJ_IRQ_PLAY_DONE, read_reg(TCJ_IRQ_STATUS));
+  apb(true, TCJ_IRQ_STATUS, 0x7FFu);
+  apb(true, TCJ_IRQ_ENABLE, 0);
   phase_end();
 
   phase("armed swap, lock through drain and refill, threshold copy, interrupts");
@@ -839,13 +1130,14 @@ int main(int argc, char** argv) {
   phase_end();
 
   phase("counters: lane counts, carry into the upper half, 16-bit saturation, CNT_CLEAR");
-  apb(true, TCJ_IRQ_ENABLE, 0xFFu);
+  apb(true, TCJ_IRQ_ENABLE, 0x7FFu);
   for (int i = 0; i < 70000; i++) {
     pulse.cal_parity = true;
     pulse.lane_fail = (i < 65600) ? 1u : (rng() & lane_mask);
     pulse.frame_sent = (i % 3) == 0;
     pulse.slot_drop = (i % 7) == 0;
     pulse.jet_parity = (i % 5) == 0;
+    pulse.tmr_mismatch = (i % 11) == 0;
     tick();
   }
   idle(2);
@@ -886,6 +1178,38 @@ int main(int argc, char** argv) {
   check("register write in the first cycle after reset", 0, apb(true, TCJ_IRQ_ENABLE, 1).err);
   phase_end();
 
+  phase("rst_n while a spy access waits, then a spy access in the first cycle after reset");
+  spy_delay = 6;
+  top->psel = 1;
+  top->penable = 0;
+  top->paddr = TCJ_SPY_BASE + 0x100u;
+  top->pwrite = 1;
+  top->pwdata = 0x1234u;
+  top->pstrb = 0xFu;
+  tick();
+  top->penable = 1;
+  tick();
+  check("spy request taken", cycle, spy_slave.last_req_edge);
+  tick();
+  check("no pready while the spy waits", 0, top->pready);
+  in_rst_n = false;
+  tick();
+  top->psel = 0;
+  top->penable = 0;
+  tick();
+  in_rst_n = true;
+  spy_delay = 2;
+  uint64_t reset_end = cycle;
+  check("spy read in the first cycle after reset", 0, apb(false, TCJ_SPY_BASE + 0x104u).err);
+  check("its request at the first access edge", reset_end + 2, spy_slave.last_req_edge);
+  reset_block(1);
+  spy_delay = 1;
+  check("spy write in the first cycle after reset", 0,
+        apb(true, TCJ_SPY_BASE + 0x108u, 0x5678u, 0x3u).err);
+  check("spy read after it", merge(~(TCJ_SPY_BASE + 0x108u), 0x5678u, 0x3u),
+        apb(false, TCJ_SPY_BASE + 0x108u).data);
+  phase_end();
+
   phase("soft reset, then an access in the first cycle after it");
   apb(true, TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
   apb(true, TCJ_THR_IDLE, 0x55u);
@@ -895,7 +1219,205 @@ int main(int argc, char** argv) {
   check("window read after soft reset", 0x99u, apb(false, TCJ_CAL_ROW(4, 0)).data);
   phase_end();
 
+  phase("one copy upset in every triplicated register: voted away, corrected, counted once");
+  apb(true, TCJ_IRQ_STATUS, 0x7FFu);
+  apb(true, TCJ_IRQ_ENABLE, TCJ_IRQ_TMR);
+  arm_for(env_orbit + 1000);
+  for (int state = 0; state < 2; state++) {
+    for (Copies& r : tmr_regs) {
+      for (int copy = 0; copy < 3; copy++) {
+        std::vector<int> bits = distinct_bits(r.width, 1 + rand_below(4));
+        std::vector<bool> before;
+        for (int bit = 0; bit < r.width; bit++) before.push_back(copy_bit(r, copy, bit));
+        uint64_t count_before = model.counter[7];
+        upset_now(r, copy, bits);
+        check("upset copy differs", 0, copies_agree(r));
+        compare_config();
+        check("pslverr unaffected", 0, apb(false, TCJ_CNT_TMR).err);
+        check("copies agree one edge after the upset", 1, copies_agree(r));
+        bool restored = true;
+        for (int bit = 0; bit < r.width; bit++) restored &= copy_bit(r, copy, bit) == before[bit];
+        check("upset copy back to its old value", 1, restored);
+        check("CNT_TMR one edge later", count_before + 1, read_reg(TCJ_CNT_TMR));
+        check("irq from TMR", 1, top->irq);
+        apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_TMR);
+      }
+    }
+    if (state == 0) apb(true, TCJ_ARM_CANCEL, 1);
+  }
+  for (uint32_t addr : all_register_addresses()) apb(false, addr);
+  phase_end();
+
+  phase("different bits in different copies, several registers and the spy in one cycle");
+  for (Copies& r : tmr_regs) {
+    if (r.width < 3) continue;
+    uint64_t count_before = model.counter[7];
+    std::vector<int> bits = distinct_bits(r.width, 3);
+    for (int copy = 0; copy < 3; copy++) flip_bit(r, copy, bits[copy]);
+    upset_now(r, 0, {});
+    compare_config();
+    tick();
+    check("three copies corrected at one edge", 1, copies_agree(r));
+    idle(2);
+    check("counted as one cycle", count_before + 1, read_reg(TCJ_CNT_TMR));
+  }
+  uint64_t count_before = model.counter[7];
+  for (Copies& r : tmr_regs) flip_bit(r, rand_below(3), rand_below(r.width));
+  pulse.tmr_mismatch = true;
+  upset_now(tmr_regs[0], 0, {});
+  tick();
+  for (Copies& r : tmr_regs) check("every register corrected", 1, copies_agree(r));
+  idle(2);
+  check("one count for the cycle", count_before + 1, read_reg(TCJ_CNT_TMR));
+  for (int i = 0; i < 4; i++) {
+    upset_now(tmr_reg("ORBIT_LENGTH"), i % 3, {i});
+    tick();
+  }
+  idle(2);
+  check("upsets in four cycles count four", count_before + 5, read_reg(TCJ_CNT_TMR));
+  for (uint32_t addr : all_register_addresses()) apb(false, addr);
+  phase_end();
+
+  phase("the same bit upset in two copies: the upset wins");
+  {
+    Copies& orbit_length = tmr_reg("ORBIT_LENGTH");
+    count_before = model.counter[7];
+    flip_bit(orbit_length, 0, 11);
+    upset_now(orbit_length, 2, {11});
+    model.orbit_length ^= 1u << 11;
+    tick();
+    check("third copy takes the upset", 1, copies_agree(orbit_length));
+    check("ORBIT_LENGTH reads the upset value", model.orbit_length, read_reg(TCJ_ORBIT_LENGTH));
+    check("counted", count_before + 1, read_reg(TCJ_CNT_TMR));
+
+    Copies& enable = tmr_reg("IRQ_ENABLE");
+    apb(true, TCJ_IRQ_STATUS, 0x7FFu);
+    apb(true, TCJ_IRQ_ENABLE, 0);
+    pulse.marker_err = true;
+    idle(3);
+    check("no irq before the upset", 0, top->irq);
+    flip_bit(enable, 1, 4);
+    upset_now(enable, 2, {4});
+    model.irq_enable ^= TCJ_IRQ_MARKER;
+    tick();
+    check("irq from the upset enable bit", 1, top->irq);
+    check("IRQ_ENABLE reads the upset value", TCJ_IRQ_MARKER, read_reg(TCJ_IRQ_ENABLE));
+    apb(true, TCJ_IRQ_ENABLE, 0);
+
+    int idle_bank = model.live ^ 1;
+    Copies& idle_thr = tmr_reg(idle_bank ? "thresholds bank 1" : "thresholds bank 0");
+    for (int bit : {3, 64, 70, 131}) {
+      flip_bit(idle_thr, 0, bit);
+      upset_now(idle_thr, 1, {bit});
+      auto [word, field_bit] = thr_field_bit(bit);
+      model.thr[idle_bank][word] ^= 1u << field_bit;
+      tick();
+      check("idle threshold reads the upset value", model.thr[idle_bank][word],
+            read_reg(TCJ_THR_IDLE + 4 * word));
+    }
+
+    Copies& live = tmr_reg("LIVE_BANK");
+    flip_bit(live, 0, 0);
+    upset_now(live, 1, {0});
+    model.live ^= 1;
+    tick();
+    check("bank pointer takes the upset", 1, copies_agree(live));
+    apb(false, TCJ_STATUS);
+    for (int w = 0; w < kThrWords; w++) {
+      apb(false, TCJ_THR_LIVE + 4 * w);
+      apb(false, TCJ_THR_IDLE + 4 * w);
+    }
+  }
+  phase_end();
+
+  phase("lock code 3 from a double upset: locked one cycle, open at the next edge, no interrupt");
+  {
+    Copies& lock = tmr_reg("bank lock");
+    check("lock open before", 0, read_reg(TCJ_STATUS) & 0x6u);
+    uint32_t irq_before = model.irq_status;
+    top->psel = 1;
+    top->penable = 0;
+    top->paddr = TCJ_THR_IDLE + 8;
+    top->pwrite = 1;
+    top->pwdata = 0x4321u;
+    top->pstrb = 0xFu;
+    tick();
+    flip_bit(lock, 0, 0);
+    flip_bit(lock, 1, 0);
+    flip_bit(lock, 0, 1);
+    upset_now(lock, 1, {1});
+    top->penable = 1;
+    drive_env(cycle + 1);
+    check("no arm pending with code 3", 0, top->arm_pending);
+    check("no refill with code 3", 0, top->refill_req);
+    check("idle write answered at once", 1, top->pready);
+    check("idle write refused while the code is 3", 1, top->pslverr);
+    tick();
+    top->psel = 0;
+    top->penable = 0;
+    check("lock copies agree", 1, copies_agree(lock));
+    check("lock open at the next edge", 0, copy_bit(lock, 0, 0) || copy_bit(lock, 0, 1));
+    check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
+    check("refused write not stored", model.thr[model.live ^ 1][2], read_reg(TCJ_THR_IDLE + 8));
+    check("no UNLOCK from the upset", irq_before & TCJ_IRQ_UNLOCK,
+          read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+  }
+  phase_end();
+
+  phase("armed update with one copy of the bank pointer, lock or orbit upset at the swap edge");
+  for (int copy = 0; copy < 3; copy++) {
+    for (bool after : {false, true}) {
+      swap_with_upset("LIVE_BANK", copy, after);
+      swap_with_upset("bank lock", copy, after);
+      swap_with_upset("orbit before ARM", copy, after);
+      swap_with_upset("refill progress", copy, after);
+    }
+  }
+  phase_end();
+
+  phase("upsets in reset not counted, CNT_CLEAR wins over a count, soft reset keeps copies");
+  {
+    Copies& slot = tmr_reg("SLOT");
+    apb(true, TCJ_SLOT, 1);
+    in_rst_n = false;
+    tick();
+    flip_bit(slot, 1, 0);
+    top->eval();
+    tick();
+    in_rst_n = true;
+    check("copies reset", 1, copies_agree(slot));
+    check("SLOT reset", 0, read_reg(TCJ_SLOT));
+    check("upset in reset not counted", 0, read_reg(TCJ_CNT_TMR));
+    check("no TMR after reset", 0, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_TMR);
+
+    upset_now(slot, 0, {0});
+    tick();
+    idle(2);
+    check("counted after reset", 1, read_reg(TCJ_CNT_TMR));
+    pending_upsets.push_back({&slot, 2, 0});
+    check("clear accepted", 0, apb(true, TCJ_CTRL, TCJ_CTRL_CNT_CLEAR).err);
+    idle(1);
+    check("clear wins over the count at its edge", 0, read_reg(TCJ_CNT_TMR));
+    check("TMR still set", TCJ_IRQ_TMR, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_TMR);
+
+    apb(true, TCJ_ORBIT_LENGTH, 77);
+    apb(true, TCJ_SLOT, 2);
+    pending_upsets.push_back({&tmr_reg("ORBIT_LENGTH"), 1, 5});
+    apb(true, TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+    upset_now(tmr_reg("soft reset request"), 0, {0});
+    tick();
+    check("soft reset copy upset outside the pulse is voted away", 0, top->soft_rst);
+    upset_now(slot, 2, {1});
+    tick();
+    idle(2);
+    check("ORBIT_LENGTH kept through the soft reset", 77, read_reg(TCJ_ORBIT_LENGTH));
+    check("SLOT kept through the soft reset", 2, read_reg(TCJ_SLOT));
+    check("upsets around the soft reset counted", 3, read_reg(TCJ_CNT_TMR));
+  }
+  phase_end();
+
   phase("random register traffic against the model");
+  random_upset_rate = 6;
   int swaps_before = swaps;
   int unlocks_before = unlocks;
   for (int i = 0; i < 6000; i++) {
@@ -916,13 +1438,22 @@ int main(int argc, char** argv) {
       pulse.frame_done_bank = rand_below(2);
     }
     if (model.lock == Lock::kOpen && rand_below(12) == 0) addr = TCJ_ARM;
+    if (rand_below(16) == 0) {
+      addr = TCJ_SPY_BASE + (rand_below(0x3400) << 2) + (rand_below(4) == 0 ? 2u : 0u);
+      spy_delay = 1 + rand_below(3);
+    }
+    pulse.tmr_mismatch = rand_below(16) == 0;
+    pulse.spy_frozen = rand_below(64) == 0;
+    pulse.play_done = rand_below(64) == 0;
     bool write = rand_below(2);
     uint32_t data = addr == TCJ_ARM ? env_orbit + rand_below(4) - 1 : static_cast<uint32_t>(rng());
     apb(write, addr, data, rand_below(16));
     if (rand_below(3) == 0) idle(rand_below(3));
   }
-  std::printf("[csr]   %d swaps and %d unlocks in random traffic\n", swaps - swaps_before,
-              unlocks - unlocks_before);
+  random_upset_rate = 0;
+  std::printf("[csr]   %d swaps, %d unlocks and %d single-copy upsets in random traffic\n",
+              swaps - swaps_before, unlocks - unlocks_before, random_upsets);
+  for (uint32_t addr : all_register_addresses()) apb(false, addr);
   if (swaps - swaps_before < 20 || unlocks - unlocks_before < 20) {
     std::printf("[csr]   too few swaps or unlocks in random traffic\n");
     errors++;

@@ -57,6 +57,19 @@ module tb_csr_top
     input logic jet_ack,
     input logic [31:0] jet_rdata,
 
+    // Spy bus
+    output logic spy_req,
+    output logic spy_we,
+    output logic [15:0] spy_addr,
+    output logic [31:0] spy_wdata,
+    output logic [3:0] spy_strb,
+    input logic spy_ack,
+    input logic spy_err,
+    input logic [31:0] spy_rdata,
+    input logic spy_frozen_event,
+    input logic spy_play_done_event,
+    input logic spy_tmr_mismatch,
+
     // Status in
     input logic [N_LANES-1:0] lane_locked,
     input logic [N_LANES-1:0] lane_fail,
@@ -81,6 +94,7 @@ module tb_csr_top
   tcj_ram_if cal_ram ();
   tcj_ram_if jet_ram ();
   tcj_status_if status ();
+  tcj_spy_bus_if spy ();
 
   assign thr = cfg.thr;
   assign live_bank = cfg.live_bank;
@@ -112,6 +126,18 @@ module tb_csr_top
   assign jet_ram.ack = jet_ack;
   assign jet_ram.rdata = jet_rdata;
 
+  assign spy_req = spy.req;
+  assign spy_we = spy.we;
+  assign spy_addr = spy.addr;
+  assign spy_wdata = spy.wdata;
+  assign spy_strb = spy.strb;
+  assign spy.ack = spy_ack;
+  assign spy.err = spy_err;
+  assign spy.rdata = spy_rdata;
+  assign spy.frozen_event = spy_frozen_event;
+  assign spy.play_done_event = spy_play_done_event;
+  assign spy.tmr_mismatch = spy_tmr_mismatch;
+
   assign status.lane_locked = lane_locked;
   assign status.lane_fail = lane_fail;
   assign status.lane_crc = lane_crc;
@@ -142,6 +168,7 @@ module tb_csr_top
       .cal_ram(cal_ram.master),
       .jet_ram(jet_ram.master),
       .status(status.csr),
+      .spy(spy.master),
       .irq(irq)
   );
 
