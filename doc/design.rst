@@ -15,6 +15,8 @@ on the data, and the frame of event k leaves at exactly E_k + L.
                                                 +--> tcj_sum <-+---------------------->+
     tcj_ctl   timing, event schedule, event records, frame start
     tcj_csr   APB4 registers, threshold banks, arming, RAM windows
+    tcj_spy   input spy (lane words out of tcj_rx, played words back in),
+              frame spy (tx_data), records, freeze, playback; APB pages 0x3000 up
 
 Every stream between units carries the event tag, the configuration bank and
 first and last markers. A unit clears its per-event state on the first item of
@@ -68,6 +70,10 @@ Units
    * - tcj_csr
      - APB4 slave, registers, counters, interrupt, bank lock and refill
      -
+   * - tcj_spy
+     - input and frame spy buffers, event records, freeze condition,
+       playback sequencer, spy registers and windows
+     - 0 (the playback mux adds no stage)
 
 Every derived figure (D_MIN, the unit latencies, L, the frame length, slot
 counts and holding depths) comes from constant functions in ``tcj_pkg`` and is
@@ -89,6 +95,73 @@ buffers and two multiplexers on one control, replicated over the other
 parallel dimensions. A serial-serial exchange of weights 2^j and 2^k is a
 buffer of 2^j − 2^k. Every exchange moves its two bits toward their targets
 and never past them, so the stage delays add up to D_MIN.
+
+Spy and playback
+----------------
+
+The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
+spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
+request, acts on it one edge later and answers one edge after that, so every
+spy access has two wait states. Its settings (lane select, freeze condition,
+flag mask and playback settings) sit in ``tcj_tmr`` registers, and the OR of
+their mismatch outputs goes back to the csr. The unit is split into these
+parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - tcj_spy
+     - request register, address decode and refusal rules, settings, ARMED
+       and FROZEN, freeze compare, answer
+   * - tcj_spy_record
+     - slot allocation at each event start, tag-to-slot table for the
+       frames, record fields and VALID bits, last completed slot
+   * - tcj_spy_in
+     - one ``tcj_ram_sp`` of 256 × 64 per lane, port mux between capture,
+       playback and the window, played-word registers
+   * - tcj_spy_frame
+     - frame sample register, one ``tcj_ram_sp`` of 8E × 256, window port
+   * - tcj_spy_play
+     - playback state machine, row walk, event and pass counts
+
+Each input lane buffer maps to one RM_IHPSG13_1P_256x64_c2_bm_bist macro under
+``TCJ_SRAM_IHP`` (16 in the default build). The frame buffer is four columns
+of 64-bit macros: 64 × 64 for N_ETA 32 and 64 (64 and 32 rows) and
+256 × 64 for N_ETA 16 (128 rows). The slot of an event is a power of two of
+rows in both buffers, so a row address is the slot concatenated with the word
+index, with no multiply.
+
+Capture writes the lane word that ``tcj_rx`` hands to the reorderer in the
+cycle it is taken, so the capture adds no register on the lane path. The frame
+spy samples ``tx_data`` and writes it one edge later, and the freeze compare
+reads the flags, bunch and orbit from that sample register. Testing the sent
+frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
+in the pipeline (parity, saturation) select its own event.
+
+The playback mux is one 2:1 level after the lane's deskew mux and mask in
+``tcj_rx``, in the cycle that already ends at the reorderer's input register,
+so the latency is unchanged (RX_LAT stays 2). The played word comes from a
+register after the RAM, not from the macro output. Word 0 of each played
+event is fetched ahead (after START, or at the end of the previous played
+event) and words 1 onwards are read from the event's start, each one edge
+before it is taken. The played event's flag post from ``tcj_rx`` carries
+FLAG_PLAYBACK and no lane flags, and reaches the event record in ``tcj_ctl``
+through the existing flag post, so ``tcj_ctl`` needs no change for it.
+
+The single RAM port of each buffer is never contended. Capture writes only
+while armed, playback reads only while not armed, and the windows are refused
+while armed (and SPY_IN also while playing). The bound checker
+``tcj_spy_chk`` asserts this, along with the answer timing, the ARMED and
+FROZEN exclusion and that playback switches only at event boundaries.
+``make test-spy`` runs the unit testbench in ``dv/unit/spy`` on the N_ETA 32,
+16 and 64 builds (``SPY_BUILDS=phi32`` or ``phi128`` selects the lane-count
+corners). It checks the registers, the refusals, captured rows, frames and
+records after software, flag and bunch freezes, soft resets at and after an
+event start, and the played words, the first played event and the end edge of
+playback for START, STOP and a soft reset against its own model of the
+specification.
 
 Pipeline rules
 --------------

@@ -159,7 +159,10 @@ RAM contents, the bank pointer, a pending arm, the bank lock, the counters, the
 sticky status, and the bunch, orbit and rotation counters. The copies of the
 triplicated registers keep their values, and voting goes on through it. APB
 stays open during a soft reset, so a setup phase at edge a + 1 is accepted.
-The first event after a soft reset is the first slot match after edge a + 1.
+The soft reset also cancels the lock attempts armed by orbit markers at edge
+a or earlier, so the lanes lock at the first orbit marker at edge a + 1 or
+later. The first event after a soft reset is the first slot match after edge
+a + 1.
 
 Timing inputs and the event schedule
 ------------------------------------
@@ -640,7 +643,10 @@ down.
    * - 7
      - FLAG_HT_SAT
      - HT saturated, or a saturated jet in HT
-   * - 15:8
+   * - 8
+     - FLAG_PLAYBACK
+     - the event was played from the input spy (`Playback`_)
+   * - 15:9
      - reserved
      - zero
 
@@ -927,6 +933,291 @@ After rst_n, bank 0 is live and both banks hold the reset thresholds, but the
 RAM rows are undefined. To load both banks, write the rows and thresholds,
 arm, and wait for UNLOCK.
 
+Spy buffers and playback
+------------------------
+
+The spy keeps the recent input and output of the block so that you can read
+the towers of an event next to the frame that the block made from them. The
+input spy has one buffer per input lane of 256 rows of 64 bits. The frame spy
+has 8 · E rows of 256 bits, where E = 256/N_ETA is the number of events the
+buffers hold (16, 8 and 4 for N_ETA 16, 32 and 64). Each held event has a slot
+s < E, with input rows s · N_ETA to s · N_ETA + N_ETA − 1 in every lane's
+buffer, frame rows 8s to 8s + F − 1 and a record. The same buffers supply the
+towers for playback.
+
+Capture
+~~~~~~~
+
+Capture runs while the spy is armed (SPY_STATUS.ARMED). Every event whose
+start is registered at edge E_k + 1 while the spy is armed is captured, except
+an event that a soft reset at edge E_k + 1 drops, which takes no slot. It
+takes the next slot in turn, starting from slot 0 after each ARM and wrapping
+after slot E − 1, and its record becomes invalid at edge E_k + 1. Word j of the
+event, as the datapath takes it from lane l after alignment, deskew and lane
+masking, is stored in row s · N_ETA + j of lane l's buffer. A masked word is
+stored as zero, and a delivered word keeps its spare bits.
+
+The frame of a captured event is stored in frame rows 8s + w, word w in row
+8s + w, with ``tx_data[32v+31:32v]`` in window word v. When the frame's last
+word (at edge t = E_k + L + F − 1) has been stored at edge t + 1, the record
+becomes valid. An event whose frame is not sent completely, because a soft
+reset dropped it or the buffer froze first, keeps an invalid record. Only
+events captured since the last ARM have valid records, and the rows of a slot
+with an invalid record are undefined.
+
+.. list-table:: Event record (RECORD[s], word w)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [11:0], [14:12], [15], [16]
+     - bunch number, event tag, bank, VALID
+   * - 1
+     - [31:0]
+     - orbit number
+   * - 2
+     - [N_PHI/4−1:0]
+     - lane mask, bit l set when lane l delivered zeroed words in the event
+   * - 3
+     - [N_PHI/4−1:0]
+     - CRC error bits, bit l set when lane l's CRC mismatched at the end of
+       the event
+
+Unused bits read as zero. The fields of an invalid record other than VALID
+are undefined. The event tag is 0 for the first event after rst_n and counts
+every slot match that starts an event modulo 8, including one that a soft
+reset drops at its reference edge.
+
+Freeze
+~~~~~~
+
+The buffers freeze together, so capture stops at one edge for both. The
+freeze condition is tested on every frame of a captured event, at the edge
+t + 1 that stores the frame's last word, against the last word as sent. The
+frame matches when either of these holds:
+
+* SPY_COND.BUNCH_EN is set and the frame's bunch number equals SPY_COND.BUNCH,
+  and, if SPY_COND.ORBIT_EN is set, its orbit number equals SPY_COND_ORBIT,
+* the frame's event flags AND SPY_FLAG_MASK is not zero.
+
+A match freezes the buffers at edge t + 1: the last frame word is still
+stored, ARMED clears and FROZEN is set. The matching event is the selected
+event. Because the flags are tested in the sent frame, a flag set late in the
+pipeline, such as a parity flag or a saturation flag, selects its own event.
+Writing 1 to SPY_CTRL.FREEZE freezes the buffers at once. The selected event is
+then the last event whose record became valid at or before the freeze edge,
+and SPY_STATUS.HELD is clear if there is none.
+
+After a freeze the valid records are exactly the selected event and the
+events before it that were captured since the ARM and not overwritten.
+Events captured after the selected one have taken the slots of the oldest
+ones and stay invalid. With events every N_ETA cycles, a condition freeze
+finds M = floor((L + F − 1)/N_ETA) events captured after the selected one,
+so the buffers hold the selected event and E − 1 − M events before it. When
+fewer events than that were captured between the ARM and the selected event,
+the buffers hold all of them, and the table gives the most that can be held.
+
+.. list-table:: Events held after a condition freeze, events back to back
+   :header-rows: 1
+
+   * - Build
+     - E
+     - M
+     - Held
+   * - N_ETA 16
+     - 16
+     - 4
+     - 12
+   * - N_ETA 32 (every other build)
+     - 8
+     - 2
+     - 6
+   * - N_ETA 64
+     - 4
+     - 2
+     - 2
+
+SPY_STATUS.FIRST_ROW gives the first input row of the selected event and
+SPY_STATUS.SLOT its slot. Every freeze sets IRQ_STATUS.SPY_FROZEN (bit 9) with
+the timing of the other status bits. The buffers stay frozen until the next
+ARM, which clears every record and restarts capture at slot 0.
+
+Playback
+~~~~~~~~
+
+Playback replaces the aligned and masked lane data, never the pins, with rows
+of the input spy. PLAY_CFG gives the first row R, the number of events per
+pass P (1 to E) and the number of passes N, zero meaning until stopped.
+Played event e of a pass, e = 0 to P − 1, delivers row (R + e · N_ETA + j)
+mod 256 of lane l's buffer as word j of lane l, for every lane. After P events
+the next pass starts again at row R.
+
+Writing 1 to PLAY_CTRL.START sets SPY_STATUS.PLAYING. If the write completes
+at edge a, the first played event is the first event with E_k ≥ a, and the
+following events are played until P · N events have been played or playback
+is stopped. Playback switches only at event boundaries, so every event is
+played whole or not at all. The event that plays last ends playback at edge
+E_k + N_ETA + 1, when its last word is taken. If a write of 1 to
+PLAY_CTRL.STOP completes at edge a, the events with E_k < a are played as
+without it and every event with E_k ≥ a is live. Playback then ends at the
+later of edge a and edge E_k + N_ETA + 1 of the last played event. Every end
+of playback clears PLAYING and sets IRQ_STATUS.PLAY_DONE (bit 10) with the
+timing of the other status bits, except an end by rst_n.
+
+Played events are processed exactly like live ones. They take the live bank,
+their timing is unchanged, and their frames equal the reference frames of the
+stored towers. Their frames carry FLAG_PLAYBACK and never FLAG_LANE or
+FLAG_CRC, because the played words do not come from the lanes. FLAG_BUNCH,
+FLAG_RESYNC, the parity flags and the saturation flags are set as for a live
+event. The lane state machines keep following the pins during playback, so
+lane locking, failures, CRC checks, their status bits and their counts go on
+as without playback, and the first live event after playback is delivered by
+lanes in the states the pins have led them to. A slot match that a resync
+suppresses is not an event and is not played.
+
+Playback is refused while the spy is armed, so captured rows are never played
+while they are written. Playback does not change the buffers, the records or
+the freeze state.
+
+Spy registers
+~~~~~~~~~~~~~
+
+The spy answers every access at 0x3000 and above, served or refused, with two
+wait states. It acts on the access at edge a − 1, one edge before the edge a
+that completes it. A write changes the spy's state at edge a − 1. A read
+returns, and the refusal rules below test, the state held just before edge
+a − 1. For registers, pstrb selects the bytes written.
+
+.. list-table:: Spy registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x3000
+     - SPY_CTRL
+     - WO, reads 0
+     - 0
+     - [0] ARM (write 1), [1] FREEZE (write 1)
+   * - 0x3004
+     - SPY_STATUS
+     - RO
+     - 0
+     - [0] ARMED, [1] FROZEN, [2] HELD, [3] PLAYING, [15:8] FIRST_ROW,
+       [19:16] SLOT
+   * - 0x3008
+     - SPY_LANE
+     - RW
+     - 0
+     - [log2(N_PHI/4)−1:0] lane of the input spy window
+   * - 0x300C
+     - SPY_COND
+     - RW
+     - 0
+     - [11:0] BUNCH, [16] BUNCH_EN, [17] ORBIT_EN
+   * - 0x3010
+     - SPY_COND_ORBIT
+     - RW
+     - 0
+     - [31:0] orbit number
+   * - 0x3014
+     - SPY_FLAG_MASK
+     - RW
+     - 0
+     - [15:0] event flags that freeze
+   * - 0x3018
+     - PLAY_CTRL
+     - WO, reads 0
+     - 0
+     - [0] START (write 1), [1] STOP (write 1)
+   * - 0x301C
+     - PLAY_CFG
+     - RW
+     - 0x00010100
+     - [7:0] FIRST_ROW (R), [12:8] EVENTS (P), [31:16] PASSES (N)
+   * - 0x3100 + 0x10 · s + 4w
+     - RECORD[s]
+     - RO
+     - VALID 0
+     - record word w < 4 of slot s < E
+   * - 0x4000 + 8r + 4w
+     - SPY_IN[r]
+     - RW
+     - not reset
+     - row r < 256 of the lane selected by SPY_LANE, word 0 = bits [31:0],
+       word 1 = bits [63:32]
+   * - 0x5000 + 0x20 · r + 4v
+     - SPY_FRAME[r]
+     - RW
+     - not reset
+     - frame row r < 8E with r mod 8 < F, word v = bits [32v+31:32v]
+
+Unused register bits read as zero and are ignored on write. SPY_STATUS.HELD
+is set once an event's record has become valid since the last ARM, and
+FIRST_ROW and SLOT then name the last such event, which after a freeze is the
+selected event. They read zero while HELD is clear. The spy settings
+(SPY_LANE, SPY_COND, SPY_COND_ORBIT, SPY_FLAG_MASK and PLAY_CFG) are
+configuration, kept in three copies under majority voting like the other
+configuration registers.
+
+PSLVERR answers, with no other effect:
+
+* an unaligned or unmapped address, including any address at 0x6000 or above,
+  window words beyond the ranges above and records of slots s ≥ E,
+* a write to SPY_STATUS or RECORD,
+* any access to RECORD, SPY_IN or SPY_FRAME while ARMED is set,
+* any access to SPY_IN while PLAYING is set,
+* a SPY_IN or SPY_FRAME write with pstrb other than 0xF,
+* a SPY_CTRL write that sets both ARM and FREEZE, an ARM while ARMED or
+  PLAYING is set, and a FREEZE while ARMED is clear,
+* a PLAY_CTRL write that sets both START and STOP, and a START while ARMED or
+  PLAYING is set,
+* a PLAY_CFG write while PLAYING is set, or one with EVENTS of 0 or above E,
+* a SPY_LANE write of N_PHI/4 or more.
+
+Both range rules test the whole register value that the write would leave,
+after pstrb is applied, so upper bits set in SPY_LANE are refused too.
+
+A write of SPY_CTRL or PLAY_CTRL with no bit set is served and has no effect,
+and so is a STOP while PLAYING is clear. While the spy is frozen, or has not
+been armed since rst_n, you can read and write both buffers. Rows that you
+write are played like captured ones, so you load events for playback through
+SPY_IN.
+
+Spy and resets
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - rst_n
+     - Soft reset
+   * - ARMED, FROZEN
+     - cleared
+     - kept, capture goes on with the next event
+   * - records
+     - all invalid, HELD clear, next slot 0
+     - kept; events that it drops stay invalid
+   * - buffer rows
+     - kept, undefined after power-up
+     - kept
+   * - spy settings
+     - reset values
+     - kept
+   * - playback
+     - ended, no PLAY_DONE
+     - ended at the soft reset edge, PLAY_DONE set, and every event that
+       starts after it is live
+
+No spy register or window accepts an access while rst_n is low, because the
+APB slave answers nothing then. A spy access cannot meet the soft reset edge,
+because the soft reset acts one edge after the CTRL write that requests it.
+
 Requests that meet
 ------------------
 
@@ -972,6 +1263,36 @@ Requests that meet
      - the clear wins, so that event is not counted
    * - a status event and a W1C clear of its bit at the same edge
      - the event wins, so the bit stays set
+   * - a frame that matches the freeze condition and an access to a spy
+       buffer or record acted on at the freeze edge
+     - PSLVERR, because the spy is still armed just before that edge
+   * - SPY_CTRL.FREEZE acted on at the edge where a frame matches
+     - one freeze, and the matching event is the selected event
+   * - two frames that match the freeze condition
+     - the first freezes the buffers, and the second is not captured
+   * - SPY_COND, SPY_COND_ORBIT or SPY_FLAG_MASK written while armed
+     - a frame whose last word is at edge t is tested against the values
+       of the writes that complete at edge t + 1 or before
+   * - ARM acted on at edge a − 1 and event starts around it
+     - the first captured event is the first with E_k ≥ a − 1
+   * - capture and an APB access to a spy buffer or record
+     - cannot happen: the access is refused while armed
+   * - playback and an APB access to SPY_IN
+     - cannot happen: the access is refused while PLAYING is set
+   * - playback and an APB access to SPY_FRAME or RECORD while frozen
+     - the access is served, and playback goes on
+   * - ARM or START while playing, START while armed
+     - PSLVERR, nothing changes
+   * - STOP and the last event of the count
+     - playback ends once, at the last event's end, with one PLAY_DONE
+   * - soft reset during playback
+     - playback ends at the soft reset edge with PLAY_DONE, and the next
+       event is live
+   * - soft reset while armed
+     - capture goes on, the dropped events stay invalid
+   * - resync during playback
+     - playback goes on; suppressed slot matches are not events and are not
+       played
 
 Triplicated configuration
 -------------------------
@@ -1117,14 +1438,3 @@ a voter reduced to a wire. Each copy is therefore an instance of
 synth`` checks that the netlist holds three copy instances for every
 triplicated register, each with one flip-flop per bit of the register, and
 that the voter reads all three, and it fails otherwise.
-
-Features not in this release
-----------------------------
-
-The spy buffers and playback are not built yet. The rules below bind them
-when they are.
-
-* Playback replaces the aligned and masked lane data, not the pins. It
-  switches only at event boundaries, and the lane state machines keep
-  following the pins while it runs, so played-back towers are delivered
-  whatever the lane states.

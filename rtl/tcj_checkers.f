@@ -12,3 +12,4 @@ rtl/units/tcj_sum_chk.sv
 rtl/units/tcj_tx_bind.sv
 rtl/units/tcj_tx_chk.sv
 rtl/units/tcj_top_cov.sv
+rtl/units/tcj_spy_chk.sv

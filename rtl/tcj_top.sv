@@ -63,6 +63,7 @@ module tcj_top
   tcj_list_if #(.N(N_TAU)) tau_list ();
   tcj_sums_if sums ();
   tcj_spy_bus_if spy_bus ();
+  tcj_spy_lane_if spy_lane ();
 
   // Registers and configuration
   tcj_csr u_csr (
@@ -113,7 +114,8 @@ module tcj_top
       .cfg(cfg.unit),
       .arrival(arrival.source),
       .flag(rx_flag.source),
-      .status(status.rx)
+      .status(status.rx),
+      .spy(spy_lane.rx)
   );
 
   // Reorder into eta strips
@@ -217,6 +219,20 @@ module tcj_top
       .tx_valid(tx_valid),
       .tx_first(tx_first),
       .tx_last(tx_last)
+  );
+
+  // Spy buffers and playback
+  tcj_spy u_spy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg.unit),
+      .timing(timing.sink),
+      .lane(spy_lane.spy),
+      .tx_data(tx_data),
+      .tx_valid(tx_valid),
+      .tx_first(tx_first),
+      .tx_last(tx_last),
+      .bus(spy_bus.slave)
   );
 
 endmodule

@@ -3,6 +3,8 @@ rtl/tcj_perm_pkg.sv
 rtl/units/tcj_jet_pkg.sv
 rtl/units/tcj_sort_pkg.sv
 rtl/units/tcj_csr_pkg.sv
+rtl/units/tcj_spy_pkg.sv
+rtl/if/tcj_spy_lane_if.sv
 rtl/tcj_ram_sp.sv
 rtl/units/tcj_tmr_copy.sv
 rtl/units/tcj_tmr.sv
@@ -38,3 +40,8 @@ rtl/units/tcj_sort_net.sv
 rtl/units/tcj_sort_merge.sv
 rtl/units/tcj_sort.sv
 rtl/units/tcj_tx.sv
+rtl/units/tcj_spy_record.sv
+rtl/units/tcj_spy_in.sv
+rtl/units/tcj_spy_frame.sv
+rtl/units/tcj_spy_play.sv
+rtl/units/tcj_spy.sv

@@ -13,7 +13,8 @@ module tcj_rx
     tcj_cfg_if.unit cfg,
     tcj_arrival_if.source arrival,
     tcj_flag_if.source flag,
-    tcj_status_if.rx status
+    tcj_status_if.rx status,
+    tcj_spy_lane_if.rx spy
 );
 
   localparam int TowerW = $bits(lane_tower_t);
@@ -111,12 +112,14 @@ module tcj_rx
     end
   end
 
+  // Flag a played event as played only, because its words never came from the lanes
   flags_t event_flags;
 
   always_comb begin
     event_flags = '0;
-    event_flags[FLAG_LANE] = |masked;
-    event_flags[FLAG_CRC] = |crc_error;
+    event_flags[FLAG_LANE] = |masked && !spy.play;
+    event_flags[FLAG_CRC] = |crc_error && !spy.play;
+    event_flags[FLAG_PLAYBACK] = spy.play;
   end
 
   always_ff @(posedge clk) begin
@@ -140,11 +143,16 @@ module tcj_rx
     end
   end
 
+  // Replace the aligned words of a played event with the stored ones
+  lane_word_t [N_LANES-1:0] taken;
+
+  assign taken = spy.play ? spy.play_word : word;
+
   // Drive the arrival stream without the spare bits
   always_comb begin
     for (int l = 0; l < N_LANES; l++) begin
       for (int s = 0; s < TOWERS_PER_WORD; s++) begin
-        arrival.tower[l][s] = raw_tower_t'(word[l][s*TowerW+:RawW]);
+        arrival.tower[l][s] = raw_tower_t'(taken[l][s*TowerW+:RawW]);
       end
     end
   end
@@ -159,6 +167,13 @@ module tcj_rx
   assign flag.valid = post;
   assign flag.tag = post_tag;
   assign flag.flags = post_flags;
+
+  assign spy.valid = reading;
+  assign spy.last = last_word;
+  assign spy.index = index;
+  assign spy.word = taken;
+  assign spy.masked = masked;
+  assign spy.crc_error = crc_error;
 
   assign status.lane_locked = locked;
   assign status.lane_fail = fail_pulse;

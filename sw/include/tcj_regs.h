@@ -93,6 +93,41 @@
 
 /* Spy pages, answered by the spy unit */
 #define TCJ_SPY_BASE        0x3000u
+/* Spy buffers and playback */
+#define TCJ_SPY_CTRL        0x3000u
+#define TCJ_SPY_CTRL_ARM     (1u << 0)
+#define TCJ_SPY_CTRL_FREEZE  (1u << 1)
+#define TCJ_SPY_STATUS      0x3004u
+#define TCJ_SPY_STATUS_ARMED   (1u << 0)
+#define TCJ_SPY_STATUS_FROZEN  (1u << 1)
+#define TCJ_SPY_STATUS_HELD    (1u << 2)
+#define TCJ_SPY_STATUS_PLAYING (1u << 3)
+#define TCJ_SPY_STATUS_FIRST_ROW(v) (((v) >> 8) & 0xFFu)
+#define TCJ_SPY_STATUS_SLOT(v)      (((v) >> 16) & 0xFu)
+#define TCJ_SPY_LANE        0x3008u
+#define TCJ_SPY_COND        0x300Cu
+#define TCJ_SPY_COND_BUNCH(b) ((unsigned)(b) & 0xFFFu)
+#define TCJ_SPY_COND_BUNCH_EN (1u << 16)
+#define TCJ_SPY_COND_ORBIT_EN (1u << 17)
+#define TCJ_SPY_COND_ORBIT  0x3010u
+#define TCJ_SPY_FLAG_MASK   0x3014u
+#define TCJ_PLAY_CTRL       0x3018u
+#define TCJ_PLAY_CTRL_START  (1u << 0)
+#define TCJ_PLAY_CTRL_STOP   (1u << 1)
+#define TCJ_PLAY_CFG        0x301Cu
+#define TCJ_PLAY_CFG_VALUE(row, events, passes) \
+  (((unsigned)(passes) << 16) | (((unsigned)(events) & 0x1Fu) << 8) | ((unsigned)(row) & 0xFFu))
+#define TCJ_PLAY_CFG_RESET  0x00010100u
+#define TCJ_SPY_RECORD(s, w) (0x3100u + 0x10u * (s) + 4u * (w))
+#define TCJ_SPY_RECORD_BUNCH(v) ((v) & 0xFFFu)
+#define TCJ_SPY_RECORD_TAG(v)   (((v) >> 12) & 0x7u)
+#define TCJ_SPY_RECORD_BANK(v)  (((v) >> 15) & 0x1u)
+#define TCJ_SPY_RECORD_VALID    (1u << 16)
+#define TCJ_SPY_IN(r, w)    (0x4000u + 8u * (r) + 4u * (w))
+#define TCJ_SPY_FRAME(r, v) (0x5000u + 0x20u * (r) + 4u * (v))
+#define TCJ_SPY_IN_ROWS     256u
+#define TCJ_SPY_EVENTS(n_eta)     (256u / (n_eta))
+#define TCJ_SPY_FRAME_ROW(s, w)   (8u * (s) + (w))
 
 /* Event flags in the frame */
 #define TCJ_FLAG_LANE        (1u << 0)
@@ -103,5 +138,6 @@
 #define TCJ_FLAG_RESYNC      (1u << 5)
 #define TCJ_FLAG_ET_SAT      (1u << 6)
 #define TCJ_FLAG_HT_SAT      (1u << 7)
+#define TCJ_FLAG_PLAYBACK    (1u << 8)
 
 #endif

@@ -27,6 +27,7 @@ module tcj_rx_tb;
   tcj_arrival_if arrival ();
   tcj_flag_if flag ();
   tcj_status_if status ();
+  tcj_spy_lane_if spy ();
 
   tcj_rx dut (
       .clk(clk),
@@ -39,8 +40,13 @@ module tcj_rx_tb;
       .cfg(cfg.unit),
       .arrival(arrival.source),
       .flag(flag.source),
-      .status(status.rx)
+      .status(status.rx),
+      .spy(spy.rx)
   );
+
+  // Leave playback off
+  assign spy.play = 1'b0;
+  assign spy.play_word = '0;
 
   // Pins of every lane at every edge
   lane_word_t pin_data[N_LANES][];

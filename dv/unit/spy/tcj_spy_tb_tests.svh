@@ -1,0 +1,391 @@
+// Spy unit tests, included in the testbench module
+
+  // Capture model: the events started at or after the ARM edge, up to the freeze edge
+  longint arm_a;
+  longint freeze_edge;
+
+  function automatic bit started(input int k);
+    return k >= 0 && !(soft_edge >= 0 && (ek(k) == soft_edge || ek(k) + 1 == soft_edge));
+  endfunction
+
+  function automatic bit allocated(input int k);
+    return started(k) && ek(k) >= arm_a - 1 && ek(k) + 1 <= freeze_edge;
+  endfunction
+
+  function automatic int first_allocated();
+    int k;
+    k = 0;
+    while (!allocated(k) && k < 4096) k++;
+    return k;
+  endfunction
+
+  function automatic int slot_of(input int k);
+    int s;
+    s = 0;
+    for (int j = first_allocated(); j < k; j++) if (allocated(j)) s++;
+    return s % E;
+  endfunction
+
+  function automatic bit completed(input int k);
+    longint t;
+    t = ek(k) + L + F - 1;
+    return allocated(k) && !dropped(k, t) && t + 1 <= freeze_edge;
+  endfunction
+
+  function automatic bit expected_valid(input int k);
+    if (!completed(k)) return 1'b0;
+    for (int j = k + 1; allocated(j) || ek(j) + 1 <= freeze_edge; j++) begin
+      if (allocated(j) && slot_of(j) == slot_of(k)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int last_completed();
+    int last;
+    last = -1;
+    if (freeze_edge > now) return -1;
+    for (int k = first_allocated(); ek(k) + 1 <= freeze_edge; k++) if (completed(k)) last = k;
+    return last;
+  endfunction
+
+  // Read every slot back and compare it with the capture model
+  task automatic check_held(input int k_selected, input int want_held);
+    logic [31:0] value;
+    int k_of_slot[int];
+    int held;
+    held = 0;
+    if (freeze_edge > now) begin
+      fail("the buffers did not freeze");
+      return;
+    end
+    for (int k = first_allocated(); ek(k) + 1 <= freeze_edge; k++) begin
+      if (expected_valid(k)) begin
+        k_of_slot[slot_of(k)] = k;
+        held++;
+      end
+    end
+    if (want_held >= 0) expect_eq("events held", held, want_held);
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS after the freeze", value,
+              (k_selected < 0) ? 32'h2 : (32'h6 | (slot_of(k_selected) * N_ETA) << 8
+                                          | slot_of(k_selected) << 16));
+    for (int s = 0; s < E; s++) begin
+      read(record_addr(s, 0), value);
+      expect_eq($sformatf("slot %0d VALID", s), value[16], k_of_slot.exists(s));
+      if (k_of_slot.exists(s)) begin
+        int k;
+        k = k_of_slot[s];
+        expect_eq("record bunch, tag and bank", value,
+                  (1 << 16) | ((k >> 1) & 1) << 15 | (k % 8) << 12 | bunch_of(k));
+        read(record_addr(s, 1), value);
+        expect_eq("record orbit", value, orbit_of(k));
+        read(record_addr(s, 2), value);
+        expect_eq("record lane mask", value, masked_of(k));
+        read(record_addr(s, 3), value);
+        expect_eq("record CRC bits", value, crc_of(k));
+        for (int l = 0; l < N_LANES; l += (l == 0) ? N_LANES - 1 : 1) begin
+          write_ok(SpyLane, l);
+          for (int j = 0; j < N_ETA; j++) begin
+            lane_word_t w;
+            w = word_of(k, l, j);
+            read(in_addr(s * N_ETA + j, 0), value);
+            expect_eq($sformatf("event %0d lane %0d word %0d low", k, l, j), value, w[31:0]);
+            read(in_addr(s * N_ETA + j, 1), value);
+            expect_eq($sformatf("event %0d lane %0d word %0d high", k, l, j), value, w[63:32]);
+          end
+        end
+        for (int w = 0; w < F; w++) begin
+          logic [OUT_W-1:0] d;
+          d = frame_of(k, w);
+          for (int v = 0; v < OUT_W / 32; v++) begin
+            read(frame_addr(8 * s + w, v), value);
+            expect_eq($sformatf("event %0d frame word %0d.%0d", k, w, v), value, d[32*v+:32]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Freeze edge from the interrupt pulse, high in the cycle after it
+  always @(negedge clk) begin
+    if (rst_n && bus.frozen_event) freeze_edge = now;
+  end
+
+  task automatic arm_capture(input int lead);
+    write_ok(SpyCtrl, 1);
+    arm_a = bus_a;
+    freeze_edge = 64'h7fffffffffffffff;
+    base = arm_a - 1 + lead;
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] value;
+    $display("test registers: reset values, fields and refusals");
+    restart();
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS reset", value, 0);
+    read(PlayCfg, value);
+    expect_eq("PLAY_CFG reset", value, 32'h0001_0100);
+    read(SpyCtrl, value);
+    expect_eq("SPY_CTRL reads 0", value, 0);
+    write_ok(SpyLane, N_LANES - 1);
+    read(SpyLane, value);
+    expect_eq("SPY_LANE", value, N_LANES - 1);
+    write_refused(SpyLane, N_LANES);
+    write_ok(SpyCond, 32'hFFFF_FFFF);
+    read(SpyCond, value);
+    expect_eq("SPY_COND fields", value, 32'h0003_0FFF);
+    write_ok(SpyFlagMask, 32'hFFFF_FFFF);
+    read(SpyFlagMask, value);
+    expect_eq("SPY_FLAG_MASK fields", value, 32'h0000_FFFF);
+    access(1'b1, SpyCondOrbit, 32'h1234_5678, 4'b0101);
+    read(SpyCondOrbit, value);
+    expect_eq("SPY_COND_ORBIT byte strobes", value, 32'h0034_0078);
+    write_refused(PlayCfg, 32'h0001_0000);
+    write_refused(PlayCfg, 32'h0001_0000 | (E + 1) << 8);
+    write_ok(PlayCfg, 32'h0003_0000 | E << 8 | 7);
+    read(PlayCfg, value);
+    expect_eq("PLAY_CFG", value, 32'h0003_0000 | E << 8 | 7);
+    write_refused(SpyStatus, 0);
+    write_refused(record_addr(0, 0), 0);
+    read_refused(record_addr(E, 0));
+    read_refused('h3020);
+    read_refused('h3002);
+    read_refused('h6000);
+    read_refused('h4800);
+    read_refused(frame_addr(F, 0));
+    read_refused(frame_addr(8 * E, 0));
+    write_refused(SpyCtrl, 2);
+    write_refused(SpyCtrl, 3);
+    write_refused(PlayCtrl, 3);
+    write_ok(SpyCtrl, 0);
+    write_ok(PlayCtrl, 2);
+    write_ok(SpyLane, 1);
+    write_ok(in_addr(5, 0), 32'hCAFE_0001);
+    write_ok(in_addr(5, 1), 32'hCAFE_0002);
+    write_refused(in_addr(5, 1), 32'h0, 4'h3);
+    read(in_addr(5, 1), value);
+    expect_eq("SPY_IN word 1", value, 32'hCAFE_0002);
+    read(in_addr(5, 0), value);
+    expect_eq("SPY_IN word 0", value, 32'hCAFE_0001);
+    write_ok(frame_addr(8 + F - 1, 7), 32'hF00D_0007);
+    write_ok(frame_addr(8 + F - 1, 0), 32'hF00D_0000);
+    read(frame_addr(8 + F - 1, 7), value);
+    expect_eq("SPY_FRAME word 7", value, 32'hF00D_0007);
+    read(frame_addr(8 + F - 1, 0), value);
+    expect_eq("SPY_FRAME word 0", value, 32'hF00D_0000);
+    read(record_addr(0, 0), value);
+    expect_eq("record invalid after rst_n", value[16], 0);
+  endtask
+
+  task automatic test_software_freeze();
+    logic [31:0] value;
+    $display("test software_freeze: capture, refusals while armed, freeze at once");
+    restart();
+    write_ok(SpyFlagMask, 0);
+    arm_capture(3);
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS armed", value, 1);
+    write_refused(SpyCtrl, 1);
+    write_refused(PlayCtrl, 1);
+    read_refused(in_addr(0, 0));
+    read_refused(frame_addr(0, 0));
+    read_refused(record_addr(0, 0));
+    wait_edge(base + 13 * N_ETA + 7);
+    write_ok(SpyCtrl, 2);
+    @(negedge clk);
+    expect_eq("software freeze edge", freeze_edge, bus_a - 1);
+    check_held(last_completed(), -1);
+  endtask
+
+  task automatic test_flag_freeze(input int kf, input int late_bit);
+    $display("test flag_freeze: event %0d selected by flag bit %0d set at frame time", kf, late_bit);
+    restart();
+    write_ok(SpyFlagMask, 1 << late_bit);
+    arm_capture(5);
+    flag_of[kf - 1] = FLAG_W'(1 << (late_bit + 1));
+    flag_of[kf] = FLAG_W'(1 << late_bit);
+    flag_of[kf + 1] = FLAG_W'(1 << late_bit);
+    wait_edge(ek(kf) + L + F + 3);
+    expect_eq("flag freeze edge", freeze_edge, ek(kf) + L + F);
+    check_held(kf, (kf + 1 < E - (L + F - 1) / N_ETA) ? kf + 1 : E - (L + F - 1) / N_ETA);
+  endtask
+
+  task automatic test_bunch_freeze(input int kb);
+    $display("test bunch_freeze: bunch %0d with orbit", bunch_of(kb));
+    restart();
+    write_ok(SpyCond, (3 << 16) | bunch_of(kb - 2));
+    write_ok(SpyCondOrbit, orbit_of(kb - 2) + 1);
+    arm_capture(2);
+    wait_edge(ek(kb - 2) + L + F + 2);
+    write_ok(SpyCond, (3 << 16) | bunch_of(kb));
+    write_ok(SpyCondOrbit, orbit_of(kb));
+    wait_edge(ek(kb) + L + F + 3);
+    expect_eq("bunch freeze edge", freeze_edge, ek(kb) + L + F);
+    check_held(kb, -1);
+  endtask
+
+  task automatic test_soft_reset_capture(input int offset);
+    $display("test soft_reset_capture: soft reset %0d edges after E_k, dropped events stay invalid",
+             offset);
+    restart();
+    write_ok(SpyFlagMask, 1 << 6);
+    arm_capture(4);
+    soft_edge = ek(6) + offset;
+    flag_of[9] = FLAG_W'(1 << 6);
+    wait_edge(ek(9) + L + F + 3);
+    expect_eq("freeze after the soft reset", freeze_edge, ek(9) + L + F);
+    check_held(9, -1);
+  endtask
+
+  // Playback monitor: played flag per event, checked word by word against the rows written
+  lane_word_t rows[N_LANES][256];
+  bit played[int];
+  int play_order[int];
+  int played_count;
+  int play_first_row;
+  int play_events;
+  longint done_edge;
+
+  always @(negedge clk) begin
+    if (rst_n && bus.play_done_event) done_edge = now;
+  end
+
+  always @(posedge clk) begin
+    longint t;
+    int k;
+    int j;
+    t = now + 1;
+    if (rst_n && lane.valid && base >= 0) begin
+      k = int'((t - 2 - base) / N_ETA);
+      j = int'(t - ek(k) - 2);
+      if (j == 0) begin
+        played[k] = lane.play;
+        if (lane.play) begin
+          play_order[k] = played_count;
+          played_count++;
+        end
+      end else if (played.exists(k) && played[k] != lane.play) begin
+        fail($sformatf("play changed inside event %0d", k));
+      end
+      if (lane.play && play_order.exists(k)) begin
+        int row;
+        row = (play_first_row + (play_order[k] % play_events) * N_ETA + j) % 256;
+        for (int l = 0; l < N_LANES; l++) begin
+          checks++;
+          if (lane.play_word[l] !== rows[l][row]) begin
+            fail($sformatf("event %0d lane %0d word %0d: played 0x%0h, row %0d holds 0x%0h",
+                           k, l, j, lane.play_word[l], row, rows[l][row]));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic load_rows();
+    for (int l = 0; l < N_LANES; l++) begin
+      write_ok(SpyLane, l);
+      for (int r = 0; r < 256; r++) begin
+        rows[l][r] = {16'hB000 + 16'(l), 16'(r), 32'(l * 7919 + r * 104729)};
+        write_ok(in_addr(r, 0), rows[l][r][31:0]);
+        write_ok(in_addr(r, 1), rows[l][r][63:32]);
+      end
+    end
+  endtask
+
+  task automatic start_play(input int first_row, input int events, input int passes);
+    play_first_row = first_row;
+    play_events = events;
+    played.delete();
+    play_order.delete();
+    played_count = 0;
+    done_edge = -1;
+    write_ok(PlayCfg, passes << 16 | events << 8 | first_row);
+    write_ok(PlayCtrl, 1);
+  endtask
+
+  task automatic check_played(input int k_from, input int k_to, input int k_first,
+                              input int count);
+    for (int k = k_from; k <= k_to; k++) begin
+      bit want;
+      want = k >= k_first && k < k_first + count;
+      checks++;
+      if (!played.exists(k)) fail($sformatf("event %0d not seen", k));
+      else if (played[k] != want) fail($sformatf("event %0d played %0d, expected %0d", k, played[k], want));
+    end
+  endtask
+
+  task automatic test_playback(input int lead);
+    int k_first;
+    logic [31:0] value;
+    $display("test playback: 2 events, 2 passes from row 250, START %0d edges before an event", lead);
+    restart();
+    load_rows();
+    base = -1;
+    start_play(250, 2, 2);
+    base = bus_a + lead;
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS playing", value, 8);
+    read_refused(in_addr(0, 0));
+    write_refused(SpyCtrl, 1);
+    write_refused(PlayCtrl, 1);
+    write_refused(PlayCfg, 32'h0001_0100);
+    read(frame_addr(0, 0), value);
+    k_first = (lead >= 0) ? 0 : 1;
+    wait_edge(ek(k_first + 6));
+    check_played(0, k_first + 5, k_first, 4);
+    expect_eq("playback end edge", done_edge, ek(k_first + 3) + N_ETA + 1);
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS after playback", value, 0);
+  endtask
+
+  task automatic test_stop(input int stop_lead);
+    int k_stop;
+    longint end_want;
+    $display("test stop: endless playback stopped %0d edges into an event", stop_lead);
+    restart();
+    load_rows();
+    start_play(3, E, 0);
+    base = bus_a + 4;
+    wait_edge(ek(3) + stop_lead - 3);
+    write_ok(PlayCtrl, 2);
+    k_stop = 0;
+    while (ek(k_stop) < bus_a) k_stop++;
+    end_want = ek(k_stop - 1) + N_ETA + 1;
+    if (end_want < bus_a) end_want = bus_a;
+    wait_edge(ek(k_stop + 3));
+    check_played(0, k_stop + 2, 0, k_stop);
+    expect_eq("stop end edge", done_edge, end_want);
+  endtask
+
+  task automatic test_soft_reset_play();
+    $display("test soft_reset_play: a soft reset ends playback and the next event is live");
+    restart();
+    load_rows();
+    start_play(0, 1, 0);
+    base = bus_a + 2;
+    soft_edge = ek(2) + 9;
+    wait_edge(ek(6));
+    check_played(0, 1, 0, 2);
+    check_played(3, 5, 0, 0);
+    expect_eq("soft reset end edge", done_edge, soft_edge);
+  endtask
+
+  task automatic run_tests();
+    test_registers();
+    test_software_freeze();
+    test_flag_freeze(12, 2);
+    test_flag_freeze(4, 3);
+    test_bunch_freeze(10);
+    test_soft_reset_capture(11);
+    test_soft_reset_capture(1);
+    test_soft_reset_capture(0);
+    test_playback(0);
+    test_playback(1);
+    test_playback(-1);
+    test_stop(0);
+    test_stop(5);
+    test_stop(N_ETA);
+    test_stop(N_ETA + 1);
+    test_soft_reset_play();
+  endtask

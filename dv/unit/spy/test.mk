@@ -1,0 +1,29 @@
+# Spy unit test
+
+UNIT_TESTS += test-spy
+
+SPY_BUILDS ?= default eta16 eta64
+SPY_DEFINES_default :=
+SPY_DEFINES_eta16 := +define+TCJ_N_ETA=16
+SPY_DEFINES_eta64 := +define+TCJ_N_ETA=64
+SPY_DEFINES_phi32 := +define+TCJ_N_PHI=32
+SPY_DEFINES_phi128 := +define+TCJ_N_PHI=128
+SPY_SOURCES := rtl/tcj_pkg.sv rtl/units/tcj_spy_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_timing_if.sv \
+  rtl/if/tcj_spy_lane_if.sv rtl/if/tcj_spy_bus_if.sv rtl/tcj_ram_sp.sv rtl/units/tcj_tmr_copy.sv \
+  rtl/units/tcj_tmr.sv rtl/units/tcj_spy_record.sv rtl/units/tcj_spy_in.sv rtl/units/tcj_spy_frame.sv \
+  rtl/units/tcj_spy_play.sv rtl/units/tcj_spy.sv rtl/units/tcj_spy_chk.sv dv/unit/spy/tcj_spy_tb.sv
+
+.PHONY: test-spy
+test-spy: $(foreach b,$(SPY_BUILDS),$(BUILD)/spy/$(b)/Vtcj_spy_tb)
+	@for b in $(SPY_BUILDS); do \
+	  echo "test-spy: build $$b"; \
+	  $(BUILD)/spy/$$b/Vtcj_spy_tb +verilator+seed+5 +verilator+rand+reset+2 || exit 1; \
+	done
+	@echo "test-spy: PASS"
+
+$(BUILD)/spy/%/Vtcj_spy_tb: $(SPY_SOURCES) dv/unit/spy/tcj_spy_tb_tests.svh dv/unit/spy/test.mk
+	@echo "test-spy: compiling build $*"
+	@mkdir -p $(BUILD)/spy/$*
+	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique $(SPY_DEFINES_$*) -Irtl -Idv/unit/spy \
+	  --top-module tcj_spy_tb -Mdir $(BUILD)/spy/$* -o Vtcj_spy_tb $(SPY_SOURCES) >/dev/null

@@ -1,0 +1,20 @@
+// Lane words to the spy, played words back
+
+interface tcj_spy_lane_if;
+  import tcj_pkg::*;
+
+  // Words as the datapath takes them, with the lane masks of the event
+  logic valid;
+  logic last;
+  logic [ETA_BITS-1:0] index;
+  lane_word_t [N_LANES-1:0] word;
+  logic [N_LANES-1:0] masked;
+  logic [N_LANES-1:0] crc_error;
+
+  // Played event: play is high over its whole word sequence
+  logic play;
+  lane_word_t [N_LANES-1:0] play_word;
+
+  modport rx(output valid, last, index, word, masked, crc_error, input play, play_word);
+  modport spy(input valid, last, index, word, masked, crc_error, output play, play_word);
+endinterface

@@ -1,0 +1,113 @@
+// Spy checks
+
+module tcj_spy_chk
+  import tcj_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic req,
+    input logic pending,
+    input logic ack,
+    input logic armed,
+    input logic frozen,
+    input logic freeze,
+    input logic frozen_event,
+    input logic playing,
+    input logic play,
+    input logic lane_valid,
+    input logic lane_last,
+    input logic capture,
+    input logic play_read,
+    input logic in_access,
+    input logic frame_store,
+    input logic frame_access,
+    input logic frame_done,
+    input logic play_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // One request at a time, answered one edge after it is acted on
+  a_one_outstanding :
+  assert property (req |-> !pending && !ack);
+
+  a_ack_after_pending :
+  assert property (pending |=> ack);
+
+  a_ack_only_after_pending :
+  assert property (ack |-> $past(pending));
+
+  // Capture and freeze states
+  a_armed_or_frozen :
+  assert property (!(armed && frozen));
+
+  a_freeze_from_armed :
+  assert property (freeze |-> armed);
+
+  a_frozen_event_once :
+  assert property (frozen_event |-> frozen && !armed && $past(freeze));
+
+  a_record_only_armed :
+  assert property (frame_done |-> armed);
+
+  // Capture and playback never overlap
+  a_play_not_armed :
+  assert property (playing |-> !armed);
+
+  a_play_within_playing :
+  assert property (play |-> playing);
+
+  // Keep every RAM port to one user
+  a_in_port_one_user :
+  assert property ($onehot0({capture, play_read, in_access}));
+
+  a_frame_port_one_user :
+  assert property (!(frame_store && frame_access));
+
+  a_capture_armed :
+  assert property (capture |-> armed);
+
+  a_window_not_armed :
+  assert property ((in_access || frame_access) |-> !armed);
+
+  a_window_not_playing :
+  assert property (in_access |-> !playing);
+
+  // Switch playback only at event boundaries
+  a_play_covers_event :
+  assert property (disable iff (!rst_n || soft_rst) play |-> lane_valid);
+
+  a_play_holds_in_event :
+  assert property (disable iff (!rst_n || soft_rst) lane_valid && !lane_last |=> play == $past(play));
+
+  a_play_done_ends :
+  assert property (play_done |-> !playing);
+
+endmodule
+
+bind tcj_spy tcj_spy_chk u_spy_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .soft_rst(cfg.soft_rst),
+    .req(bus.req),
+    .pending(pending),
+    .ack(bus.ack),
+    .armed(armed),
+    .frozen(frozen),
+    .freeze(freeze),
+    .frozen_event(bus.frozen_event),
+    .playing(playing),
+    .play(lane.play),
+    .lane_valid(lane.valid),
+    .lane_last(lane.last),
+    .capture(armed && capturing && lane.valid),
+    .play_read(play_read),
+    .in_access(in_access),
+    .frame_store(u_frame.store),
+    .frame_access(frame_access),
+    .frame_done(frame_done),
+    .play_done(bus.play_done_event)
+);
