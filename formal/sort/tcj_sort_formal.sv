@@ -14,9 +14,9 @@ module tcj_sort_formal
     input logic cand_first,
     input logic cand_last,
     input logic [TAG_W-1:0] cand_tag,
+    input logic [ETA_BITS-1:0] cand_centre,
     input logic [N_SLOT-1:0] slot_valid,
     input logic [N_SLOT-1:0][ET_BITS-1:0] slot_et,
-    input logic [N_SLOT-1:0][ETA_BITS-1:0] slot_eta,
     input logic [N_SLOT-1:0][PHI_BITS-1:0] slot_phi,
     input logic [N_SLOT-1:0] slot_quality,
     input logic [ET_BITS-1:0] watch_et_init,
@@ -26,6 +26,7 @@ module tcj_sort_formal
 );
 
   localparam int NTowers = N_ETA * N_PHI;
+  localparam int NKeep = (N_SLOT < N_OUT) ? N_SLOT : N_OUT;
 
   // Start in reset. Only this harness has an initial value, to mark the
   // first step of every trace.
@@ -37,7 +38,8 @@ module tcj_sort_formal
     if (start) assume (!rst_n);
   end
 
-  // Build slots from short fields, so that the upper bits are constant
+  // Build slots from short fields, so that the upper bits are constant. The
+  // candidates of a centre share its eta.
   function automatic slot_t make_slot(input logic valid, input logic [ET_BITS-1:0] et,
                                       input logic [ETA_BITS-1:0] eta,
                                       input logic [PHI_BITS-1:0] phi, input logic quality);
@@ -56,7 +58,7 @@ module tcj_sort_formal
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
       cand_slot[s] =
-          make_slot(slot_valid[s], slot_et[s], slot_eta[s], slot_phi[s], slot_quality[s]);
+          make_slot(slot_valid[s], slot_et[s], cand_centre, slot_phi[s], slot_quality[s]);
     end
   end
 
@@ -107,7 +109,7 @@ module tcj_sort_formal
   always_comb begin
     centre_mask = '0;
     for (int s = 0; s < N_SLOT; s++) begin
-      if (slot_valid[s]) centre_mask[{slot_eta[s], slot_phi[s]}] = 1'b1;
+      if (slot_valid[s]) centre_mask[{cand_centre, slot_phi[s]}] = 1'b1;
     end
   end
 
@@ -115,8 +117,8 @@ module tcj_sort_formal
     used_now = cand_first ? '0 : used;
     for (int s = 0; s < N_SLOT; s++) begin
       if (accept && slot_valid[s]) begin
-        assume (!used_now[{slot_eta[s], slot_phi[s]}]);
-        used_now[{slot_eta[s], slot_phi[s]}] = 1'b1;
+        assume (!used_now[{cand_centre, slot_phi[s]}]);
+        used_now[{cand_centre, slot_phi[s]}] = 1'b1;
       end
     end
   end
@@ -137,7 +139,7 @@ module tcj_sort_formal
   assign cand.valid = cand_valid;
   assign cand.first = cand_first;
   assign cand.last = cand_last;
-  assign cand.centre = '0;
+  assign cand.centre = cand_centre;
   assign cand.tag = cand_tag;
   assign cand.bank = 1'b0;
   assign cand.slot = cand_slot;
@@ -172,7 +174,8 @@ module tcj_sort_formal
   // Induction lemmas. The event state at the merge is shadowed from a
   // delay line of the sampled centres, and the state at the input must be
   // that shadow with the centres still in flight folded in.
-  localparam int Flight = bitonic_stages(N_SLOT) + 1;
+  localparam int NetStages = tcj_sort_pkg::net_stages(N_SLOT);
+  localparam int Flight = NetStages + 2;
 
   typedef struct packed {
     logic valid;
@@ -269,11 +272,16 @@ module tcj_sort_formal
       assert (u_sort.in_valid == line[0].valid);
       if (line[0].valid)
         assert (u_sort.in_first == line[0].first && u_sort.in_last == line[0].last);
-      for (int k = 0; k < Flight - 1; k++) begin
+      for (int k = 0; k < NetStages; k++) begin
         assert (u_sort.pipe_valid[k] == line[k+1].valid);
         if (line[k+1].valid) begin
           assert (u_sort.pipe_first[k] == line[k+1].first && u_sort.pipe_last[k] == line[k+1].last);
         end
+      end
+      assert (u_sort.sorted_valid == line[Flight-1].valid);
+      if (line[Flight-1].valid) begin
+        assert (u_sort.sorted_first == line[Flight-1].first &&
+                u_sort.sorted_last == line[Flight-1].last);
       end
 
       // The running list holds the top entries of the event so far
@@ -297,6 +305,16 @@ module tcj_sort_formal
           if (p + 1 < N_OUT && u_sort.running[p+1].valid) begin
             assert (u_sort.running[p].valid &&
                     u_prop.beats(u_sort.running[p], u_sort.running[p+1]));
+          end
+        end
+        // The ranks precomputed for a valid centre at the merge match a
+        // direct compare. A gap repeats stale slots, whose ranks go unused.
+        if (u_sort.sorted_valid) begin
+          for (int i = 0; i < N_OUT; i++) begin
+            for (int j = 0; j < NKeep; j++) begin
+              assert (u_sort.u_merge.add_above_q[i][j] ==
+                      tcj_sort_pkg::ranks_above(u_sort.sorted[j], u_sort.running[i]));
+            end
           end
         end
         if (merge_state.seen) assert (in_running || below_running);

@@ -14,22 +14,34 @@ module tcj_sort
 );
 
   localparam int NKeep = (N_SLOT < N_OUT) ? N_SLOT : N_OUT;
-  localparam int NetLevels = bitonic_stages(N_SLOT);
+  localparam int NetStages = tcj_sort_pkg::net_stages(N_SLOT);
 
   if (N_SLOT < 2 || N_OUT < 1) begin : g_check
     $error("tcj_sort needs N_SLOT >= 2 and N_OUT >= 1");
+  end
+  if (tcj_sort_pkg::sort_latency(N_SLOT) != sort_lat(N_SLOT)) begin : g_latency_check
+    $error(
+        "tcj_sort: pipeline of %0d edges, sort_lat gives %0d",
+        tcj_sort_pkg::sort_latency(
+            N_SLOT
+        ),
+        sort_lat(
+            N_SLOT
+        )
+    );
   end
 
   logic clear;
 
   assign clear = !rst_n || cfg.soft_rst;
 
-  // Input register, empty slots zeroed
+  // Input register, empty slots zeroed, one eta per centre
   logic in_valid;
   logic in_first;
   logic in_last;
   logic [TAG_W-1:0] in_tag;
-  slot_t in_slot[N_SLOT];
+  logic [ETA_BITS-1:0] in_eta;
+  tcj_sort_pkg::strip_slot_t in_slot[N_SLOT];
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -44,14 +56,15 @@ module tcj_sort
       in_first <= cand.first;
       in_last  <= cand.last;
       in_tag   <= cand.tag;
+      in_eta   <= cand.centre;
       for (int s = 0; s < N_SLOT; s++) begin
-        in_slot[s] <= cand.slot[s].valid ? cand.slot[s] : '0;
+        in_slot[s] <= tcj_sort_pkg::to_strip(cand.slot[s]);
       end
     end
   end
 
   // Sort the centre
-  slot_t sorted[NKeep];
+  tcj_sort_pkg::strip_slot_t net_out[NKeep];
 
   tcj_sort_net #(
       .N_IN  (N_SLOT),
@@ -59,21 +72,22 @@ module tcj_sort
   ) u_net (
       .clk (clk),
       .din (in_slot),
-      .dout(sorted)
+      .dout(net_out)
   );
 
-  // Carry the markers alongside the network
-  logic pipe_valid[NetLevels];
-  logic pipe_first[NetLevels];
-  logic pipe_last[NetLevels];
-  logic [TAG_W-1:0] pipe_tag[NetLevels];
+  // Carry the markers and the eta alongside the network
+  logic pipe_valid[NetStages];
+  logic pipe_first[NetStages];
+  logic pipe_last[NetStages];
+  logic [TAG_W-1:0] pipe_tag[NetStages];
+  logic [ETA_BITS-1:0] pipe_eta[NetStages];
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      for (int l = 0; l < NetLevels; l++) pipe_valid[l] <= 1'b0;
+      for (int l = 0; l < NetStages; l++) pipe_valid[l] <= 1'b0;
     end else begin
       pipe_valid[0] <= in_valid;
-      for (int l = 1; l < NetLevels; l++) pipe_valid[l] <= pipe_valid[l-1];
+      for (int l = 1; l < NetStages; l++) pipe_valid[l] <= pipe_valid[l-1];
     end
   end
 
@@ -81,22 +95,49 @@ module tcj_sort
     pipe_first[0] <= in_first;
     pipe_last[0]  <= in_last;
     pipe_tag[0]   <= in_tag;
-    for (int l = 1; l < NetLevels; l++) begin
+    pipe_eta[0]   <= in_eta;
+    for (int l = 1; l < NetStages; l++) begin
       pipe_first[l] <= pipe_first[l-1];
       pipe_last[l]  <= pipe_last[l-1];
       pipe_tag[l]   <= pipe_tag[l-1];
+      pipe_eta[l]   <= pipe_eta[l-1];
     end
+  end
+
+  // Rank stage: the merge compares this centre against the list it will meet
+  slot_t next[NKeep];
+
+  for (genvar k = 0; k < NKeep; k++) begin : g_next
+    assign next[k] = tcj_sort_pkg::with_eta(net_out[k], pipe_eta[NetStages-1]);
   end
 
   logic sorted_valid;
   logic sorted_first;
   logic sorted_last;
   logic [TAG_W-1:0] sorted_tag;
+  logic [ETA_BITS-1:0] sorted_eta;
+  tcj_sort_pkg::strip_slot_t sorted_q[NKeep];
+  slot_t sorted[NKeep];
 
-  assign sorted_valid = pipe_valid[NetLevels-1];
-  assign sorted_first = pipe_first[NetLevels-1];
-  assign sorted_last  = pipe_last[NetLevels-1];
-  assign sorted_tag   = pipe_tag[NetLevels-1];
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      sorted_valid <= 1'b0;
+    end else begin
+      sorted_valid <= pipe_valid[NetStages-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sorted_first <= pipe_first[NetStages-1];
+    sorted_last  <= pipe_last[NetStages-1];
+    sorted_tag   <= pipe_tag[NetStages-1];
+    sorted_eta   <= pipe_eta[NetStages-1];
+    sorted_q     <= net_out;
+  end
+
+  for (genvar k = 0; k < NKeep; k++) begin : g_attach
+    assign sorted[k] = tcj_sort_pkg::with_eta(sorted_q[k], sorted_eta);
+  end
 
   // Track the open event. A centre that arrives with no open event, as
   // after a reset in mid-event, is dropped together with its event.
@@ -117,15 +158,24 @@ module tcj_sort
 
   // Fold the centre into the running list
   slot_t running[N_OUT];
-  slot_t merged [N_OUT];
+  slot_t merged[N_OUT];
   slot_t restart[N_OUT];
+  logic keep_run;
+  logic keep_add;
+
+  assign keep_run = !(absorb && sorted_first);
+  assign keep_add = absorb;
 
   tcj_sort_merge #(
       .N_RUN(N_OUT),
       .N_ADD(NKeep)
   ) u_merge (
-      .run   (running),
-      .add   (sorted),
+      .clk(clk),
+      .run(running),
+      .add(sorted),
+      .next(next),
+      .keep_run(keep_run),
+      .keep_add(keep_add),
       .merged(merged)
   );
 

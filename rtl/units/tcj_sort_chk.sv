@@ -13,6 +13,8 @@ module tcj_sort_chk
     input logic cand_first,
     input logic cand_last,
     input logic [TAG_W-1:0] cand_tag,
+    input logic [ETA_BITS-1:0] cand_centre,
+    input slot_t [N_SLOT-1:0] cand_slot,
     input logic list_valid,
     input logic [TAG_W-1:0] list_tag,
     input slot_t [N_OUT-1:0] list_entry
@@ -70,6 +72,13 @@ module tcj_sort_chk
   a_first_closed :
   assert property (@(posedge clk) disable iff (clear) !(cand_valid && cand_first) || !open);
 
+  // Every candidate of a centre lies in the centre's strip
+  for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
+    a_slot_eta :
+    assert property (@(posedge clk) disable iff (clear)
+        !cand_valid || !cand_slot[s].valid || cand_slot[s].obj.eta == OBJ_ETA_W'(cand_centre));
+  end
+
   // Valid entries in key order, then empty ones
   logic [N_OUT-1:0] ordered;
 
@@ -103,6 +112,8 @@ bind tcj_sort tcj_sort_chk #(
     .cand_first(cand.first),
     .cand_last(cand.last),
     .cand_tag(cand.tag),
+    .cand_centre(cand.centre),
+    .cand_slot(cand.slot),
     .list_valid(list.valid),
     .list_tag(list.tag),
     .list_entry(list.entry)

@@ -6,8 +6,12 @@ module tcj_sort_merge
     parameter int N_RUN = 12,
     parameter int N_ADD = 12
 ) (
+    input logic clk,
     input slot_t run[N_RUN],
     input slot_t add[N_ADD],
+    input slot_t next[N_ADD],
+    input logic keep_run,
+    input logic keep_add,
     output slot_t merged[N_RUN]
 );
 
@@ -17,6 +21,46 @@ module tcj_sort_merge
   // running entry first, which only happens between empty slots.
   logic [N_ADD+1:0] run_rank[N_RUN];
   logic [N_RUN+1:0] add_rank[N_ADD];
+
+  // Compare the next centre one cycle ahead. The next running list is the
+  // top N_RUN of the kept entries of both lists, so the number of its entries
+  // above a candidate is the sum of the two kept counts, capped. Bit m of the
+  // sum is set when some split of m is covered by both thermometer codes.
+  logic [N_RUN:0] next_count[N_ADD];
+  logic add_above_q[N_RUN][N_ADD];
+
+  always_comb begin
+    for (int j = 0; j < N_ADD; j++) begin
+      logic [N_RUN:0] run_count;
+      logic [N_ADD:0] add_count;
+
+      run_count = '0;
+      run_count[0] = 1'b1;
+      for (int i = 0; i < N_RUN; i++) begin
+        run_count[i+1] = keep_run && tcj_sort_pkg::ranks_above(run[i], next[j]);
+      end
+      add_count = '0;
+      add_count[0] = 1'b1;
+      for (int k = 0; k < N_ADD; k++) begin
+        add_count[k+1] = keep_add && tcj_sort_pkg::ranks_above(add[k], next[j]);
+      end
+
+      // Add the counts
+      next_count[j] = '0;
+      for (int m = 0; m <= N_RUN; m++) begin
+        for (int i = 0; i <= m; i++) begin
+          if (m - i <= N_ADD) next_count[j][m] = next_count[j][m] | (run_count[i] & add_count[m-i]);
+        end
+      end
+    end
+  end
+
+  // An empty candidate never ranks above, as in a direct compare
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N_RUN; i++) begin
+      for (int j = 0; j < N_ADD; j++) add_above_q[i][j] <= next[j].valid && !next_count[j][i+1];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < N_RUN; i++) begin
@@ -28,13 +72,11 @@ module tcj_sort_merge
       add_rank[j][0] = 1'b1;
     end
 
-    // Compare every pair
+    // Spread the precomputed pairs
     for (int i = 0; i < N_RUN; i++) begin
       for (int j = 0; j < N_ADD; j++) begin
-        logic add_above;
-        add_above = tcj_sort_pkg::ranks_above(add[j], run[i]);
-        run_rank[i][j+1] = add_above;
-        add_rank[j][i+1] = !add_above;
+        run_rank[i][j+1] = add_above_q[i][j];
+        add_rank[j][i+1] = !add_above_q[i][j];
       end
     end
   end

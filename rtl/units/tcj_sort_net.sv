@@ -1,14 +1,14 @@
 // Pipelined bitonic sorting network
 
 module tcj_sort_net
-  import tcj_pkg::*;
+  import tcj_pkg::*, tcj_sort_pkg::*;
 #(
     parameter int N_IN   = 16,
     parameter int N_KEEP = 12
 ) (
-    input  logic  clk,
-    input  slot_t din [  N_IN],
-    output slot_t dout[N_KEEP]
+    input  logic        clk,
+    input  strip_slot_t din [  N_IN],
+    output strip_slot_t dout[N_KEEP]
 );
 
   localparam int Width = 1 << $clog2(N_IN);
@@ -60,7 +60,7 @@ module tcj_sort_net
   endfunction
 
   // Pad to a power of two with empty slots
-  slot_t level_in[Width];
+  strip_slot_t level_in[Width];
 
   for (genvar w = 0; w < Width; w++) begin : g_pad
     if (w < N_IN) begin : g_input
@@ -70,16 +70,17 @@ module tcj_sort_net
     end
   end
 
-  // One compare-exchange level per stage. Pruned outputs are tied to zero
-  // and nothing reads them, so synthesis drops their registers.
+  // Two compare-exchange levels per stage, registered after every even level
+  // and after the last. Pruned outputs are tied to zero and nothing reads
+  // them, so synthesis drops their logic and registers.
   for (genvar l = 1; l <= Levels; l++) begin : g_level
     localparam int Block = block_size(l);
     localparam int Distance = distance_of(l);
     localparam wire_mask_t Live = live_outputs(l);
 
-    slot_t prev[Width];
-    slot_t next[Width];
-    slot_t q[Width];
+    strip_slot_t prev[Width];
+    strip_slot_t next[Width];
+    strip_slot_t q[Width];
 
     if (l == 1) begin : g_first
       assign prev = level_in;
@@ -98,7 +99,7 @@ module tcj_sort_net
         upper = WireBits'(w & ~Distance);
         lower = WireBits'(w | Distance);
         take_higher = ((w & Block) == 0) == (w == int'(upper));
-        lower_above = tcj_sort_pkg::ranks_above(prev[lower], prev[upper]);
+        lower_above = strip_above(prev[lower], prev[upper]);
         if (Live[w]) begin
           next[w] = (lower_above == take_higher) ? prev[lower] : prev[upper];
         end else begin
@@ -107,8 +108,12 @@ module tcj_sort_net
       end
     end
 
-    always_ff @(posedge clk) begin
-      q <= next;
+    if (l % 2 == 0 || l == Levels) begin : g_register
+      always_ff @(posedge clk) begin
+        q <= next;
+      end
+    end else begin : g_pass
+      assign q = next;
     end
   end
 

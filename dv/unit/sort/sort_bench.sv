@@ -77,7 +77,7 @@ module sort_bench
       cand.first = stim.plan[b].first;
       cand.last = stim.plan[b].last;
       cand.tag = stim.plan[b].tag;
-      cand.centre = ETA_BITS'(stim.rng.range(0, N_ETA - 1));
+      cand.centre = stim.plan[b].centre;
       cand.bank = stim.rng.chance(1, 2);
       for (int s = 0; s < N_SLOT; s++) cand.slot[s] = stim.plan[b].slots[s];
       cfg.soft_rst = stim.plan[b].soft_rst;

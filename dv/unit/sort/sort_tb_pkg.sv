@@ -56,6 +56,7 @@ package sort_tb_pkg;
     bit first;
     bit last;
     bit [TAG_W-1:0] tag;
+    bit [ETA_BITS-1:0] centre;
     slot_t slots[];
     bit soft_rst;
     bit hard_rst;
@@ -163,6 +164,7 @@ package sort_tb_pkg;
         beat.first = (c == 0);
         beat.last = (c == centres - 1);
         beat.tag = tag;
+        beat.centre = ETA_BITS'(etas[c]);
         for (int s = 0; s < n_slot; s++) begin
           if (watch_strip && phis[s] == int'(watch.obj.phi)) begin
             beat.slots[s] = watch;
@@ -191,6 +193,7 @@ package sort_tb_pkg;
         beat.first = rng.chance(1, 2);
         beat.last = rng.chance(1, 2);
         beat.tag = TAG_W'(rng.range(0, 7));
+        beat.centre = ETA_BITS'(rng.range(0, N_ETA - 1));
         for (int s = 0; s < n_slot; s++) beat.slots[s] = any_slot();
         plan.push_back(beat);
       end
