@@ -13,8 +13,12 @@ package tcj_perm_pkg;
   // bit takes at most ETA_BITS moves.
   localparam int MAX_EXCHANGES = (IDX_BITS * ETA_BITS + 1) / 2 + 1;
 
-  // Stages larger than this keep their buffers in the RAM wrapper
+  // A stage keeps its buffer in the RAM wrapper only when it is larger than
+  // RAM_MIN_BITS and its rows fill at least half of a 64-row macro. Wide,
+  // shallow buffers are shift registers, because a macro costs the area of
+  // several hundred flops.
   localparam int RAM_MIN_BITS = 4096;
+  localparam int RAM_MIN_ROWS = 32;
 
   typedef logic [7:0] slot_index_t;
 

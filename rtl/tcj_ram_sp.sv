@@ -1,8 +1,8 @@
 // Single-port RAM wrapper with bit mask
 
 module tcj_ram_sp #(
-    parameter int DEPTH = 32,
-    parameter int WIDTH = 64,
+    parameter  int DEPTH = 32,
+    parameter  int WIDTH = 64,
     localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
@@ -23,8 +23,11 @@ module tcj_ram_sp #(
   localparam int MacroAddrW = $clog2(MacroDepth);
   localparam int Columns = (WIDTH + MacroW - 1) / MacroW;
 
+  // A macro costs the area of several hundred flops, so an array takes
+  // macros only when it fills at least half of their rows. Shallower arrays
+  // stay in flops, which the synthesis memory limit must allow for.
 `ifdef TCJ_SRAM_IHP
-  localparam bit UseMacro = (Bits > 4096) && (DEPTH <= 256);
+  localparam bit UseMacro = (Bits > 4096) && (DEPTH <= 256) && (2 * DEPTH >= MacroDepth);
 `else
   localparam bit UseMacro = 1'b0;
 `endif

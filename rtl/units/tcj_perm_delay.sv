@@ -1,7 +1,7 @@
 // Reorderer buffer delay line
 
 module tcj_perm_delay
-  import tcj_perm_pkg::RAM_MIN_BITS;
+  import tcj_perm_pkg::RAM_MIN_BITS, tcj_perm_pkg::RAM_MIN_ROWS;
 #(
     parameter int DEPTH = 4,
     parameter int WIDTH = 8
@@ -13,34 +13,31 @@ module tcj_perm_delay
     output logic [WIDTH-1:0] dout
 );
 
-  localparam bit UseRam = (DEPTH * WIDTH > RAM_MIN_BITS) && (DEPTH >= 4);
+  // The RAM holds two words per row, in DEPTH / 2 - 1 rows
+  localparam bit UseRam = (DEPTH * WIDTH > RAM_MIN_BITS) && (DEPTH / 2 - 1 >= RAM_MIN_ROWS);
 
-  if (!UseRam && DEPTH == 1) begin : g_register
-    always_ff @(posedge clk) begin
-      dout <= din;
-    end
+  if (!UseRam) begin : g_flops
+    // A shift register needs no pointer and no read mux, and no reset can
+    // move its delay. It is packed so that synthesis never takes it for a
+    // memory.
+    logic [DEPTH-1:0][WIDTH-1:0] entry_q;
 
-  end else if (!UseRam) begin : g_flops
-    localparam int PointerBits = $clog2(DEPTH);
-
-    logic [PointerBits-1:0] pointer;
-    logic [WIDTH-1:0] entry_q[DEPTH];
-
-    // One pointer reads and writes, so the delay cannot drift
-    always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
-        pointer <= '0;
-      end else begin
-        pointer <= (pointer == PointerBits'(DEPTH - 1)) ? '0 : pointer + 1'b1;
+    if (DEPTH == 1) begin : g_one
+      always_ff @(posedge clk) begin
+        entry_q <= din;
+      end
+    end else begin : g_shift
+      always_ff @(posedge clk) begin
+        entry_q <= {entry_q[DEPTH-2:0], din};
       end
     end
 
-    // Read the oldest row and overwrite it
-    always_ff @(posedge clk) begin
-      entry_q[pointer] <= din;
-    end
+    assign dout = entry_q[DEPTH-1];
 
-    assign dout = entry_q[pointer];
+    // Reset only steers the RAM rows
+    logic unused_reset;
+
+    assign unused_reset = rst_n ^ clear;
 
   end else begin : g_ram
     // The single-port RAM alternates a read and a write of two-word rows, so

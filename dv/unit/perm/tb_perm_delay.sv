@@ -2,9 +2,13 @@
 
 module tb_perm_delay;
 
-  // Wide enough that every depth from 4 on takes the RAM
+  // Depths 1 to 12 are shift registers. The two deep lines fill half a
+  // macro and take the RAM, one with an odd depth. Their 34 rows leave row
+  // values out of range, which only the reset clears.
   localparam int Width = 1040;
   localparam int Depths = 12;
+  localparam int RamDepth = 70;
+  localparam int Lines = Depths + 2;
   localparam int Cycles = 400;
   localparam int Seed = 20262;
 
@@ -12,7 +16,8 @@ module tb_perm_delay;
   logic rst_n;
   logic clear;
   logic [Width-1:0] din;
-  logic [Width-1:0] dout[Depths+1];
+  logic [Width-1:0] dout[Lines+1];
+  int line_depth[Lines+1];
   logic [Width-1:0] sent[Cycles];
   int edge_count;
   int last_reset_edge;
@@ -38,17 +43,38 @@ module tb_perm_delay;
     );
   end
 
+  for (genvar extra = 1; extra <= 2; extra++) begin : g_ram_depth
+    tcj_perm_delay #(
+        .DEPTH(RamDepth + extra - 1),
+        .WIDTH(Width)
+    ) u_delay (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(clear),
+        .din  (din),
+        .dout (dout[Depths+extra])
+    );
+  end
+
+  initial begin
+    for (int line = 1; line <= Depths; line++) line_depth[line] = line;
+    line_depth[Depths+1] = RamDepth;
+    line_depth[Depths+2] = RamDepth + 1;
+  end
+
   // Every word must come out exactly its depth later, unless a reset fell in between
   always @(posedge clk) begin
     sent[edge_count] <= din;
     edge_count <= edge_count + 1;
     if (!rst_n || clear) last_reset_edge <= edge_count;
-    for (int depth = 1; depth <= Depths; depth++) begin
-      if (edge_count - depth > last_reset_edge) begin
+    for (int line = 1; line <= Lines; line++) begin
+      if (edge_count - line_depth[line] > last_reset_edge) begin
         checked++;
-        if (dout[depth] !== sent[edge_count-depth]) begin
+        if (dout[line] !== sent[edge_count-line_depth[line]]) begin
           errors++;
-          if (errors < 5) $display("ERROR depth %0d edge %0d: wrong word", depth, edge_count);
+          if (errors < 5) begin
+            $display("ERROR depth %0d edge %0d: wrong word", line_depth[line], edge_count);
+          end
         end
       end
     end
@@ -76,8 +102,9 @@ module tb_perm_delay;
     end
 
     if (errors == 0 && checked > Depths * (Cycles - 100)) begin
-      $display("PASS tb_perm_delay: depths 1 to %0d, %0d words checked from a random start",
-               Depths, checked);
+      $display(
+          "PASS tb_perm_delay: depths 1 to %0d, %0d and %0d, %0d words checked from a random start",
+          Depths, RamDepth, RamDepth + 1, checked);
       $finish;
     end else begin
       $display("FAIL tb_perm_delay: %0d errors, %0d words checked", errors, checked);
