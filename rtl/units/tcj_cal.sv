@@ -17,12 +17,13 @@ module tcj_cal
   localparam int RoundBits = 4;
   localparam int RoundHalf = 1 << (RoundBits - 1);
   localparam int LowW = 6;
-  localparam int ProductRows = GAIN_W + 1;
+  localparam int Digits = GAIN_W / 2;
+  localparam int TripleW = RAW_ET_W + 2;
   localparam int ProductW = RAW_ET_W + GAIN_W;
   localparam int UnityShift = GAIN_FRAC - RoundBits;
 
-  if (MaskWords < 1) begin : g_phi_check
-    $error("tcj_cal needs N_PHI of at least 32");
+  if (MaskWords < 1 || GAIN_W != 10) begin : g_check
+    $error("tcj_cal needs N_PHI of at least 32 and 10-bit gains");
   end
 
   typedef struct packed {
@@ -30,34 +31,33 @@ module tcj_cal
     logic [CET_W-1:0] carry;
   } carry_save_t;
 
-  // Carry-save form of (e * g + 8) >> 4. Partial products below bit 4 are
-  // summed apart and only their carry enters the array, so the final add
-  // in the next stage is a single CET_W-bit add.
-  function automatic carry_save_t gain_product(input logic [RAW_ET_W-1:0] e,
-                                               input logic [GAIN_W-1:0] g);
+  function automatic carry_save_t compress(input logic [CET_W-1:0] a, input logic [CET_W-1:0] b,
+                                           input logic [CET_W-1:0] c);
+    return '{sum: a ^ b ^ c, carry: ((a & b) | (a & c) | (b & c)) << 1};
+  endfunction
+
+  // (e * g + 8) >> 4 from the radix-4 digits of g, each selecting 0, e, 2e or
+  // 3e. The bits below 4 are summed apart and only their carry enters the
+  // rows, so the final add is CET_W bits wide after three compressor levels.
+  function automatic logic [CET_W-1:0] gain_product(
+      input logic [RAW_ET_W-1:0] e, input logic [TripleW-1:0] triple, input logic [GAIN_W-1:0] g);
+    logic [Digits:0][CET_W-1:0] rows;
+    logic [Digits-1:0][TripleW-1:0] multiple;
     logic [LowW-1:0] low;
-    logic [ProductRows-1:0][CET_W-1:0] rows;
-    carry_save_t acc;
-    logic [CET_W-1:0] sum;
+    carry_save_t [3:0] level;
 
-    low = LowW'(RoundHalf);
-    for (int j = 0; j < RoundBits; j++) begin
-      if (g[j]) low += LowW'(e[RoundBits-1:0] & RoundBits'((1 << (RoundBits - j)) - 1)) << j;
+    for (int k = 0; k < Digits; k++) begin
+      multiple[k] = g[2*k+1] ? (g[2*k] ? triple : TripleW'(e) << 1) : (g[2*k] ? TripleW'(e) : '0);
+      rows[k] = CET_W'((ProductW'(multiple[k]) << (2 * k)) >> RoundBits);
     end
+    low = LowW'(RoundHalf) + LowW'(multiple[0][RoundBits-1:0]) + (LowW'(multiple[1][1:0]) << 2);
+    rows[Digits] = CET_W'(low >> RoundBits);
 
-    for (int j = 0; j < GAIN_W; j++) begin
-      rows[j] = g[j] ? CET_W'((ProductW'(e) << j) >> RoundBits) : '0;
-    end
-    rows[GAIN_W] = CET_W'(low >> RoundBits);
-
-    acc.sum = rows[0];
-    acc.carry = rows[1];
-    for (int k = 2; k < ProductRows; k++) begin
-      sum       = acc.sum ^ acc.carry ^ rows[k];
-      acc.carry = ((acc.sum & acc.carry) | (acc.sum & rows[k]) | (acc.carry & rows[k])) << 1;
-      acc.sum   = sum;
-    end
-    return acc;
+    level[0] = compress(rows[0], rows[1], rows[2]);
+    level[1] = compress(rows[3], rows[4], rows[5]);
+    level[2] = compress(level[0].sum, level[0].carry, level[1].sum);
+    level[3] = compress(level[2].sum, level[2].carry, level[1].carry);
+    return level[3].sum + level[3].carry;
   endfunction
 
   logic clear;
@@ -131,6 +131,7 @@ module tcj_cal
   logic [TAG_W-1:0] in_tag;
   logic in_bank;
   raw_tower_t [N_PHI-1:0] in_tower;
+  logic [N_PHI-1:0][BIN_W-1:0] in_bin;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -148,10 +149,11 @@ module tcj_cal
       in_tag   <= raw.tag;
       in_bank  <= raw.bank;
       in_tower <= raw.tower;
+      for (int p = 0; p < N_PHI; p++) in_bin[p] <= et_bin(raw.tower[p].et);
     end
   end
 
-  // Select each tower's gain and start the product
+  // Select each tower's gain and triple its ET while the row is read
   logic prod_valid;
   logic prod_first;
   logic prod_last;
@@ -161,7 +163,8 @@ module tcj_cal
   logic prod_parity_err;
   raw_tower_t [N_PHI-1:0] prod_tower;
   logic [N_PHI-1:0] prod_mask;
-  carry_save_t [N_PHI-1:0] prod_cs;
+  logic [N_PHI-1:0][GAIN_W-1:0] prod_gain;
+  logic [N_PHI-1:0][TripleW-1:0] prod_triple;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -182,7 +185,8 @@ module tcj_cal
       prod_tower <= in_tower;
       prod_mask <= rd_mask;
       for (int p = 0; p < N_PHI; p++) begin
-        prod_cs[p] <= gain_product(in_tower[p].et, rd_gain[et_bin(in_tower[p].et)]);
+        prod_gain[p]   <= rd_gain[in_bin[p]];
+        prod_triple[p] <= TripleW'(in_tower[p].et) + (TripleW'(in_tower[p].et) << 1);
       end
     end
   end
@@ -206,7 +210,7 @@ module tcj_cal
 
   assign flag.flags = flags_t'(1) << FLAG_CAL_PARITY;
 
-  // Finish the product, apply the fallback and the mask
+  // Multiply, apply the fallback and the mask
   always_ff @(posedge clk) begin
     if (clear) begin
       strip.valid <= 1'b0;
@@ -230,7 +234,9 @@ module tcj_cal
           strip.tower[p].em <= prod_tower[p].em;
           strip.tower[p].hoe <= prod_tower[p].hoe;
           strip.tower[p].et <= prod_parity_err ? CET_W'(prod_tower[p].et) << UnityShift
-              : prod_cs[p].sum + prod_cs[p].carry;
+              : gain_product(
+              prod_tower[p].et, prod_triple[p], prod_gain[p]
+          );
         end
       end
     end
