@@ -56,9 +56,9 @@ Units
        pipelined vectoring CORDIC for MET and MHT
      - MHT 21 after the last jet centre
    * - tcj_sort
-     - per-centre bitonic network and a one-cycle rank merge into the running
-       top-N list
-     - bitonic stages + 2
+     - per-centre bitonic network with two compare-exchange levels per stage,
+       a rank stage and a one-cycle merge into the running top-N list
+     - ceil(levels / 2) + 3
    * - tcj_tx
      - holding rings by event tag, frame assembly, lane CRCs, registered
        outputs
@@ -96,6 +96,54 @@ parallel dimensions. A serial-serial exchange of weights 2^j and 2^k is a
 buffer of 2^j − 2^k. Every exchange moves its two bits toward their targets
 and never past them, so the stage delays add up to D_MIN.
 
+A buffer is a shift register of full-strip words. It moves to the RAM
+wrapper only when it exceeds 4,096 bits and its two-word rows fill at least
+half of a 64-row macro, which no shipped build reaches. In the default build
+the deepest buffer holds 16 words of 832 bits, which as RAM would use 7 of the
+64 rows of 26 macros.
+
+Sorter
+------
+
+A centre's candidates enter a bitonic network padded to a power of two, with
+the outputs that cannot reach the top N pruned. The network registers every
+second compare-exchange level and takes ceil(levels / 2) stages. The second
+level of a stage does not wait for the first level's outputs. It compares the
+stage inputs that can reach each of its wires and picks the result with the
+first level's selects, so both compares of a stage run in parallel. Every
+candidate of a centre has the centre's eta, so the network sorts on valid, ET
+and phi and carries the eta once per centre.
+
+The rank stage compares the sorted centre, one cycle before its merge, with
+the running list and with the centre ahead of it. The list that the centre
+will meet is the top N of those two, so the number of its entries above a
+candidate is the sum of both counts, capped at N. The merge then places every
+entry from the registered counts, which keeps the running-list loop to a
+select and a multiplexer and absorbs one centre every cycle.
+
+.. list-table:: Sorter latency
+   :header-rows: 1
+
+   * - Slots
+     - Levels
+     - Stages
+     - Latency
+   * - 8
+     - 6
+     - 3
+     - 6
+   * - 16
+     - 10
+     - 5
+     - 8
+   * - 32
+     - 15
+     - 8
+     - 11
+   * - 64
+     - 21
+     - 11
+     - 14
 Spy and playback
 ----------------
 
@@ -171,9 +219,12 @@ compare. Wider sums are split into 16-bit slices over consecutive stages,
 skewed so that a chain of adds pays the extra stage once. Multipliers are
 pipelined. Control state is reset by rst_n and by the soft reset. Datapath
 registers have no reset and are qualified by valid and the stream markers.
-RAMs sit behind ``tcj_ram_sp``, which maps arrays above 4,096 bits to IHP
-SG13G2 single-port macros when ``TCJ_SRAM_IHP`` is defined and uses a
-behavioural model otherwise.
+RAMs sit behind ``tcj_ram_sp``. When ``TCJ_SRAM_IHP`` is defined, an array
+above 4,096 bits whose depth fills at least half of a macro's rows maps to
+IHP SG13G2 single-port macros (64 × 64 up to 64 rows, 256 × 64 up to 256).
+Any other array, and every array in simulation, uses the behavioural model,
+which synthesizes to flops. A 64 × 64 macro takes about the area of 1,000
+flops, so a half-full macro still costs less than the flops it replaces.
 
 Register block
 --------------
