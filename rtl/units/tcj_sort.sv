@@ -15,20 +15,13 @@ module tcj_sort
 
   localparam int NKeep = (N_SLOT < N_OUT) ? N_SLOT : N_OUT;
   localparam int NetStages = tcj_sort_pkg::net_stages(N_SLOT);
+  localparam int Latency = tcj_sort_pkg::sort_latency(N_SLOT);
 
   if (N_SLOT < 2 || N_OUT < 1) begin : g_check
     $error("tcj_sort needs N_SLOT >= 2 and N_OUT >= 1");
   end
-  if (tcj_sort_pkg::sort_latency(N_SLOT) != sort_lat(N_SLOT)) begin : g_latency_check
-    $error(
-        "tcj_sort: pipeline of %0d edges, sort_lat gives %0d",
-        tcj_sort_pkg::sort_latency(
-            N_SLOT
-        ),
-        sort_lat(
-            N_SLOT
-        )
-    );
+  if (Latency != sort_lat(N_SLOT)) begin : g_latency_check
+    $error("tcj_sort: pipeline of %0d edges, sort_lat gives %0d", Latency, sort_lat(N_SLOT));
   end
 
   logic clear;
@@ -104,7 +97,7 @@ module tcj_sort
     end
   end
 
-  // Rank stage: the merge compares this centre against the list it will meet
+  // Compare each centre one cycle ahead of its merge
   slot_t next[NKeep];
 
   for (genvar k = 0; k < NKeep; k++) begin : g_next
