@@ -248,7 +248,7 @@ package tcj_pkg;
   localparam int EGC_LAT = 2 + EGC_PIPE;
 
   function automatic int sort_lat(input int n_slots);
-    return bitonic_stages(n_slots) + 2;
+    return (bitonic_stages(n_slots) + 1) / 2 + 3;
   endfunction
 
   localparam int SUM_MHT_PROD_LAT = 2;
