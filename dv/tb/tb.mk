@@ -1,14 +1,16 @@
 # Top-level testbench
 
 TB_DIR := dv/tb
-TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp
+TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp \
+	$(TB_DIR)/tcj_tests_jet.cpp
 TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
 TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
 TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
 TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturation slip_late slip_early slip_out \
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
 	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
-	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
+	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time \
+	pileup_rounding
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 TB_JOBS ?= 2
@@ -53,3 +55,13 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*"
 	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-$*/logs $(TB_JOBS) $(TB_CORNER_CASES)
 	@echo "=== corner $*: PASS"
+
+# Known issues: tests of a listed fault, run in CI as a step of their own that is not counted
+TB_KNOWN_TESTS := plateau_u
+TOP_TESTS += test-top-known
+KNOWN_ISSUES += test-top-known
+.PHONY: test-top-known
+ci-step-test-top-known: ci-step-test-top
+
+test-top-known: $(BUILD)/top-default/Vtcj_tb
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs-known $(TB_JOBS) $(addsuffix :1,$(TB_KNOWN_TESTS))

@@ -1407,6 +1407,10 @@ void test_accuracy(Bench& b) {
 
 }  // namespace
 
+// Jet seed and pile-up tests
+void test_plateau_u(Bench& b);
+void test_pileup_rounding(Bench& b);
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"random", test_random},
@@ -1438,6 +1442,8 @@ const std::map<std::string, TestFunction>& test_table() {
       {"latency", test_latency},
       {"dead_time", test_dead_time},
       {"accuracy", test_accuracy},
+      {"plateau_u", test_plateau_u},
+      {"pileup_rounding", test_pileup_rounding},
   };
   return table;
 }
