@@ -25,6 +25,7 @@ const uint32_t kThrReset[8] = {TCJ_JET_SEED_THR_RESET, TCJ_HT_THR_RESET,  TCJ_EG
                                TCJ_EG_CLUS_THR_RESET,  TCJ_EG_CUTS_RESET, TCJ_EG_ISO_RESET,
                                TCJ_TAU_CLUS_THR_RESET, TCJ_TAU_ISO_RESET};
 constexpr uint32_t kGainMask = 0x03FF03FFu;
+constexpr uint32_t kIrqMask = 0x7FFu;
 
 // Port access for every port width Verilator may choose
 template <typename T>
@@ -677,6 +678,12 @@ void Bench::process_edge() {
     irq_status_ |= TCJ_IRQ_SLOT_DROP;
   }
 
+  // Count a copy disagreement of the previous edge
+  if (copy_mismatch_edges_.erase(t - 1)) {
+    if (counters_[TCJ_CNT_TMR] != 0xFFFFFFFFu) ++counters_[TCJ_CNT_TMR];
+    irq_status_ |= TCJ_IRQ_TMR;
+  }
+
   // Swap the banks at the armed orbit
   if (timing.advance && arm_pending_ && orbit_ == arm_value_) {
     live_bank_ ^= 1;
@@ -818,6 +825,7 @@ void Bench::hard_reset_now(uint64_t t) {
   lane_fail_ = 0;
   lane_crc_ = 0;
   counters_.clear();
+  copy_mismatch_edges_.clear();
   std::fill(lane_cnt_.begin(), lane_cnt_.end(), 0);
   bunch_ = 0;
   orbit_ = 0;
@@ -1258,7 +1266,7 @@ static Target classify(uint32_t addr, const tcjm::Build& build) {
   Target target;
   if (addr & 3) return target;
   int lanes = build.n_lanes();
-  if (addr <= TCJ_CNT_FRAMES) {
+  if (addr <= TCJ_CNT_TMR) {
     target.kind = Kind::Reg;
   } else if (addr >= 0x100 && addr < 0x100u + 4u * lanes) {
     target.kind = Kind::LaneCnt;
@@ -1403,6 +1411,7 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
     case TCJ_CNT_MARKER:
     case TCJ_CNT_SLOT_DROP:
     case TCJ_CNT_FRAMES:
+    case TCJ_CNT_TMR:
       if (request.write) *error = true;
       *rdata = counter(request.addr);
       break;
@@ -1468,10 +1477,10 @@ void Bench::apb_apply(const ApbRequest& request, uint64_t at) {
       }
       break;
     case TCJ_IRQ_STATUS:
-      irq_status_ &= ~merge(0, 0xFF);
+      irq_status_ &= ~merge(0, kIrqMask);
       break;
     case TCJ_IRQ_ENABLE:
-      reg_irq_enable_ = merge(reg_irq_enable_, 0xFF);
+      reg_irq_enable_ = merge(reg_irq_enable_, kIrqMask);
       break;
     case TCJ_LANE_FAIL:
       lane_fail_ &= ~merge(0, 0xFFFFFFFFu);

@@ -11,6 +11,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -194,6 +195,11 @@ class Bench {
   int lane_lead(int lane) const { return lanes_[lane].lead; }
   uint32_t lane_locked_mask() const;
   uint32_t counter(uint32_t addr) const;
+
+  // Copy disagreement of a triplicated register at an edge, counted one edge later
+  void count_copy_mismatch(uint64_t at) { copy_mismatch_edges_.insert(at); }
+  void upset_threshold(int bank, int word, uint32_t bits) { banks_[bank].thr[word] ^= bits; }
+  void upset_irq_enable(uint32_t bits) { reg_irq_enable_ ^= bits; }
   uint32_t irq_status() const { return irq_status_; }
   uint32_t irq_enable() const { return reg_irq_enable_; }
   bool irq_pin() const { return outputs_irq_; }
@@ -330,6 +336,7 @@ class Bench {
   uint32_t lane_fail_ = 0;
   uint32_t lane_crc_ = 0;
   std::map<uint32_t, uint32_t> counters_;
+  std::set<uint64_t> copy_mismatch_edges_;
   std::vector<uint32_t> lane_cnt_;
   long soft_reset_at_ = -1;
   uint64_t reset_low_edge_ = 0;

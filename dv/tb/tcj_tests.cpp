@@ -1209,7 +1209,7 @@ void test_registers(Bench& b) {
   b.note("unaligned and unmapped addresses");
   const uint32_t unmapped[] = {0x002,
                                0x201,
-                               0x05C,
+                               0x060,
                                0x0FC,
                                0x100u + 4u * b.n_lanes,
                                0x220,
@@ -1239,7 +1239,7 @@ void test_registers(Bench& b) {
   b.apb_write(TCJ_THR_IDLE + TCJ_EG_CUTS, 0xFFFFFFFFu);
   for (int i = 0; i < 8; ++i) b.apb_read(TCJ_THR_IDLE + 4 * i);
   b.apb_write(TCJ_IRQ_ENABLE, 0xFFFFFFFFu);
-  b.expect_read(TCJ_IRQ_ENABLE, 0xFF);
+  b.expect_read(TCJ_IRQ_ENABLE, 0x7FF);
   b.apb_write(TCJ_IRQ_ENABLE, 0);
 
   b.note("orbit length and slot limits");
@@ -1411,6 +1411,12 @@ void test_accuracy(Bench& b) {
 void test_plateau_u(Bench& b);
 void test_pileup_rounding(Bench& b);
 
+// Triplicated configuration tests
+void test_tmr_upset(Bench& b);
+void test_tmr_two_copies(Bench& b);
+void test_tmr_double_upset(Bench& b);
+void test_tmr_swap_edge(Bench& b);
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"random", test_random},
@@ -1444,6 +1450,10 @@ const std::map<std::string, TestFunction>& test_table() {
       {"accuracy", test_accuracy},
       {"plateau_u", test_plateau_u},
       {"pileup_rounding", test_pileup_rounding},
+      {"tmr_upset", test_tmr_upset},
+      {"tmr_two_copies", test_tmr_two_copies},
+      {"tmr_double_upset", test_tmr_double_upset},
+      {"tmr_swap_edge", test_tmr_swap_edge},
   };
   return table;
 }

@@ -1,0 +1,3 @@
+`verilator_config
+// Copies of the triplicated registers, written by the upset tests through VPI
+public_flat_rw -module "tcj_tmr_copy" -var "q"
