@@ -82,6 +82,9 @@ cover the corner cases of the requirements:
      - ``phi_wrap``
    * - an equal-ET plateau, also across phi zero
      - ``plateau_phi_zero``
+   * - a plateau that fits in one window without every pair of its towers
+       seeing each other (a U), which must give one jet
+     - ``plateau_u``, run by ``make test-top-known`` as a listed known issue
    * - saturated towers into jets and sums
      - ``saturation``, ``dead_time``
    * - a lane slipping one word mid-run, both ways and out of the window
@@ -94,6 +97,40 @@ cover the corner cases of the requirements:
 ``make test-corners`` builds each corner of the tested range and runs a short
 random regression, the random fault regression, back-to-back events and the
 latency measurement on it.
+
+``pileup_rounding`` sends jets whose ET changes when a pile-up rounding
+constant of the specification moves by one, in K or in P, up or down. In the
+default build a change of the K constant by minus one alters no K value, so it
+has no jet of its own. Each of the other three changes, made in a copy of the
+model, fails the test.
+
+Triplicated configuration
+-------------------------
+
+The triplication tests change ``q`` of one or two copies between two edges
+through VPI and predict CNT_TMR, IRQ_STATUS.TMR and ``irq`` from the
+specification's counting rule. Every frame is compared with the model
+throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - one copy of each register in mid-traffic, with the lock open and
+       armed, restored at the next edge and counted once
+     - ``tmr_upset``
+   * - different bits in two or three copies in one cycle, two registers in
+       one cycle, one copy wrong at two edges
+     - ``tmr_two_copies``
+   * - the same bit in two copies, where the upset wins
+     - ``tmr_double_upset``
+   * - one copy of the bank pointer or ARM_PENDING flipped at the swap
+     - ``tmr_swap_edge``
+
+These tests run on the RTL. The netlist test below, which would fail if
+synthesis merged the copies, needs the netlist of ``make synth`` and is not
+run yet.
 
 Targets
 -------
