@@ -120,7 +120,7 @@ void tmr_upset(Bench& b) {
   b.note("arming an update of the idle bank");
   BankImage image = b.random_image(b.rng, true);
   b.load_idle_bank(image);
-  uint32_t target = b.arm_ahead(2);
+  uint32_t target = b.arm_ahead(3);
   b.note("armed for orbit %u", target);
   const std::vector<std::string> pending = {kArmOrbit,
                                             "u_csr.u_cfg.u_tmr_arm_before",
