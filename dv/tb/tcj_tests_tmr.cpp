@@ -44,6 +44,13 @@ void start_traffic_with_banks(Bench& b) {
   b.clear_status();
   b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_TMR);
   b.note("banks loaded, live bank %d, IRQ_ENABLE.TMR set", b.live_bank());
+
+  // Expect every copy in agreement and no count before the first upset
+  for (const char* name : kCsrCopies) b.check(Triplicated(name).agree(), std::string(name) + ": copies agree");
+  for (const char* name : kCtlCopies) b.check(Triplicated(name).agree(), std::string(name) + ": copies agree");
+  b.run(16);
+  b.expect_read(TCJ_CNT_TMR, 0);
+  b.expect_read(TCJ_IRQ_STATUS, 0, TCJ_IRQ_TMR);
 }
 
 // Check CNT_TMR, IRQ_STATUS.TMR and the pin once the count has settled, then clear the status bit
@@ -195,6 +202,15 @@ void tmr_two_copies(Bench& b) {
   b.step();
   b.check(live.agree() && live.value() == live_before, "copy restored after two upsets");
   expect_count(b, true, "one copy wrong at two edges");
+
+  // Upset a copy at the edge where a soft reset acts, which keeps voting and counting
+  away_from_swap(b, 60);
+  b.run_events(2);
+  ApbResult reset = b.apb_write(TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
+  b.note("soft reset written at edge %llu, live thresholds copy 1 flipped for the next edge",
+         static_cast<unsigned long long>(reset.edge));
+  b.check(b.edge() == reset.edge + 1, "upset placed at the soft reset edge");
+  upset_and_restore(b, live, {{1, kJetSeedLsb + 4}}, true, "live thresholds at the soft reset edge");
   finish(b, 6);
 }
 
