@@ -200,6 +200,7 @@ class Bench {
   void count_copy_mismatch(uint64_t at) { copy_mismatch_edges_.insert(at); }
   void upset_threshold(int bank, int word, uint32_t bits) { banks_[bank].thr[word] ^= bits; }
   void upset_irq_enable(uint32_t bits) { reg_irq_enable_ ^= bits; }
+  void upset_arm_pending() { arm_pending_ = idle_locked_ = true; }
   uint32_t irq_status() const { return irq_status_; }
   uint32_t irq_enable() const { return reg_irq_enable_; }
   bool irq_pin() const { return outputs_irq_; }

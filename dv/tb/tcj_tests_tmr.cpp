@@ -273,6 +273,34 @@ void tmr_double_upset(Bench& b) {
   b.apb_write(TCJ_IRQ_ENABLE, 0);
   b.run(2);
   b.check(!b.irq_pin(), "irq low once IRQ_ENABLE is rewritten");
+
+  // Set ARM_PENDING through two copies with the lock open, which arms the last ARM value, already passed
+  Triplicated state(kBankState);
+  away_from_swap(b, 60);
+  b.check(state.agree() && state.value()[0] == 0, "bank lock open before the upset");
+  int live_before = b.live_bank();
+  ApbResult arm = b.apb_read(TCJ_ARM, false);
+  b.note("ARM_PENDING flipped in copies 0 and 1 with ARM %u behind orbit %u", arm.rdata, b.orbit());
+  state.copies[0].flip(kBankArmed);
+  state.copies[1].flip(kBankArmed);
+  b.upset_arm_pending();
+  b.count_copy_mismatch(b.edge());
+  b.step();
+  b.check(state.agree() && state.value()[0] == 1, "every bank lock copy armed, seen " + hex_words(state.value()));
+  b.run(4);
+  b.expect_read(TCJ_STATUS, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED,
+                TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+  b.expect_error(true, TCJ_THR_IDLE + TCJ_HT_THR, 100);
+  b.expect_read(TCJ_CNT_TMR, b.counter(TCJ_CNT_TMR));
+
+  // Cancel the upset arm and write the idle bank again
+  b.apb_write(TCJ_ARM_CANCEL, 1);
+  b.run(4);
+  b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+  b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 100);
+  b.run_events(4);
+  b.check(b.live_bank() == live_before, "no swap from the upset arm");
+  b.expect_read(TCJ_STATUS, live_before ? TCJ_STATUS_LIVE_BANK : 0, TCJ_STATUS_LIVE_BANK);
   finish(b, 4);
 }
 
