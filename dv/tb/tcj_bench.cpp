@@ -255,6 +255,8 @@ tcjm::Bank Bench::model_bank(int bank, bool* known) const {
 // Clock
 
 void Bench::step() {
+  if (before_edge) before_edge(edge_);
+
   // Keep the timing model one edge ahead of the pins
   while (pin_queue_.size() < 2) {
     uint64_t at = queued_edge_++;

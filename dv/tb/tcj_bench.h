@@ -201,6 +201,7 @@ class Bench {
   void upset_threshold(int bank, int word, uint32_t bits) { banks_[bank].thr[word] ^= bits; }
   void upset_irq_enable(uint32_t bits) { reg_irq_enable_ ^= bits; }
   void upset_arm_pending() { arm_pending_ = idle_locked_ = true; }
+  std::function<void(uint64_t)> before_edge;  // called between edges, with the edge to come
   uint32_t irq_status() const { return irq_status_; }
   uint32_t irq_enable() const { return reg_irq_enable_; }
   bool irq_pin() const { return outputs_irq_; }

@@ -36,8 +36,18 @@ constexpr int kJetSeedLsb = 116;
 
 std::string threshold_copies(int bank) { return "u_csr.u_cfg.g_bank[" + std::to_string(bank) + "].u_tmr_thr"; }
 
+void expect_agreement(Bench& b, const char* when) {
+  for (const char* name : kCsrCopies) {
+    Triplicated reg(name);
+    b.check(reg.agree(), std::string(name) + ": copies agree " + when + ", seen " + hex_words(reg.copies[0].read()) +
+                             " " + hex_words(reg.copies[1].read()) + " " + hex_words(reg.copies[2].read()));
+  }
+  for (const char* name : kCtlCopies) b.check(Triplicated(name).agree(), std::string(name) + ": copies agree " + when);
+}
+
 void start_traffic_with_banks(Bench& b) {
   b.read_build();
+  expect_agreement(b, "after rst_n");
   b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, true);
   b.note("loading both banks through the idle bank and an arm");
   b.load_both_banks(b.random_image(b.rng, true));
@@ -46,8 +56,7 @@ void start_traffic_with_banks(Bench& b) {
   b.note("banks loaded, live bank %d, IRQ_ENABLE.TMR set", b.live_bank());
 
   // Expect every copy in agreement and no count before the first upset
-  for (const char* name : kCsrCopies) b.check(Triplicated(name).agree(), std::string(name) + ": copies agree");
-  for (const char* name : kCtlCopies) b.check(Triplicated(name).agree(), std::string(name) + ": copies agree");
+  expect_agreement(b, "before the first upset");
   b.run(16);
   b.expect_read(TCJ_CNT_TMR, 0);
   b.expect_read(TCJ_IRQ_STATUS, 0, TCJ_IRQ_TMR);
@@ -202,6 +211,29 @@ void tmr_two_copies(Bench& b) {
   b.step();
   b.check(live.agree() && live.value() == live_before, "copy restored after two upsets");
   expect_count(b, true, "one copy wrong at two edges");
+
+  // Upset a copy at the edge where an APB write completes, which the write wins
+  away_from_swap(b, 60);
+  uint64_t write_edge = b.edge() + 8;
+  b.before_edge = [&](uint64_t at) {
+    if (at != write_edge) return;
+    enable.copies[1].flip(2);
+    b.count_copy_mismatch(at);
+  };
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_IRQ_ENABLE;
+  request.wdata = TCJ_IRQ_TMR | TCJ_IRQ_CRC;
+  ApbResult written = b.apb_at(request, write_edge);
+  b.before_edge = nullptr;
+  b.note("IRQ_ENABLE write completed at edge %llu, copy 1 bit 2 flipped for it",
+         static_cast<unsigned long long>(written.edge));
+  b.check(written.edge == write_edge, "write completed at the upset edge");
+  b.check(enable.agree() && enable.value()[0] == (TCJ_IRQ_TMR | TCJ_IRQ_CRC),
+          "every IRQ_ENABLE copy holds the written value, seen " + hex_words(enable.copies[0].read()) + " " +
+              hex_words(enable.copies[1].read()) + " " + hex_words(enable.copies[2].read()));
+  expect_count(b, true, "upset at the edge of an IRQ_ENABLE write");
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_TMR);
 
   // Upset a copy at the edge where a soft reset acts, which keeps voting and counting
   away_from_swap(b, 60);
