@@ -128,9 +128,8 @@ throughout.
    * - one copy of the bank pointer or ARM_PENDING flipped at the swap
      - ``tmr_swap_edge``
 
-These tests run on the RTL. The netlist test below, which would fail if
-synthesis merged the copies, needs the netlist of ``make synth`` and is not
-run yet.
+These tests run on the RTL. The netlist test under `Planned tests`_, which
+would fail if synthesis merged the copies, is not run yet.
 
 Targets
 -------
@@ -166,8 +165,9 @@ test against it.
 Planned tests
 -------------
 
-The spy buffers, playback and the triplicated configuration are not built, so
-their tests are not written yet. They will cover these cases:
+The spy buffers and playback are not built, so their tests are not written
+yet. The netlist test of the triplicated configuration waits for the netlist
+of ``make synth``. They will cover these cases:
 
 * Playback with every lane UNLOCKED and with lanes locked one cycle late must
   deliver the stored towers, and real data must not be masked when playback
