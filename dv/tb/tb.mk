@@ -1,18 +1,14 @@
 # Top-level testbench
 
 TB_DIR := dv/tb
-TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp \
-	$(TB_DIR)/tcj_tests_jet.cpp
-TB_SRCS += $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj_upset.cpp
-TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
+TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp
+TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
 TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
 TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
 TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturation slip_late slip_early slip_out \
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
 	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
-	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time \
-	pileup_rounding
-TB_TESTS += tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
+	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 TB_JOBS ?= 2
@@ -22,6 +18,11 @@ TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtc
 	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
 	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath sw/include) -I$(abspath $(TB_DIR))"
+
+# Jet seed, pile-up rounding and triplication tests; the copies are written through VPI
+TB_SRCS += $(TB_DIR)/tcj_tests_jet.cpp $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj_upset.cpp
+TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
+TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 
 TOP_TESTS += test-top test-corners
 .PHONY: test-top test-corners
