@@ -7,7 +7,6 @@
 #include <vector>
 
 #include "tcj_bench.h"
-#include "tcj_evgen.h"
 #include "tcj_regs.h"
 
 namespace tcjtb {

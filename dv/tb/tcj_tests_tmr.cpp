@@ -2,13 +2,11 @@
 
 #include <algorithm>
 #include <cstdint>
-#include <memory>
 #include <string>
 #include <utility>
 #include <vector>
 
 #include "tcj_bench.h"
-#include "tcj_evgen.h"
 #include "tcj_regs.h"
 #include "tcj_upset.h"
 
