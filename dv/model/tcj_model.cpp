@@ -409,6 +409,32 @@ std::vector<RawTower> unpack_lanes(const Build& b, const std::vector<std::vector
   return towers;
 }
 
+// Playback from the input spy
+int spy_events(const Build& b) { return SPY_ROWS / b.n_eta; }
+
+std::vector<std::vector<uint64_t>> played_words(const Build& b, const std::vector<std::vector<uint64_t>>& rows,
+                                                int first_row, int event_in_pass) {
+  if (static_cast<int>(rows.size()) != b.n_lanes()) throw std::invalid_argument("spy rows need one buffer per lane");
+  std::vector<std::vector<uint64_t>> words(b.n_lanes(), std::vector<uint64_t>(b.n_eta, 0));
+  for (int lane = 0; lane < b.n_lanes(); ++lane) {
+    if (static_cast<int>(rows[lane].size()) != SPY_ROWS) throw std::invalid_argument("a spy buffer has 256 rows");
+    for (int word = 0; word < b.n_eta; ++word)
+      words[lane][word] = rows[lane][(first_row + event_in_pass * b.n_eta + word) % SPY_ROWS];
+  }
+  return words;
+}
+
+// Played events never carry the lane flags, whatever the lanes did meanwhile
+EventIn played_event(const Build& b, const std::vector<std::vector<uint64_t>>& rows, int first_row,
+                     int event_in_pass, uint16_t bunch, uint32_t orbit, uint16_t harness_flags) {
+  EventIn in;
+  in.tower = unpack_lanes(b, played_words(b, rows, first_row, event_in_pass));
+  in.bunch = bunch;
+  in.orbit = orbit;
+  in.flags = static_cast<uint16_t>((harness_flags & ~(FLAG_LANE | FLAG_CRC)) | FLAG_PLAYBACK);
+  return in;
+}
+
 // Event processing
 EventOut run_event(const Build& b, const Bank& bank, const EventIn& in) {
   if (in.tower.size() != static_cast<size_t>(b.n_towers())) {

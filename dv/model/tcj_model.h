@@ -69,16 +69,17 @@ enum : uint16_t {
   FLAG_RESYNC = 1u << 5,
   FLAG_ET_SAT = 1u << 6,
   FLAG_HT_SAT = 1u << 7,
+  FLAG_PLAYBACK = 1u << 8,
 };
 
 // Only these flags are taken from EventIn, the others are computed.
-constexpr uint16_t HARNESS_FLAGS = FLAG_LANE | FLAG_CRC | FLAG_BUNCH | FLAG_RESYNC;
+constexpr uint16_t HARNESS_FLAGS = FLAG_LANE | FLAG_CRC | FLAG_BUNCH | FLAG_RESYNC | FLAG_PLAYBACK;
 
 struct EventIn {
   std::vector<RawTower> tower;  // N_ETA*N_PHI, index eta*N_PHI+phi, after lane masking
   uint16_t bunch = 0;
   uint32_t orbit = 0;
-  uint16_t flags = 0;           // LANE, CRC, BUNCH and RESYNC from the harness
+  uint16_t flags = 0;           // LANE, CRC, BUNCH, RESYNC and PLAYBACK from the harness
 };
 
 struct Object {
@@ -107,6 +108,14 @@ uint16_t crc16_words(const std::vector<uint64_t>& words, uint16_t init = 0xFFFF)
 uint16_t tower_word(const RawTower& t);
 std::vector<std::vector<uint64_t>> pack_lanes(const Build&, const std::vector<RawTower>&);
 std::vector<RawTower> unpack_lanes(const Build&, const std::vector<std::vector<uint64_t>>&);
+
+// Input spy rows [lane][row] of 256 rows each, and the lane words of one played event
+constexpr int SPY_ROWS = 256;
+int spy_events(const Build&);
+std::vector<std::vector<uint64_t>> played_words(const Build&, const std::vector<std::vector<uint64_t>>& rows,
+                                                int first_row, int event_in_pass);
+EventIn played_event(const Build&, const std::vector<std::vector<uint64_t>>& rows, int first_row,
+                     int event_in_pass, uint16_t bunch, uint32_t orbit, uint16_t harness_flags);
 
 // Arithmetic pieces, exposed for the self-test
 struct Calibrated {

@@ -609,6 +609,48 @@ void test_sort_and_random() {
         "every tower saturated on request");
 }
 
+void test_playback() {
+  section("played events");
+  const tcjm::Build build;
+  const tcjm::Bank bank = tcjm::unity_bank(build);
+  std::mt19937_64 rng(7);
+  tcjm::GenConfig gen;
+  gen.n_jets = 3;
+
+  // Store two events in the spy rows, the second across the row wrap
+  const int first_row = tcjm::SPY_ROWS - build.n_eta / 2;
+  std::vector<std::vector<uint64_t>> rows(build.n_lanes(), std::vector<uint64_t>(tcjm::SPY_ROWS, 0));
+  std::vector<std::vector<tcjm::RawTower>> stored;
+  for (int e = 0; e < 2; ++e) {
+    stored.push_back(tcjm::generate_event(build, gen, rng));
+    const auto words = tcjm::pack_lanes(build, stored.back());
+    for (int lane = 0; lane < build.n_lanes(); ++lane)
+      for (int word = 0; word < build.n_eta; ++word)
+        rows[lane][(first_row + e * build.n_eta + word) % tcjm::SPY_ROWS] = words[lane][word] | (0x2000ull << 48);
+  }
+  expect_eq<int>(tcjm::spy_events(build), 8, "eight events held at N_ETA 32");
+
+  // Compare each played event with the same towers sent live
+  for (int e = 0; e < 2; ++e) {
+    const tcjm::EventIn played = tcjm::played_event(build, rows, first_row, e, 17, 5,
+                                                    tcjm::FLAG_LANE | tcjm::FLAG_CRC | tcjm::FLAG_BUNCH);
+    tcjm::EventIn live = empty_event(build);
+    live.tower = stored[e];
+    live.bunch = 17;
+    live.orbit = 5;
+    live.flags = tcjm::FLAG_BUNCH;
+    const tcjm::EventOut played_out = tcjm::run_event(build, bank, played);
+    const tcjm::EventOut live_out = tcjm::run_event(build, bank, live);
+    expect_eq<int>(played_out.flags, live_out.flags | tcjm::FLAG_PLAYBACK, "played flags");
+    bool same_objects = true;
+    for (int w = 0; w + 1 < build.frame_words(); ++w)
+      for (int k = 0; k < 4; ++k) same_objects = same_objects && played_out.frame[w][k] == live_out.frame[w][k];
+    check(same_objects, "played objects equal the live ones, event " + std::to_string(e));
+    const uint64_t flags_field = (played_out.frame.back()[2] >> 22) & 0xFFFF;
+    expect_eq<uint64_t>(flags_field & tcjm::FLAG_PLAYBACK, tcjm::FLAG_PLAYBACK, "playback flag in the last word");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -622,6 +664,7 @@ int main() {
   test_saturation_and_faults();
   test_cluster_growth();
   test_sort_and_random();
+  test_playback();
   std::printf("test_model: %d checks, %d failures: %s\n", checks, failures, failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
