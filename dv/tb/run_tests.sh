@@ -30,7 +30,7 @@ run_case() {
     grep -m 4 -E "^MISMATCH|^CHECK FAILED|aborted|assertion|%Error" "$log" | sed 's/^/     /'
     echo fail > "$log.result"
   fi
-  grep -E "^(LATENCY|DEAD TIME)" "$log" | sed 's/^/     /'
+  grep -E "^(LATENCY|DEAD TIME|PLAYBACK DEAD TIME)" "$log" | sed 's/^/     /'
 }
 export -f run_case
 

@@ -19,6 +19,7 @@ namespace {
 
 constexpr int kNoLead = -9;
 constexpr int kApbTimeout = 16;
+constexpr uint32_t kSpyBase = 0x3000;
 
 const uint32_t kThrMask[8] = {0xFFFFu, 0xFFFFu, 0xFFFFu, 0xFFFFu, 0x107u, 0xFFFFFFu, 0xFFFFu, 0xFFFFFFu};
 const uint32_t kThrReset[8] = {TCJ_JET_SEED_THR_RESET, TCJ_HT_THR_RESET,  TCJ_EG_SEED_THR_RESET,
@@ -603,7 +604,7 @@ void Bench::lane_pins_for(uint64_t at) {
         break;
       }
     }
-    if (!owner || owner->drop_word[lane] == owner_word) continue;
+    if (!owner || owner->drop_word[lane] == owner_word || lanes_silent_) continue;
     pins.valid = true;
     pins.first = owner_word == 0;
     pins.data = owner->words[lane][owner_word];
@@ -635,6 +636,7 @@ void Bench::process_edge() {
     }
     reset_seen_ = true;
     hard_reset_now(t);
+    if (spy_reset) spy_reset(t, true);
     if (t > reset_low_edge_) {
       if (outputs_pready_ || outputs_pslverr_) {
         Mismatch m;
@@ -788,6 +790,7 @@ void Bench::process_edge() {
   // Close the events whose words have all arrived
   for (Event& e : events_)
     if (!e.finalized && e.edge + build.n_eta + 1 == t) finalize_event(e);
+  if (spy_edge) spy_edge(t);
 
   visible_.push_back(visible_now());
   if (visible_.size() > 8) visible_.pop_front();
@@ -848,6 +851,7 @@ void Bench::soft_reset_now(uint64_t t) {
     frame_order_.erase(std::remove(frame_order_.begin(), frame_order_.end(), e.index), frame_order_.end());
   }
   for (auto& lane : lanes_) lane.state = LaneState::Unlocked;
+  if (spy_reset) spy_reset(t, false);
   if (copy_event_ >= 0) {
     const Event* copy = event(copy_event_);
     if (!copy || copy->dropped) copy_event_ = -1;
@@ -930,6 +934,7 @@ void Bench::check_lane_words(uint64_t t) {
         uint16_t crc = tcjm::crc16_words(e.seen_words[lane]);
         if (crc != pins.crc) {
           e.flags |= tcjm::FLAG_CRC;
+          e.crc_lanes |= 1u << lane;
           lane_crc_ |= 1u << lane;
           ++counters_[TCJ_CNT_CRC];
           if ((lane_cnt_[lane] >> 16) != 0xFFFF) lane_cnt_[lane] += 1u << 16;
@@ -976,15 +981,23 @@ void Bench::finalize_event(Event& e) {
   bool lane_flag = false;
   for (int lane = 0; lane < n_lanes; ++lane)
     for (int word = 0; word < build.n_eta; ++word) {
-      if ((e.zero[lane] >> word) & 1) {
-        lane_flag = true;
-      } else if (word < e.checked_words[lane]) {
+      if (!((e.zero[lane] >> word) & 1) && word < e.checked_words[lane]) {
         delivered[lane][word] = e.seen_words[lane][word];
       } else {
         lane_flag = true;
+        e.zeroed_lanes |= 1u << lane;
       }
     }
-  if (lane_flag) e.flags |= tcjm::FLAG_LANE;
+
+  // Let playback replace the delivered words
+  e.delivered = delivered;
+  if (playback) playback(e);
+  if (e.played) {
+    e.flags = static_cast<uint16_t>((e.flags & ~(tcjm::FLAG_LANE | tcjm::FLAG_CRC)) | tcjm::FLAG_PLAYBACK);
+    delivered = e.delivered;
+  } else if (lane_flag) {
+    e.flags |= tcjm::FLAG_LANE;
+  }
   if (options.verbose)
     for (int lane = 0; lane < n_lanes; ++lane)
       if (e.zero[lane] || e.lead[lane] != lanes_[lane].lead)
@@ -1292,11 +1305,14 @@ static Target classify(uint32_t addr, const tcjm::Build& build) {
 }
 
 bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uint32_t* rdata, bool* data_known) {
-  (void)at;
   Target target = classify(request.addr, build);
   *error = false;
   *rdata = 0;
   *data_known = false;
+  if (request.addr >= kSpyBase && spy_predict) {
+    spy_predict(request, at, error, rdata, data_known);
+    return true;
+  }
   const Visible& before = visible_.empty() ? visible_now() : visible_.back();
   bool stable = visible_.size() >= 4;
   for (size_t i = visible_.size() >= 4 ? visible_.size() - 4 : 0; i < visible_.size(); ++i)
@@ -1425,6 +1441,10 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
 }
 
 void Bench::apb_apply(const ApbRequest& request, uint64_t at) {
+  if (request.addr >= kSpyBase && spy_apply) {
+    spy_apply(request, at);
+    return;
+  }
   if (!request.write) return;
   Target target = classify(request.addr, build);
   uint32_t strobe_mask = 0;
@@ -1503,8 +1523,16 @@ void Bench::apb_complete(const ApbRequest& request, const ApbResult& result) {
   bool window = target.kind == Kind::CalRow || target.kind == Kind::JetRow;
   const char* direction = request.write ? "write" : "read";
 
-  // Check the wait states
-  if (!window && target.kind != Kind::Unmapped && result.waits != 0) {
+  // Check the wait states, two on every spy access served or refused
+  bool spy = request.addr >= kSpyBase && spy_predict;
+  if (spy && result.waits != 2) {
+    Mismatch m;
+    m.what = std::string("spy ") + direction + " wait states at " + hex32(request.addr);
+    m.expected = "2";
+    m.seen = std::to_string(result.waits);
+    fail(m);
+  }
+  if (!spy && !window && target.kind != Kind::Unmapped && result.waits != 0) {
     Mismatch m;
     m.what = std::string("register ") + direction + " wait states at " + hex32(request.addr);
     m.expected = "0";

@@ -89,6 +89,10 @@ struct Event {
   std::vector<std::array<uint64_t, 4>> frame_seen;
   uint64_t last_input_edge = 0;
   uint64_t last_frame_edge = 0;
+  std::vector<std::vector<uint64_t>> delivered;  // [lane][word] as the datapath takes it, played or live
+  uint32_t zeroed_lanes = 0;                     // lanes that delivered zeroed words
+  uint32_t crc_lanes = 0;                        // lanes whose CRC mismatched at the end of the event
+  bool played = false;
 };
 
 struct LaneModel {
@@ -224,6 +228,14 @@ class Bench {
   long events_finalized() const { return events_finalized_; }
   std::function<void(const Event&)> on_frame;
 
+  // Spy model hooks
+  std::function<void(Event&)> playback;  // may replace e.delivered and set e.played
+  std::function<void(const ApbRequest&, uint64_t, bool*, uint32_t*, bool*)> spy_predict;
+  std::function<void(const ApbRequest&, uint64_t)> spy_apply;
+  std::function<void(uint64_t)> spy_edge;
+  std::function<void(uint64_t, bool)> spy_reset;  // edge, and true for rst_n
+  void set_lanes_silent(bool on) { lanes_silent_ = on; }
+
   tcjm::Build build;
   int n_lanes = 0;
   int reg_l = 0, reg_f = 0, reg_d_min = 0;
@@ -268,6 +280,7 @@ class Bench {
   std::vector<long> latencies_;
   bool configured_ = false;
   bool spare_bits_ = true;
+  bool lanes_silent_ = false;
 
   // Timing stimulus
   bool rst_n_pin_ = false;
