@@ -2,6 +2,7 @@
 
 TB_DIR := dv/tb
 TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp
+TB_SRCS += $(TB_DIR)/tcj_tests_spy.cpp
 TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
 TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
 TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
@@ -9,6 +10,7 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
 	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
+TB_TESTS += spy_freeze_bunch spy_freeze_crc play_self_test play_live_lanes play_mid_event spy_resets
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 TB_JOBS ?= 2
@@ -49,7 +51,8 @@ $(BUILD)/top-%/Vtcj_tb: $(TB_DEPS)
 test-top: $(BUILD)/top-default/Vtcj_tb
 	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) \
 	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
-	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS))
+	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS)) \
+	  play_dead_time:1
 
 # Corner builds: a short regression and the latency on each, built in parallel
 test-corners: $(addprefix test-corner-,$(TB_CORNERS))

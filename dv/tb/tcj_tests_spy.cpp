@@ -1,0 +1,1153 @@
+// Spy and playback tests
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <stdexcept>
+#include <string>
+
+#include "tcj_bench.h"
+#include "tcj_evgen.h"
+#include "tcj_regs.h"
+#include "tcj_tests.h"
+
+namespace tcjtb {
+
+namespace {
+
+using Towers = std::vector<tcjm::RawTower>;
+
+constexpr uint32_t kSpyEnd = 0x6000;
+constexpr uint32_t kRecordBase = 0x3100;
+constexpr uint32_t kInBase = 0x4000;
+constexpr uint32_t kFrameBase = 0x5000;
+constexpr uint32_t kCondMask = 0x30FFFu;
+constexpr uint32_t kPlayCfgMask = 0xFFFF1FFFu;
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+uint32_t strobe_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; ++i)
+    if ((strb >> i) & 1) mask |= 0xFFu << (8 * i);
+  return mask;
+}
+
+// Spy model, written from the specification and fed by the bench's lane and timing model
+class SpyModel {
+ public:
+  struct Slot {
+    long event = -1;
+    bool valid = false;
+    uint64_t valid_edge = 0;
+    uint32_t word[4] = {0, 0, 0, 0};
+  };
+
+  struct Session {
+    bool active = false;
+    uint64_t start = 0;   // completion edge of START
+    bool stopping = false;
+    uint64_t stop = 0;    // completion edge of STOP
+    long played = 0;
+    long limit = 0;       // zero means until stopped
+    int first_row = 0;
+    int per_pass = 1;
+    uint64_t last_played_end = 0;
+    bool any_pending = false;
+  };
+
+  explicit SpyModel(Bench& bench) : b(bench) {
+    held_events = 256 / b.build.n_eta;
+    rows.assign(b.n_lanes, std::vector<uint64_t>(256, 0));
+    row_known.assign(b.n_lanes, std::vector<uint8_t>(256, 0));
+    frames.assign(8 * held_events, std::array<uint32_t, 8>{});
+    frame_known.assign(8 * held_events, 0);
+    slots.assign(held_events, Slot());
+    b.spy_predict = [this](const ApbRequest& r, uint64_t at, bool* error, uint32_t* rdata, bool* known) {
+      predict(r, at, error, rdata, known);
+    };
+    b.spy_apply = [this](const ApbRequest& r, uint64_t at) { apply(r, at); };
+    b.spy_edge = [this](uint64_t t) { edge(t); };
+    b.spy_reset = [this](uint64_t t, bool hard) { reset(t, hard); };
+    b.playback = [this](Event& e) { play(e); };
+  }
+
+  ~SpyModel() {
+    b.spy_predict = nullptr;
+    b.spy_apply = nullptr;
+    b.spy_edge = nullptr;
+    b.spy_reset = nullptr;
+    b.playback = nullptr;
+  }
+
+  Bench& b;
+  int held_events = 8;
+  std::vector<std::vector<uint64_t>> rows;      // [lane][row]
+  std::vector<std::vector<uint8_t>> row_known;  // bit 0 low half, bit 1 high half
+  std::vector<std::array<uint32_t, 8>> frames;
+  std::vector<uint8_t> frame_known;             // bit v per window word
+  std::vector<Slot> slots;
+  int next_slot = 0;
+  bool armed = false, frozen = false, held = false;
+  int held_slot = 0;
+  long selected = -1;
+  uint64_t freeze_edge = 0;
+  long freezes = 0, play_done = 0;
+  std::vector<long> played_events;
+  long live_after_play = -1;
+
+  // Settings
+  uint32_t lane_select = 0, cond = 0, cond_orbit = 0, flag_mask = 0, play_cfg = TCJ_PLAY_CFG_RESET;
+  Session session;
+  long scan_index = 0;
+  std::map<uint64_t, uint32_t> status_after;
+
+  uint32_t status_now() const {
+    uint32_t value = (armed ? TCJ_SPY_STATUS_ARMED : 0u) | (frozen ? TCJ_SPY_STATUS_FROZEN : 0u) |
+                     (session.active ? TCJ_SPY_STATUS_PLAYING : 0u);
+    if (held)
+      value |= TCJ_SPY_STATUS_HELD | (static_cast<uint32_t>(held_slot * b.build.n_eta) << 8) |
+               (static_cast<uint32_t>(held_slot) << 16);
+    return value;
+  }
+
+  // State held just before the edge at which an access acts
+  uint32_t status_before_act(uint64_t complete) const {
+    auto it = status_after.upper_bound(complete - 2);
+    if (it == status_after.begin()) return 0;
+    return std::prev(it)->second;
+  }
+
+  bool playing_before_act(uint64_t complete) const {
+    return (status_before_act(complete) & TCJ_SPY_STATUS_PLAYING) != 0;
+  }
+
+  void invalidate_slot(int s) {
+    slots[s] = Slot();
+    for (int lane = 0; lane < b.n_lanes; ++lane)
+      for (int j = 0; j < b.build.n_eta; ++j) row_known[lane][s * b.build.n_eta + j] = 0;
+    for (int w = 0; w < 8; ++w) frame_known[8 * s + w] = 0;
+  }
+
+  // Capture and freeze at each edge
+  void edge(uint64_t t) {
+    const int n = b.build.n_eta;
+    const uint64_t frame_end = static_cast<uint64_t>(b.build.frame_l() + b.build.frame_words());
+    if (scan_index < b.next_event_index() - 64) scan_index = b.next_event_index() - 64;
+    for (long index = std::max(0L, scan_index); index < b.next_event_index(); ++index) {
+      Event* e = b.event_mut(index);
+      if (!e || !e->started) continue;
+
+      // Take the next slot when the start is registered
+      if (e->edge + 1 == t && armed && !e->dropped) {
+        int s = next_slot;
+        next_slot = (next_slot + 1) % held_events;
+        invalidate_slot(s);
+        slots[s].event = e->index;
+      }
+
+      // Store the record once the last frame word is stored, then test the condition
+      if (e->edge + frame_end == t && armed && !e->dropped) {
+        int s = slot_of(e->index);
+        if (s < 0) continue;
+        store(s, *e, t);
+        if (matches(*e)) {
+          armed = false;
+          frozen = true;
+          selected = e->index;
+          freeze_edge = t;
+          ++freezes;
+          b.note("spy model: event %ld (bunch %d, flags 0x%03x) freezes the buffers in slot %d", e->index,
+                 e->bunch, frame_flags(*e), s);
+        }
+      }
+    }
+    while (scan_index < b.next_event_index()) {
+      const Event* e = b.event(scan_index);
+      if (e && e->edge + frame_end + 2 >= t) break;
+      ++scan_index;
+    }
+
+    // End a stopped playback once the events before the stop are played
+    if (session.active && session.stopping && t >= session.stop && !pending_played_before_stop()) {
+      end_session(std::max(session.stop, session.last_played_end));
+    }
+
+    status_after[t] = status_now();
+    while (status_after.size() > 64) status_after.erase(status_after.begin());
+    (void)n;
+  }
+
+  bool pending_played_before_stop() const {
+    for (long index = std::max(0L, b.next_event_index() - 8); index < b.next_event_index(); ++index) {
+      const Event* e = b.event(index);
+      if (!e || !e->started || e->dropped || e->finalized) continue;
+      if (e->edge >= session.start && e->edge < session.stop && (session.limit == 0 || session.played < session.limit))
+        return true;
+    }
+    return false;
+  }
+
+  void end_session(uint64_t at) {
+    session.active = false;
+    ++play_done;
+    b.note("spy model: playback ends at edge %llu after %ld events", static_cast<unsigned long long>(at),
+           session.played);
+  }
+
+  int slot_of(long index) const {
+    for (int s = 0; s < held_events; ++s)
+      if (slots[s].event == index) return s;
+    return -1;
+  }
+
+  uint16_t frame_flags(const Event& e) const { return e.data_known ? e.expected.flags : e.flags; }
+
+  bool matches(const Event& e) const {
+    bool bunch = (cond & TCJ_SPY_COND_BUNCH_EN) && e.bunch == (cond & 0xFFF) &&
+                 (!(cond & TCJ_SPY_COND_ORBIT_EN) || e.orbit == cond_orbit);
+    return bunch || (frame_flags(e) & flag_mask) != 0;
+  }
+
+  void store(int s, const Event& e, uint64_t t) {
+    const int n = b.build.n_eta;
+    Slot& slot = slots[s];
+    slot.valid = true;
+    slot.valid_edge = t;
+    slot.word[0] = (e.bunch & 0xFFFu) | (static_cast<uint32_t>(e.bank & 1) << 15) | TCJ_SPY_RECORD_VALID;
+    slot.word[1] = e.orbit;
+    slot.word[2] = e.zeroed_lanes;
+    slot.word[3] = e.crc_lanes;
+    for (int lane = 0; lane < b.n_lanes; ++lane)
+      for (int j = 0; j < n; ++j) {
+        rows[lane][s * n + j] = e.delivered[lane][j];
+        row_known[lane][s * n + j] = e.data_known ? 3 : 0;
+      }
+    for (int w = 0; w < b.build.frame_words(); ++w) {
+      for (int v = 0; v < 8; ++v) frames[8 * s + w][v] = static_cast<uint32_t>(e.expected.frame[w][v / 2] >> (32 * (v % 2)));
+      frame_known[8 * s + w] = e.data_known ? 0xFF : 0;
+    }
+    held = true;
+    held_slot = s;
+  }
+
+  // Playback decision when the event's last word is taken
+  void play(Event& e) {
+    if (!session.active || e.edge < session.start) return;
+    if (session.stopping && e.edge >= session.stop) return;
+    if (session.limit > 0 && session.played >= session.limit) return;
+    const int n = b.build.n_eta;
+    int in_pass = static_cast<int>(session.played % session.per_pass);
+    bool known = true;
+    for (int lane = 0; lane < b.n_lanes; ++lane)
+      for (int j = 0; j < n; ++j) {
+        int row = (session.first_row + in_pass * n + j) % 256;
+        e.delivered[lane][j] = rows[lane][row];
+        known = known && row_known[lane][row] == 3;
+      }
+    e.played = true;
+    if (!known) e.data_known = false;
+    ++session.played;
+    played_events.push_back(e.index);
+    uint64_t end = e.edge + n + 1;
+    session.last_played_end = end;
+    if (session.limit > 0 && session.played == session.limit) end_session(end);
+  }
+
+  void reset(uint64_t t, bool hard) {
+    if (hard) {
+      armed = frozen = held = false;
+      next_slot = 0;
+      for (auto& slot : slots) slot = Slot();
+      lane_select = cond = cond_orbit = flag_mask = 0;
+      play_cfg = TCJ_PLAY_CFG_RESET;
+      session.active = false;
+      status_after[t] = status_now();
+      return;
+    }
+    if (session.active) end_session(t);
+  }
+
+  // APB prediction at the completion edge
+  void predict(const ApbRequest& r, uint64_t at, bool* error, uint32_t* rdata, bool* known) {
+    *error = false;
+    *rdata = 0;
+    *known = false;
+    const uint32_t before = status_before_act(at);
+    const bool was_armed = before & TCJ_SPY_STATUS_ARMED;
+    const bool was_playing = before & TCJ_SPY_STATUS_PLAYING;
+    const uint32_t addr = r.addr;
+    const uint32_t value = r.wdata & strobe_mask(r.strb);
+    if ((addr & 3) || addr >= kSpyEnd) {
+      *error = true;
+      return;
+    }
+
+    // Buffers and records
+    if (addr >= kFrameBase) {
+      uint32_t row = (addr - kFrameBase) / 0x20, word = ((addr - kFrameBase) % 0x20) / 4;
+      (void)word;
+      if (row >= 8u * held_events || row % 8 >= static_cast<uint32_t>(b.build.frame_words()) || was_armed ||
+          (r.write && r.strb != 0xF))
+        *error = true;
+      return;
+    }
+    if (addr >= kInBase) {
+      uint32_t row = (addr - kInBase) / 8;
+      if (row >= 256 || was_armed || was_playing || (r.write && r.strb != 0xF)) *error = true;
+      return;
+    }
+    if (addr >= kRecordBase) {
+      uint32_t s = (addr - kRecordBase) / 0x10, w = ((addr - kRecordBase) % 0x10) / 4;
+      (void)w;
+      if (s >= static_cast<uint32_t>(held_events) || r.write || was_armed) *error = true;
+      return;
+    }
+
+    // Registers
+    switch (addr) {
+      case TCJ_SPY_CTRL:
+        if (r.write) {
+          bool arm = value & TCJ_SPY_CTRL_ARM, freeze = value & TCJ_SPY_CTRL_FREEZE;
+          if ((arm && freeze) || (arm && (was_armed || was_playing)) || (freeze && !was_armed)) *error = true;
+        }
+        *known = true;
+        break;
+      case TCJ_SPY_STATUS:
+        if (r.write) *error = true;
+        *rdata = before;
+        *known = true;
+        break;
+      case TCJ_SPY_LANE:
+        if (r.write && r.wdata >= static_cast<uint32_t>(b.n_lanes)) *error = true;
+        *rdata = lane_select;
+        *known = true;
+        break;
+      case TCJ_SPY_COND:
+        *rdata = cond;
+        *known = true;
+        break;
+      case TCJ_SPY_COND_ORBIT:
+        *rdata = cond_orbit;
+        *known = true;
+        break;
+      case TCJ_SPY_FLAG_MASK:
+        *rdata = flag_mask;
+        *known = true;
+        break;
+      case TCJ_PLAY_CTRL:
+        if (r.write) {
+          bool start = value & TCJ_PLAY_CTRL_START, stop = value & TCJ_PLAY_CTRL_STOP;
+          if ((start && stop) || (start && (was_armed || was_playing))) *error = true;
+        }
+        *known = true;
+        break;
+      case TCJ_PLAY_CFG: {
+        if (r.write) {
+          uint32_t merged = ((play_cfg & ~strobe_mask(r.strb)) | value) & kPlayCfgMask;
+          uint32_t events = (merged >> 8) & 0x1F;
+          if (was_playing || events == 0 || events > static_cast<uint32_t>(held_events)) *error = true;
+        }
+        *rdata = play_cfg;
+        *known = true;
+        break;
+      }
+      default:
+        *error = true;
+        break;
+    }
+  }
+
+  void apply(const ApbRequest& r, uint64_t at) {
+    if (!r.write) return;
+    const uint32_t addr = r.addr;
+    const uint32_t mask = strobe_mask(r.strb);
+    const uint32_t value = r.wdata & mask;
+    auto merge = [&](uint32_t old, uint32_t field) { return (old & ~(mask & field)) | (value & field); };
+
+    if (addr >= kFrameBase) {
+      uint32_t row = (addr - kFrameBase) / 0x20, word = ((addr - kFrameBase) % 0x20) / 4;
+      frames[row][word] = r.wdata;
+      frame_known[row] |= 1u << word;
+      return;
+    }
+    if (addr >= kInBase) {
+      uint32_t row = (addr - kInBase) / 8, word = ((addr - kInBase) % 8) / 4;
+      uint64_t& stored = rows[lane_select][row];
+      if (word == 0)
+        stored = (stored & 0xFFFFFFFF00000000ull) | r.wdata;
+      else
+        stored = (stored & 0xFFFFFFFFull) | (static_cast<uint64_t>(r.wdata) << 32);
+      row_known[lane_select][row] |= 1u << word;
+      return;
+    }
+
+    switch (addr) {
+      case TCJ_SPY_CTRL:
+        if (value & TCJ_SPY_CTRL_ARM) {
+          armed = true;
+          frozen = false;
+          held = false;
+          next_slot = 0;
+          selected = -1;
+          for (int s = 0; s < held_events; ++s) invalidate_slot(s);
+        }
+        if ((value & TCJ_SPY_CTRL_FREEZE) && armed) {
+          armed = false;
+          frozen = true;
+          freeze_edge = at - 1;
+          selected = held ? slots[held_slot].event : -1;
+          ++freezes;
+        }
+        break;
+      case TCJ_SPY_LANE:
+        lane_select = r.wdata & static_cast<uint32_t>(b.n_lanes - 1);
+        break;
+      case TCJ_SPY_COND:
+        cond = merge(cond, kCondMask);
+        break;
+      case TCJ_SPY_COND_ORBIT:
+        cond_orbit = merge(cond_orbit, 0xFFFFFFFFu);
+        break;
+      case TCJ_SPY_FLAG_MASK:
+        flag_mask = merge(flag_mask, 0xFFFFu);
+        break;
+      case TCJ_PLAY_CFG:
+        play_cfg = merge(play_cfg, kPlayCfgMask);
+        break;
+      case TCJ_PLAY_CTRL:
+        if (value & TCJ_PLAY_CTRL_START) {
+          session = Session();
+          session.active = true;
+          session.start = at;
+          session.first_row = play_cfg & 0xFF;
+          session.per_pass = (play_cfg >> 8) & 0x1F;
+          session.limit = static_cast<long>(session.per_pass) * static_cast<long>(play_cfg >> 16);
+          played_events.clear();
+          b.note("spy model: playback from row %d, %d events a pass, %ld events%s", session.first_row,
+                 session.per_pass, session.limit, session.limit ? "" : " (until stopped)");
+        }
+        if ((value & TCJ_PLAY_CTRL_STOP) && session.active && !session.stopping) {
+          session.stopping = true;
+          session.stop = at;
+        }
+        break;
+      default:
+        break;
+    }
+  }
+};
+
+// Register helpers
+
+void expect_masked(Bench& b, uint32_t addr, uint32_t expected, uint32_t mask, const std::string& what) {
+  ApbResult result = b.apb_read(addr, false);
+  if (result.error || (result.rdata & mask) != (expected & mask)) {
+    Mismatch m;
+    m.what = what + " at " + hex32(addr);
+    m.expected = hex32(expected & mask);
+    m.seen = result.error ? std::string("PSLVERR") : hex32(result.rdata & mask);
+    b.fail(m);
+  }
+}
+
+void spy_write(Bench& b, uint32_t addr, uint32_t value) {
+  ApbResult result = b.apb_write(addr, value);
+  (void)result;
+}
+
+void arm(Bench& b) { spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM); }
+
+void configure_playback(Bench& b, int first_row, int events, int passes) {
+  spy_write(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(first_row, events, passes));
+}
+
+// Read every lane row and the frames of every held event and compare them with the model
+void read_back(Bench& b, SpyModel& spy, const char* label) {
+  const int n = b.build.n_eta;
+  long rows_checked = 0, frames_checked = 0, valid_slots = 0, mismatches = 0;
+  auto report = [&](long event, int word, int lane, const std::string& what, uint32_t expected, uint32_t seen) {
+    ++mismatches;
+    Mismatch m;
+    m.event = event;
+    m.word = word;
+    m.lane = lane;
+    m.what = std::string(label) + " " + what;
+    m.expected = hex32(expected);
+    m.seen = hex32(seen);
+    b.fail(m);
+  };
+
+  // Records
+  std::vector<uint32_t> tags(spy.held_events, 0);
+  for (int s = 0; s < spy.held_events; ++s) {
+    const SpyModel::Slot& slot = spy.slots[s];
+    ApbResult word0 = b.apb_read(TCJ_SPY_RECORD(s, 0), false);
+    bool valid = (word0.rdata & TCJ_SPY_RECORD_VALID) != 0;
+    if (word0.error || valid != slot.valid)
+      report(slot.event, 0, -1, "record " + std::to_string(s) + " VALID", slot.valid, word0.error ? 0xDEADu : valid);
+    if (!slot.valid) continue;
+    ++valid_slots;
+    tags[s] = TCJ_SPY_RECORD_TAG(word0.rdata);
+    const uint32_t fields = 0xFFFu | (1u << 15) | TCJ_SPY_RECORD_VALID;
+    if ((word0.rdata & fields) != slot.word[0])
+      report(slot.event, 0, -1, "record " + std::to_string(s) + " bunch, bank, VALID", slot.word[0],
+             word0.rdata & fields);
+    for (int w = 1; w < 4; ++w) {
+      ApbResult result = b.apb_read(TCJ_SPY_RECORD(s, w), false);
+      if (result.error || result.rdata != slot.word[w])
+        report(slot.event, w, -1, "record " + std::to_string(s) + " word", slot.word[w],
+               result.error ? 0xDEADu : result.rdata);
+    }
+  }
+
+  // Check the tags of consecutive held events
+  for (int s = 0; s < spy.held_events; ++s) {
+    int next = (s + 1) % spy.held_events;
+    if (!spy.slots[s].valid || !spy.slots[next].valid) continue;
+    if (spy.slots[next].event != spy.slots[s].event + 1) continue;
+    if (tags[next] != ((tags[s] + 1) & 7))
+      report(spy.slots[next].event, 0, -1, "record tag after slot " + std::to_string(s), (tags[s] + 1) & 7,
+             tags[next]);
+  }
+
+  // Every lane row
+  for (int lane = 0; lane < b.n_lanes; ++lane) {
+    spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+    for (int row = 0; row < 256; ++row) {
+      int s = row / n;
+      bool compare = s < spy.held_events && spy.slots[s].valid && spy.row_known[lane][row] == 3;
+      for (int w = 0; w < 2; ++w) {
+        ApbResult result = b.apb_read(TCJ_SPY_IN(row, w), false);
+        if (result.error) {
+          report(-1, row, lane, "input row read refused", 0, 0xDEADu);
+          continue;
+        }
+        if (!compare) continue;
+        uint32_t expected = static_cast<uint32_t>(spy.rows[lane][row] >> (32 * w));
+        if (result.rdata != expected)
+          report(spy.slots[s].event, row % n, lane, "input row " + std::to_string(row) + " half " + std::to_string(w),
+                 expected, result.rdata);
+      }
+      if (compare) ++rows_checked;
+    }
+  }
+
+  // Frames of the held events
+  for (int s = 0; s < spy.held_events; ++s) {
+    if (!spy.slots[s].valid) continue;
+    for (int w = 0; w < b.build.frame_words(); ++w) {
+      int row = 8 * s + w;
+      for (int v = 0; v < 8; ++v) {
+        ApbResult result = b.apb_read(TCJ_SPY_FRAME(row, v), false);
+        if (!result.error && !((spy.frame_known[row] >> v) & 1)) continue;
+        if (result.error || result.rdata != spy.frames[row][v])
+          report(spy.slots[s].event, w, v / 2, "frame row " + std::to_string(row) + " word " + std::to_string(v),
+                 spy.frames[row][v], result.error ? 0xDEADu : result.rdata);
+      }
+      ++frames_checked;
+    }
+  }
+  b.note("%s: %ld valid records, %ld lane rows and %ld frame words compared, %ld mismatches", label, valid_slots,
+         rows_checked, frames_checked, mismatches);
+  b.check(valid_slots > 0 && rows_checked == valid_slots * n * b.n_lanes, std::string(label) + ": held rows compared");
+}
+
+// Check the status after a freeze against the model and the held count of the specification
+void check_frozen(Bench& b, SpyModel& spy, long selected, int expected_held) {
+  b.check(spy.frozen && spy.selected == selected,
+          "model froze on event " + std::to_string(selected) + ", froze on " + std::to_string(spy.selected));
+  int held = 0;
+  for (auto& slot : spy.slots) held += slot.valid;
+  if (expected_held >= 0)
+    b.check(held == expected_held, "held events " + std::to_string(held) + ", specification table gives " +
+                                       std::to_string(expected_held));
+  int s = spy.slot_of(selected);
+  uint32_t status = TCJ_SPY_STATUS_FROZEN | TCJ_SPY_STATUS_HELD | (static_cast<uint32_t>(s * b.build.n_eta) << 8) |
+                    (static_cast<uint32_t>(s) << 16);
+  expect_masked(b, TCJ_SPY_STATUS, status, 0xFFFFFFFFu, "SPY_STATUS after the freeze");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN, TCJ_IRQ_SPY_FROZEN, "IRQ_STATUS.SPY_FROZEN");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
+}
+
+// Held events after a condition freeze with events back to back
+int held_after_condition(const Bench& b) {
+  int events = 256 / b.build.n_eta;
+  int after = (b.build.frame_l() + b.build.frame_words() - 1) / b.build.n_eta;
+  return events - 1 - after;
+}
+
+void wait_markers_spy(Bench& b) { b.run_until_edge(b.next_marker_edge(b.edge()) + 1); }
+
+// Frames seen, by event, for checks after the events have left the bench
+struct FrameLog {
+  struct Entry {
+    uint64_t edge = 0;
+    bool played = false;
+    uint16_t flags = 0;
+  };
+  std::map<long, Entry> entries;
+  long off_slot = 0;
+
+  void install(Bench& b) {
+    b.on_frame = [this, &b](const Event& e) {
+      if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
+      entries[e.index] = Entry{e.edge, e.played, e.flags};
+    };
+  }
+
+  std::vector<long> played_between(uint64_t from, uint64_t to) const {
+    std::vector<long> list;
+    for (auto& item : entries)
+      if (item.second.played && item.second.edge >= from && item.second.edge < to) list.push_back(item.first);
+    return list;
+  }
+
+  std::vector<long> started_between(uint64_t from, uint64_t to) const {
+    std::vector<long> list;
+    for (auto& item : entries)
+      if (item.second.edge >= from && item.second.edge < to) list.push_back(item.first);
+    return list;
+  }
+};
+
+void run_until_frozen(Bench& b, SpyModel& spy, long max_events) {
+  long guard = 0;
+  while (!spy.frozen && guard < max_events) {
+    b.run_events(1);
+    ++guard;
+  }
+  b.check(spy.frozen, "the freeze condition was met");
+  b.run(8);
+}
+
+void standard_spy_start(Bench& b, int orbit_length, bool random_leads) {
+  b.read_build();
+  b.start_traffic(orbit_length, static_cast<int>(b.rng() % (b.build.n_eta / 2)), random_leads);
+  b.note("loading random banks");
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN | TCJ_IRQ_PLAY_DONE);
+}
+
+void random_traffic(Bench& b) {
+  b.gen.pileup_mean_gev = 0.3 + (b.rng() % 10) * 0.1;
+  b.gen.n_jets = 1 + static_cast<int>(b.rng() % 5);
+  b.gen.n_eg = static_cast<int>(b.rng() % 4);
+  b.gen.n_tau = static_cast<int>(b.rng() % 3);
+  b.gen.jet_et_min = 10;
+  b.gen.jet_et_max = 60 + static_cast<double>(b.rng() % 200);
+  b.gen.saturate_all = false;
+}
+
+// Load events into the input spy through SPY_IN, lane by lane
+std::vector<std::vector<uint64_t>> load_rows(Bench& b, SpyModel& spy, int first_row,
+                                             const std::vector<Towers>& events) {
+  const int n = b.build.n_eta;
+  std::vector<std::vector<uint64_t>> rows(b.n_lanes, std::vector<uint64_t>(256, 0));
+  std::vector<std::vector<std::vector<uint64_t>>> packed;
+  for (auto& towers : events) packed.push_back(tcjm::pack_lanes(b.build, towers));
+  for (int lane = 0; lane < b.n_lanes; ++lane) {
+    spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+    for (size_t e = 0; e < events.size(); ++e)
+      for (int j = 0; j < n; ++j) {
+        // Keep random spare bits in the stored words, the datapath ignores them
+        uint64_t word = packed[e][lane][j];
+        for (int s = 0; s < 4; ++s) word |= (b.rng() & 7ull) << (16 * s + 13);
+        int row = (first_row + static_cast<int>(e) * n + j) % 256;
+        rows[lane][row] = word;
+        spy_write(b, TCJ_SPY_IN(row, 0), static_cast<uint32_t>(word));
+        spy_write(b, TCJ_SPY_IN(row, 1), static_cast<uint32_t>(word >> 32));
+      }
+  }
+  b.note("loaded %zu events into the input spy from row %d", events.size(), first_row);
+  (void)spy;
+  return rows;
+}
+
+// Freeze on a bunch under random traffic
+
+void test_spy_freeze_bunch(Bench& b) {
+  // An orbit of whole rotations repeats the bunch of every event slot
+  b.read_build();
+  const int period = b.build.n_eta / 2;
+  int orbit_length = period * (10 + static_cast<int>(b.rng() % 6));
+  b.start_traffic(orbit_length, static_cast<int>(b.rng() % period), true);
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+  SpyModel spy(b);
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_traffic(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+  b.run_events(4);
+
+  // Bunch only, then bunch and orbit two orbits ahead
+  for (int round = 0; round < 2; ++round) {
+    const Event* last = b.event(b.next_event_index() - 2);
+    uint32_t bunch = last ? last->bunch : 0;
+    uint32_t orbit = last ? last->orbit : 0;
+    uint32_t cond = TCJ_SPY_COND_BUNCH(bunch) | TCJ_SPY_COND_BUNCH_EN;
+    if (round == 1) {
+      cond |= TCJ_SPY_COND_ORBIT_EN;
+      spy_write(b, TCJ_SPY_COND_ORBIT, orbit + 2);
+    }
+    spy_write(b, TCJ_SPY_COND, cond);
+    spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+    expect_masked(b, TCJ_SPY_COND, cond, 0xFFFFFFFFu, "SPY_COND");
+    b.note("round %d: freeze on bunch %u of orbit %u%s", round, bunch, round ? orbit + 2 : orbit + 1,
+           round ? " with the orbit condition" : "");
+    arm(b);
+    expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED, 0xFFFFFFFFu, "SPY_STATUS after ARM");
+    b.expect_error(false, TCJ_SPY_IN(0, 0));
+    b.expect_error(false, TCJ_SPY_RECORD(0, 0));
+    b.expect_error(false, TCJ_SPY_FRAME(0, 0));
+    b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+    b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    run_until_frozen(b, spy, 4L * orbit_length);
+    const Event* e = b.event(spy.selected);
+    b.check(e && e->bunch == bunch && e->orbit == orbit + 1 + static_cast<uint32_t>(round),
+            "selected event is the first in the bunch and orbit");
+    check_frozen(b, spy, spy.selected, held_after_condition(b));
+    b.drain();
+    read_back(b, spy, round ? "bunch and orbit freeze" : "bunch freeze");
+    b.run_events(3);
+  }
+  b.drain();
+}
+
+// Freeze on the lane flag after a CRC error, then on the CRC flag
+
+void test_spy_freeze_crc(Bench& b) {
+  standard_spy_start(b, 400, true);
+  SpyModel spy(b);
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_traffic(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+  b.run_events(4);
+  const int lane = static_cast<int>(b.rng() % b.n_lanes);
+
+  for (int round = 0; round < 2; ++round) {
+    uint32_t mask = round == 0 ? TCJ_FLAG_LANE : TCJ_FLAG_CRC;
+    spy_write(b, TCJ_SPY_FLAG_MASK, mask);
+    spy_write(b, TCJ_SPY_COND, 0);
+    wait_markers_spy(b);
+    b.run_events(2);
+    arm(b);
+    long k = b.quiet_event(b.next_event_index() + 5, 3);
+    b.check(k >= 0, "an event clear of orbit markers exists");
+    if (k < 0) return;
+    b.note("lane %d sends a bad CRC with event %ld, freeze on flags 0x%x", lane, k, mask);
+    b.corrupt_crc(k, lane);
+    run_until_frozen(b, spy, 40);
+
+    // The CRC event keeps its towers, the next one has the lane masked
+    long selected = round == 0 ? k + 1 : k;
+    check_frozen(b, spy, selected, held_after_condition(b));
+    int crc_slot = spy.slot_of(k);
+    b.check(crc_slot >= 0 && spy.slots[crc_slot].valid && spy.slots[crc_slot].word[3] == (1u << lane) &&
+                spy.slots[crc_slot].word[2] == 0,
+            "the CRC event is held with its error bit and no masked lane");
+    if (round == 0) {
+      int s = spy.slot_of(k + 1);
+      bool zero = s >= 0 && spy.slots[s].valid && spy.slots[s].word[2] == (1u << lane);
+      for (int j = 0; zero && j < b.build.n_eta; ++j) zero = spy.rows[lane][s * b.build.n_eta + j] == 0;
+      b.check(zero, "the next event is held with the lane masked and its rows zero");
+    }
+    b.drain();
+    read_back(b, spy, round == 0 ? "lane flag freeze" : "CRC flag freeze");
+    b.expect_read(TCJ_LANE_CRC, 1u << lane);
+    b.apb_write(TCJ_LANE_CRC, 0xFFFFFFFFu);
+    b.apb_write(TCJ_LANE_FAIL, 0xFFFFFFFFu);
+  }
+  wait_markers_spy(b);
+  b.run_events(3);
+  b.drain();
+}
+
+// Board self-test with every lane unlocked
+
+void test_play_self_test(Bench& b) {
+  b.read_build();
+  b.set_lanes_silent(true);
+  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, false);
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+  SpyModel spy(b);
+  b.run_events(3);
+  b.expect_read(TCJ_LANE_LOCKED, 0);
+
+  // Load eight events: generated ones, a saturated one and an empty one
+  const int count = std::min(8, spy.held_events);
+  std::vector<Towers> events;
+  for (int e = 0; e < count; ++e) {
+    random_traffic(b);
+    b.gen.saturate_all = e == 5;
+    events.push_back(e == 6 ? Towers(b.build.n_towers()) : tcjm::generate_event(b.build, b.gen, b.rng));
+  }
+  b.gen.saturate_all = false;
+  int first_row = static_cast<int>(b.rng() % 256);
+  load_rows(b, spy, first_row, events);
+
+  // Play them once
+  FrameLog log;
+  log.install(b);
+  configure_playback(b, first_row, count, 1);
+  expect_masked(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(first_row, count, 1), 0xFFFFFFFFu, "PLAY_CFG");
+  ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(count + 3);
+  b.drain();
+  auto started = log.started_between(start.edge, b.edge());
+  started.resize(std::min<size_t>(started.size(), count));
+  b.check(spy.played_events == started && started.size() == static_cast<size_t>(count),
+          "every loaded event played, from the first event after START");
+  for (auto& item : log.entries)
+    if (item.second.played)
+      b.check(!(item.second.flags & (tcjm::FLAG_LANE | tcjm::FLAG_CRC)), "played frame has no lane flag");
+  expect_masked(b, TCJ_SPY_STATUS, 0, TCJ_SPY_STATUS_PLAYING, "SPY_STATUS.PLAYING after the count");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "IRQ_STATUS.PLAY_DONE");
+  b.expect_read(TCJ_LANE_LOCKED, 0);
+
+  // Play again in two passes of three, from the second stored event
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, 2);
+  spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(9);
+  b.drain();
+  b.check(spy.played_events.size() == 6 && spy.play_done == 2, "two passes of three played");
+  b.set_lanes_silent(false);
+}
+
+// Playback with live lanes, one late and one early
+
+void test_play_live_lanes(Bench& b) {
+  b.read_build();
+  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, false);
+  const int late = 1 % b.n_lanes, early = (b.n_lanes - 2) % b.n_lanes;
+  b.set_lead_from(b.next_event_index() + 1, late, 1);
+  b.set_lead_from(b.next_event_index() + 1, early, -1);
+  b.load_both_banks(b.random_image(b.rng, true));
+  wait_markers_spy(b);
+  b.run_events(2);
+  b.clear_status();
+  SpyModel spy(b);
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_traffic(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+  b.run_events(2);
+  b.check(b.lane_state(late) == LaneState::Locked && b.lane_lead(late) == 1 &&
+              b.lane_state(early) == LaneState::Locked && b.lane_lead(early) == -1,
+          "one lane locked late and one early");
+
+  // Capture events and freeze by hand
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  spy_write(b, TCJ_SPY_COND, 0);
+  arm(b);
+  b.run_events(6);
+  spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+  b.run(4);
+  b.check(spy.frozen && spy.held, "manual freeze holds events");
+  b.drain();
+  read_back(b, spy, "manual freeze");
+  int held_count = 0;
+  for (auto& slot : spy.slots) held_count += slot.valid;
+  int events = std::min(held_count, 4);
+  int first = (spy.held_slot - events + 1 + spy.held_events) % spy.held_events;
+
+  // Play the last held events twice
+  FrameLog log;
+  log.install(b);
+  configure_playback(b, first * b.build.n_eta, events, 2);
+  uint32_t lane_fail_before = b.counter(TCJ_CNT_LANE_FAIL);
+  ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(2 * events + 4);
+  b.drain();
+
+  // Played events are exactly the first 2P events from the START edge
+  auto started = log.started_between(start.edge, b.edge());
+  b.check(started.size() > static_cast<size_t>(2 * events), "frames seen after the playback");
+  std::vector<long> expected(started.begin(), started.begin() + std::min<size_t>(started.size(), 2 * events));
+  b.check(spy.played_events == expected && log.played_between(0, b.edge()) == expected,
+          "played events are the first " + std::to_string(2 * events) + " events from the START edge");
+  b.check(log.off_slot == 0, "every frame on its slot");
+  for (long index : expected)
+    b.check(!(log.entries[index].flags & (tcjm::FLAG_LANE | tcjm::FLAG_CRC)), "played frame has no lane flag");
+  if (!expected.empty() && started.size() > expected.size()) {
+    long next = started[expected.size()];
+    b.check(next == expected.back() + 1 && !log.entries[next].played && !(log.entries[next].flags & tcjm::FLAG_LANE),
+            "live data resumes on the next event with every lane delivering");
+  }
+  b.check(b.counter(TCJ_CNT_LANE_FAIL) == lane_fail_before && b.lane_state(late) == LaneState::Locked &&
+              b.lane_state(early) == LaneState::Locked,
+          "no lane failed through playback");
+  b.expect_read(TCJ_LANE_FAIL, 0);
+  b.expect_read(TCJ_LANE_LOCKED, b.n_lanes >= 32 ? 0xFFFFFFFFu : ((1u << b.n_lanes) - 1));
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_LANE, "PLAY_DONE and no LANE");
+  b.run_events(3);
+  b.drain();
+}
+
+// Playback started and stopped in the middle of events
+
+void test_play_mid_event(Bench& b) {
+  standard_spy_start(b, 400, false);
+  SpyModel spy(b);
+  const int n = b.build.n_eta;
+  std::vector<Towers> events;
+  for (int e = 0; e < 3; ++e) {
+    random_traffic(b);
+    events.push_back(tcjm::generate_event(b.build, b.gen, b.rng));
+  }
+  load_rows(b, spy, 0, events);
+  configure_playback(b, 0, 3, 0);
+  FrameLog log;
+  log.install(b);
+
+  // Start a few cycles into an event and stop in the middle of a later one
+  for (int round = 0; round < 3; ++round) {
+    long k = b.next_event_index() + 1;
+    uint64_t start_edge = b.predict_event_edge(k) + 2 + b.rng() % (n - 6);
+    ApbRequest request;
+    request.write = true;
+    request.addr = TCJ_PLAY_CTRL;
+    request.wdata = TCJ_PLAY_CTRL_START;
+    ApbResult start = b.apb_at(request, start_edge);
+    b.note("START completes %llu edges into event %ld",
+           static_cast<unsigned long long>(start.edge - b.predict_event_edge(k)), k);
+    expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_PLAYING, TCJ_SPY_STATUS_PLAYING, "PLAYING after START");
+    b.expect_error(true, TCJ_SPY_IN(0, 0), 0);
+    b.expect_error(true, TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(0, 1, 1));
+    b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+    b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+
+    long stop_event = k + 2 + round;
+    uint64_t stop_edge = b.predict_event_edge(stop_event) + 1 + b.rng() % (n - 4);
+    request.wdata = TCJ_PLAY_CTRL_STOP;
+    ApbResult stop = b.apb_at(request, stop_edge);
+    b.note("STOP completes %llu edges into event %ld",
+           static_cast<unsigned long long>(stop.edge - b.predict_event_edge(stop_event)), stop_event);
+    b.run_events(3);
+    b.drain();
+
+    // Played events are those starting from START up to STOP, whole
+    auto expected = log.started_between(start.edge, stop.edge);
+    b.check(spy.played_events == expected && log.played_between(start.edge, b.edge()) == expected &&
+                !expected.empty() && expected.front() == k + 1 && expected.back() == stop_event,
+            "round " + std::to_string(round) + ": events from the START edge to the STOP edge played");
+    b.check(log.entries.count(stop_event + 1) && !log.entries[stop_event + 1].played, "the event after STOP is live");
+    expect_masked(b, TCJ_SPY_STATUS, 0, TCJ_SPY_STATUS_PLAYING, "PLAYING clear after STOP");
+    expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "PLAY_DONE after STOP");
+    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+    b.check(spy.play_done == round + 1, "one PLAY_DONE per playback");
+  }
+
+  // A STOP while nothing plays is served and does nothing
+  spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+  b.run_events(2);
+  b.drain();
+  b.check(spy.play_done == 3, "a STOP while idle ends nothing");
+}
+
+// Resets in mid-playback and mid-capture
+
+void test_spy_resets(Bench& b) {
+  standard_spy_start(b, 400, false);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
+  SpyModel spy(b);
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_traffic(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+  FrameLog log;
+  log.install(b);
+  const int n = b.build.n_eta;
+
+  // Pick an edge in the middle of an event, away from its registration edge
+  auto mid_event = [&](long index) { return b.predict_event_edge(index) + 4 + b.rng() % (n - 8); };
+  ApbRequest soft;
+  soft.write = true;
+  soft.addr = TCJ_CTRL;
+  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  ApbRequest status;
+  status.addr = TCJ_SPY_STATUS;
+
+  // Soft reset in mid-capture: capture goes on, dropped events stay invalid
+  b.note("soft reset in mid-capture");
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  spy_write(b, TCJ_SPY_COND, 0);
+  arm(b);
+  b.run_events(3);
+  ApbResult reset = b.apb_at(soft, mid_event(b.next_event_index() + 1));
+  ApbResult first = b.apb_at(status, reset.edge + 2);
+  b.check(!first.error && first.edge == reset.edge + 4 && (first.rdata & TCJ_SPY_STATUS_ARMED),
+          "spy access set up in the first cycle after the soft reset, still armed");
+  wait_markers_spy(b);
+  b.run_events(3);
+  spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+  b.run(4);
+  b.drain();
+  read_back(b, spy, "capture across a soft reset");
+
+  // Soft reset in mid-playback
+  b.note("soft reset in mid-playback");
+  std::vector<Towers> events;
+  for (int e = 0; e < 2; ++e) {
+    random_traffic(b);
+    events.push_back(tcjm::generate_event(b.build, b.gen, b.rng));
+  }
+  load_rows(b, spy, 0, events);
+  configure_playback(b, 0, 2, 0);
+  spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(3);
+  reset = b.apb_at(soft, mid_event(b.next_event_index() + 1));
+  first = b.apb_at(status, reset.edge + 2);
+  b.check(!first.error && first.edge == reset.edge + 4 && !(first.rdata & TCJ_SPY_STATUS_PLAYING),
+          "spy access set up in the first cycle after the soft reset, PLAYING clear");
+  b.check(spy.play_done == 1 && !spy.session.active, "model ended playback at the soft reset");
+  wait_markers_spy(b);
+  b.run_events(4);
+  b.drain();
+  b.check(log.played_between(reset.edge, b.edge()).empty(), "events after the soft reset are live");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "PLAY_DONE after the soft reset");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+
+  // rst_n in mid-playback, then in mid-capture
+  for (int round = 0; round < 2; ++round) {
+    b.note("rst_n in mid-%s", round ? "capture" : "playback");
+    if (round == 0) {
+      configure_playback(b, 0, 2, 0);
+      spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    } else {
+      spy_write(b, TCJ_SPY_FLAG_MASK, TCJ_FLAG_CAL_PARITY);
+      arm(b);
+    }
+    b.run_events(3);
+    b.run_until_edge(mid_event(b.next_event_index() + 1));
+    long done_before = spy.play_done;
+    b.hold_apb_during_reset(true);
+    b.set_rst_n(false);
+    b.run(4 + static_cast<int>(b.rng() % 4));
+    b.hold_apb_during_reset(false);
+    b.set_rst_n(true);
+    uint64_t release = b.queued_edge();
+    first = b.apb_at(status, release + 1);
+    b.check(!first.error && first.edge == release + 3 && first.rdata == 0,
+            "SPY_STATUS zero in an access set up at the first edge after rst_n");
+    b.check(spy.play_done == done_before, "no PLAY_DONE from rst_n");
+    expect_masked(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_RESET, 0xFFFFFFFFu, "PLAY_CFG reset value");
+    expect_masked(b, TCJ_SPY_FLAG_MASK, 0, 0xFFFFFFFFu, "SPY_FLAG_MASK reset value");
+    for (int s = 0; s < spy.held_events; ++s)
+      expect_masked(b, TCJ_SPY_RECORD(s, 0), 0, TCJ_SPY_RECORD_VALID, "records invalid after rst_n");
+    expect_masked(b, TCJ_IRQ_STATUS, 0, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN, "no spy status after rst_n");
+
+    // Restore the orbit and the banks
+    b.apb_write(TCJ_ORBIT_LENGTH, length);
+    b.run(2);
+    b.schedule_resync(b.queued_edge() + 1);
+    b.run(4);
+    b.load_both_banks(b.random_image(b.rng, true));
+    b.clear_status();
+    wait_markers_spy(b);
+
+    // Rows survive rst_n, so the loaded events play again
+    if (round == 0) {
+      size_t before = spy.played_events.size();
+      configure_playback(b, 0, 2, 1);
+      spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+      b.run_events(5);
+      b.drain();
+      b.check(spy.played_events.size() == 2 && before > 0, "loaded rows play after rst_n");
+    }
+  }
+  b.run_events(3);
+  b.drain();
+}
+
+// Zero dead time with played saturated events
+
+void test_play_dead_time(Bench& b) {
+  standard_spy_start(b, std::max(72, 2 * 32 + 40), false);
+  SpyModel spy(b);
+  long total = b.options.events > 0 ? b.options.events : 10000;
+
+  // Keep the lanes live with other events, so a frame of lane data cannot pass
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_traffic(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+  const int count = spy.held_events;
+  std::vector<Towers> events(count, Towers(b.build.n_towers()));
+  for (auto& towers : events)
+    for (auto& tower : towers) tower.et = 511;
+  load_rows(b, spy, 0, events);
+
+  long frames = 0, off_slot = 0, live = 0, objects_expected = 0, objects_seen = 0;
+  b.on_frame = [&](const Event& e) {
+    if (!e.played) {
+      ++live;
+      return;
+    }
+    ++frames;
+    if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
+    if (!e.data_known) return;
+    for (int w = 0; w + 1 < b.build.frame_words(); ++w)
+      for (int k = 0; k < 4; ++k)
+        for (int half = 0; half < 2; ++half) {
+          if ((e.expected.frame[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_expected;
+          if ((e.frame_seen[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_seen;
+        }
+  };
+  long failures_before = b.failures();
+  long passes = (total + count - 1) / count;
+  configure_playback(b, 0, count, static_cast<int>(passes));
+  spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  long played_target = passes * count;
+  long last_note = 0;
+  while (static_cast<long>(spy.played_events.size()) < played_target) {
+    b.run_events(100);
+    long done = static_cast<long>(spy.played_events.size());
+    if (done - last_note >= 1000 || done >= played_target) {
+      b.note("%ld of %ld played saturated events", done, played_target);
+      last_note = done;
+    }
+    if (!spy.session.active) break;
+  }
+  b.drain();
+  long mismatches = b.failures() - failures_before;
+  std::printf("PLAYBACK DEAD TIME build %dx%d: %ld consecutive played saturated events, %ld frames, %ld off their "
+              "slot, %ld of %ld objects delivered, %ld mismatches\n",
+              b.build.n_eta, b.build.n_phi, played_target, frames, off_slot, objects_seen, objects_expected,
+              mismatches);
+  b.check(frames == played_target, "a played frame for every event");
+  b.check(off_slot == 0, "every played frame on its slot");
+  b.check(objects_seen == objects_expected && objects_expected > 0, "no candidate dropped");
+  b.check(spy.play_done == 1, "one PLAY_DONE");
+}
+
+}  // namespace
+
+const std::map<std::string, TestFunction>& spy_test_table() {
+  static const std::map<std::string, TestFunction> table = {
+      {"spy_freeze_bunch", test_spy_freeze_bunch},
+      {"spy_freeze_crc", test_spy_freeze_crc},
+      {"play_self_test", test_play_self_test},
+      {"play_live_lanes", test_play_live_lanes},
+      {"play_mid_event", test_play_mid_event},
+      {"spy_resets", test_spy_resets},
+      {"play_dead_time", test_play_dead_time},
+  };
+  return table;
+}
+
+}  // namespace tcjtb
