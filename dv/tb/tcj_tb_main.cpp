@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <exception>
+#include <map>
 #include <memory>
 #include <string>
 
@@ -36,7 +37,8 @@ int main(int argc, char** argv) {
   }
 
   // List the tests when none is named
-  const auto& table = tcjtb::test_table();
+  std::map<std::string, tcjtb::TestFunction> table = tcjtb::test_table();
+  for (auto& item : tcjtb::spy_test_table()) table.insert(item);
   auto found = table.find(options.test);
   if (found == table.end()) {
     std::printf("usage: %s +test=<name> [+seed=<n>] [+events=<n>] [+dump=<file>]\ntests:", argv[0]);

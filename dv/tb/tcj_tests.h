@@ -13,6 +13,7 @@ namespace tcjtb {
 using TestFunction = void (*)(Bench&);
 
 const std::map<std::string, TestFunction>& test_table();
+const std::map<std::string, TestFunction>& spy_test_table();
 
 }  // namespace tcjtb
 
