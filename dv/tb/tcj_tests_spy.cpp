@@ -578,7 +578,7 @@ void check_frozen(Bench& b, SpyModel& spy, long selected, int expected_held) {
 int held_after_condition(const Bench& b) {
   int events = 256 / b.build.n_eta;
   int after = (b.build.frame_l() + b.build.frame_words() - 1) / b.build.n_eta;
-  return events - 1 - after;
+  return events - after;
 }
 
 void wait_markers_spy(Bench& b) { b.run_until_edge(b.next_marker_edge(b.edge()) + 1); }
@@ -721,15 +721,20 @@ void test_spy_freeze_bunch(Bench& b) {
   b.drain();
 }
 
-// Freeze on the lane flag after a CRC error, then on the CRC flag
+// Freeze on the lane flag after a CRC error, on the CRC flag and on a late saturation flag
 
-void test_spy_freeze_crc(Bench& b) {
+void test_spy_freeze_flags(Bench& b) {
   standard_spy_start(b, 400, true);
   SpyModel spy(b);
+  long saturated_event = -1;
   ++b.source_epoch;
-  b.source = [&b](const Event&) {
+  b.source = [&b, &saturated_event](const Event& e) {
     random_traffic(b);
-    return tcjm::generate_event(b.build, b.gen, b.rng);
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    for (auto& tower : towers) tower.et = std::min<uint16_t>(tower.et, 500);
+    if (e.index == saturated_event)
+      for (int phi = 7; phi < b.build.n_phi; phi += 16) towers[(b.build.n_eta - 2) * b.build.n_phi + phi].et = 511;
+    return towers;
   };
   b.run_events(4);
   const int lane = static_cast<int>(b.rng() % b.n_lanes);
@@ -767,6 +772,16 @@ void test_spy_freeze_crc(Bench& b) {
     b.apb_write(TCJ_LANE_CRC, 0xFFFFFFFFu);
     b.apb_write(TCJ_LANE_FAIL, 0xFFFFFFFFu);
   }
+
+  // Saturated towers in the last rows set FLAG_ET_SAT late in the pipeline
+  spy_write(b, TCJ_SPY_FLAG_MASK, TCJ_FLAG_ET_SAT);
+  arm(b);
+  saturated_event = b.next_event_index() + 4;
+  b.note("event %ld carries saturated towers, freeze on FLAG_ET_SAT", saturated_event);
+  run_until_frozen(b, spy, 40);
+  check_frozen(b, spy, saturated_event, held_after_condition(b));
+  b.drain();
+  read_back(b, spy, "saturation flag freeze");
   wait_markers_spy(b);
   b.run_events(3);
   b.drain();
@@ -1140,7 +1155,7 @@ void test_play_dead_time(Bench& b) {
 const std::map<std::string, TestFunction>& spy_test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"spy_freeze_bunch", test_spy_freeze_bunch},
-      {"spy_freeze_crc", test_spy_freeze_crc},
+      {"spy_freeze_flags", test_spy_freeze_flags},
       {"play_self_test", test_play_self_test},
       {"play_live_lanes", test_play_live_lanes},
       {"play_mid_event", test_play_mid_event},
