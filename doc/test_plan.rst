@@ -162,18 +162,52 @@ the top N of its candidates. ``make mutants`` applies each of the 30 planted
 faults of ``mutants/mutants.tsv`` to a copy of the tree and runs the unit's
 test against it.
 
+Spy and playback
+----------------
+
+The spy tests run in ``make test-top`` with the other top-level tests. A spy
+model in the testbench follows capture, freeze and playback from the
+specification. It stores the words that the lane model delivered and the
+frames that the transaction-level model expected, so every row, record and
+frame read back after a freeze is compared with values that never come from
+the design. Played events are predicted the same way, and the scoreboard
+checks each played frame on its slot against the model of the stored towers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - freeze on a bunch, and on a bunch and orbit, under random traffic
+     - ``spy_freeze_bunch``
+   * - freeze on an event flag: a lane masked after a CRC error, the CRC
+       error itself, a saturation flag set late in the pipeline
+     - ``spy_freeze_flags``
+   * - manual freeze
+     - ``play_live_lanes``, ``spy_resets``
+   * - board self-test with every lane UNLOCKED, rows loaded through APB,
+       one pass and several passes
+     - ``play_self_test``
+   * - playback of captured events with lanes locked one cycle late and early,
+       no lane failure, live data on the next event
+     - ``play_live_lanes``
+   * - playback until stopped, START and STOP inside an event
+     - ``play_mid_event``
+   * - soft reset and rst_n in mid-capture and mid-playback, each with a spy
+       access at the first edge after it
+     - ``spy_resets``
+   * - 10,000 played saturated events with zero dead time
+     - ``play_dead_time``
+
+The spy freeze on error flags also runs on every corner build of ``make
+test-corners``, so the held counts of N_ETA 16 and 64 are checked there.
+
 Planned tests
 -------------
 
-The spy buffers and playback are not built, so their tests are not written
-yet. The netlist test of the triplicated configuration waits for the netlist
-of ``make synth``. They will cover these cases:
+The netlist test of the triplicated configuration waits for the netlist of
+``make synth``. It will cover this case:
 
-* Playback with every lane UNLOCKED and with lanes locked one cycle late must
-  deliver the stored towers, and real data must not be masked when playback
-  ends.
 * A netlist test flips one copy of a triplicated configuration bit in the
   synthesised design and expects the correction and a count, which fails if
   synthesis has merged the copies.
-* Spy captures at N_ETA 16 and 64, triggered on an error flag that is set late
-  in the pipeline, must hold the selected event.
