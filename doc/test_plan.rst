@@ -196,6 +196,8 @@ checks each played frame on its slot against the model of the stored towers.
    * - soft reset and rst_n in mid-capture and mid-playback, each with a spy
        access at the first edge after it
      - ``spy_resets``
+   * - spy register map, reset values and every PSLVERR case of the spy pages
+     - ``spy_registers``
    * - 10,000 played saturated events with zero dead time
      - ``play_dead_time``
 

@@ -10,7 +10,8 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
 	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
-TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets
+TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
+	spy_registers
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1 spy_freeze_flags:1
 TB_JOBS ?= 2

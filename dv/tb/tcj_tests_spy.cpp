@@ -1088,6 +1088,83 @@ void test_spy_resets(Bench& b) {
   b.drain();
 }
 
+// Spy registers, refusals and wait states
+
+void test_spy_registers(Bench& b) {
+  b.read_build();
+  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, false);
+  SpyModel spy(b);
+  const int events = spy.held_events;
+  const int n = b.build.n_eta;
+
+  b.note("reset values");
+  expect_masked(b, TCJ_SPY_STATUS, 0, 0xFFFFFFFFu, "SPY_STATUS reset value");
+  expect_masked(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_RESET, 0xFFFFFFFFu, "PLAY_CFG reset value");
+  for (uint32_t addr : {TCJ_SPY_CTRL, TCJ_SPY_LANE, TCJ_SPY_COND, TCJ_SPY_COND_ORBIT, TCJ_SPY_FLAG_MASK, TCJ_PLAY_CTRL})
+    expect_masked(b, addr, 0, 0xFFFFFFFFu, "spy register reset value");
+  for (int s = 0; s < events; ++s) expect_masked(b, TCJ_SPY_RECORD(s, 0), 0, TCJ_SPY_RECORD_VALID, "record invalid");
+
+  b.note("settings with byte strobes and unused bits");
+  b.apb_write(TCJ_SPY_COND, 0xFFFFFFFFu);
+  b.apb_write(TCJ_SPY_COND, 0x00000000u, 0x2);
+  b.apb_write(TCJ_SPY_FLAG_MASK, 0xFFFFFFFFu, 0x1);
+  b.apb_write(TCJ_SPY_COND_ORBIT, 0x89ABCDEFu);
+  b.apb_write(TCJ_SPY_LANE, static_cast<uint32_t>(b.n_lanes - 1));
+  b.apb_write(TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(255, events, 0xFFFF));
+  for (uint32_t addr : {TCJ_SPY_COND, TCJ_SPY_FLAG_MASK, TCJ_SPY_COND_ORBIT, TCJ_SPY_LANE, TCJ_PLAY_CFG})
+    b.apb_read(addr);
+
+  b.note("refused accesses");
+  const uint32_t refused_reads[] = {TCJ_SPY_CTRL + 1, 0x3020, 0x30FC, TCJ_SPY_RECORD(events, 0), 0x3FFC,
+                                    TCJ_SPY_IN(255, 0) + 8, 0x4FFC, TCJ_SPY_FRAME(b.build.frame_words(), 0),
+                                    TCJ_SPY_FRAME(8 * events, 0), 0x6000, 0xFFFC};
+  for (uint32_t addr : refused_reads) b.expect_error(false, addr);
+  b.expect_error(true, TCJ_SPY_STATUS, 0);
+  b.expect_error(true, TCJ_SPY_RECORD(0, 1), 0);
+  b.expect_error(true, TCJ_SPY_IN(3, 1), 0, 0x7);
+  b.expect_error(true, TCJ_SPY_FRAME(1, 2), 0, 0x1);
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM | TCJ_SPY_CTRL_FREEZE);
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+  b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START | TCJ_PLAY_CTRL_STOP);
+  b.expect_error(true, TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(0, 0, 1));
+  b.expect_error(true, TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(0, events + 1, 1));
+  b.expect_error(true, TCJ_SPY_LANE, static_cast<uint32_t>(b.n_lanes));
+  b.apb_write(TCJ_SPY_CTRL, 0);
+  b.apb_write(TCJ_PLAY_CTRL, 0);
+  b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+  expect_masked(b, TCJ_SPY_STATUS, 0, 0xFFFFFFFFu, "SPY_STATUS after writes with no effect");
+
+  b.note("buffers before the first ARM");
+  for (int row : {0, 1, 127, 255}) {
+    b.apb_write(TCJ_SPY_IN(row, 0), 0x01234567u ^ static_cast<uint32_t>(row));
+    b.apb_write(TCJ_SPY_IN(row, 1), 0x89ABCDEFu ^ static_cast<uint32_t>(row << 8));
+  }
+  for (int row : {0, 1, 127, 255}) {
+    expect_masked(b, TCJ_SPY_IN(row, 0), 0x01234567u ^ static_cast<uint32_t>(row), 0xFFFFFFFFu, "SPY_IN low word");
+    expect_masked(b, TCJ_SPY_IN(row, 1), 0x89ABCDEFu ^ static_cast<uint32_t>(row << 8), 0xFFFFFFFFu, "SPY_IN high word");
+  }
+  for (int v = 0; v < 8; ++v) b.apb_write(TCJ_SPY_FRAME(8 * (events - 1) + b.build.frame_words() - 1, v), 0x5A5A0000u + v);
+  for (int v = 0; v < 8; ++v)
+    expect_masked(b, TCJ_SPY_FRAME(8 * (events - 1) + b.build.frame_words() - 1, v), 0x5A5A0000u + v, 0xFFFFFFFFu,
+                  "SPY_FRAME word");
+
+  b.note("ARM, refusals while armed, FREEZE by hand");
+  b.apb_write(TCJ_SPY_FLAG_MASK, 0);
+  b.apb_write(TCJ_SPY_COND, 0);
+  arm(b);
+  b.expect_error(false, TCJ_SPY_IN(0, 0));
+  b.expect_error(false, TCJ_SPY_FRAME(0, 0));
+  b.expect_error(false, TCJ_SPY_RECORD(0, 0));
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+  b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run(3 * n);
+  spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+  b.run(4);
+  b.apb_read(TCJ_SPY_STATUS);
+  b.check(spy.frozen, "model frozen by hand");
+  b.drain();
+}
+
 // Zero dead time with played saturated events
 
 void test_play_dead_time(Bench& b) {
@@ -1160,6 +1237,7 @@ const std::map<std::string, TestFunction>& spy_test_table() {
       {"play_live_lanes", test_play_live_lanes},
       {"play_mid_event", test_play_mid_event},
       {"spy_resets", test_spy_resets},
+      {"spy_registers", test_spy_registers},
       {"play_dead_time", test_play_dead_time},
   };
   return table;
