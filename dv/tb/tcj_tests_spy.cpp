@@ -222,14 +222,17 @@ class SpyModel {
     slot.word[1] = e.orbit;
     slot.word[2] = e.zeroed_lanes;
     slot.word[3] = e.crc_lanes;
+    // Keep rows and frames only where the event's data is predicted
+    bool known = e.data_known && static_cast<int>(e.expected.frame.size()) == b.build.frame_words();
     for (int lane = 0; lane < b.n_lanes; ++lane)
       for (int j = 0; j < n; ++j) {
-        rows[lane][s * n + j] = e.delivered[lane][j];
-        row_known[lane][s * n + j] = e.data_known ? 3 : 0;
+        rows[lane][s * n + j] = known ? e.delivered[lane][j] : 0;
+        row_known[lane][s * n + j] = known ? 3 : 0;
       }
     for (int w = 0; w < b.build.frame_words(); ++w) {
-      for (int v = 0; v < 8; ++v) frames[8 * s + w][v] = static_cast<uint32_t>(e.expected.frame[w][v / 2] >> (32 * (v % 2)));
-      frame_known[8 * s + w] = e.data_known ? 0xFF : 0;
+      for (int v = 0; v < 8; ++v)
+        frames[8 * s + w][v] = known ? static_cast<uint32_t>(e.expected.frame[w][v / 2] >> (32 * (v % 2))) : 0;
+      frame_known[8 * s + w] = known ? 0xFF : 0;
     }
     held = true;
     held_slot = s;
@@ -776,7 +779,7 @@ void test_spy_freeze_flags(Bench& b) {
   // Saturated towers in the last rows set FLAG_ET_SAT late in the pipeline
   spy_write(b, TCJ_SPY_FLAG_MASK, TCJ_FLAG_ET_SAT);
   arm(b);
-  saturated_event = b.next_event_index() + 4;
+  saturated_event = b.next_event_index() + spy.held_events + 1;
   b.note("event %ld carries saturated towers, freeze on FLAG_ET_SAT", saturated_event);
   run_until_frozen(b, spy, 40);
   check_frozen(b, spy, saturated_event, held_after_condition(b));
