@@ -866,11 +866,20 @@ void test_play_live_lanes(Bench& b) {
               b.lane_state(early) == LaneState::Locked && b.lane_lead(early) == -1,
           "one lane locked late and one early");
 
-  // Capture events and freeze by hand
+  // Arm so that the write acts at an event's reference edge or one edge after it
   spy_write(b, TCJ_SPY_FLAG_MASK, 0);
   spy_write(b, TCJ_SPY_COND, 0);
-  arm(b);
+  long k = b.next_event_index() + 1;
+  int offset = static_cast<int>(b.rng() % 2);
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_SPY_CTRL;
+  request.wdata = TCJ_SPY_CTRL_ARM;
+  ApbResult armed = b.apb_at(request, b.predict_event_edge(k) + 1 + offset - 2);
+  b.note("ARM completes at E_k + %d of event %ld", static_cast<int>(armed.edge - b.predict_event_edge(k)), k);
+  b.check(armed.edge == b.predict_event_edge(k) + 1 + offset, "ARM completes at the planned edge");
   b.run_events(6);
+  b.check(spy.slots[0].event == k + offset, "first captured event is the first with E_k at or after the ARM edge");
   spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
   b.run(4);
   b.check(spy.frozen && spy.held, "manual freeze holds events");
@@ -887,7 +896,12 @@ void test_play_live_lanes(Bench& b) {
   configure_playback(b, first * b.build.n_eta, events, 2);
   uint32_t lane_fail_before = b.counter(TCJ_CNT_LANE_FAIL);
   ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
-  b.run_events(2 * events + 4);
+
+  // Records and frames stay readable while playing
+  b.run_events(1);
+  expect_masked(b, TCJ_SPY_RECORD(first, 1), spy.slots[first].word[1], 0xFFFFFFFFu, "record read while playing");
+  expect_masked(b, TCJ_SPY_FRAME(8 * first, 3), spy.frames[8 * first][3], 0xFFFFFFFFu, "frame read while playing");
+  b.run_events(2 * events + 3);
   b.drain();
 
   // Played events are exactly the first 2P events from the START edge
@@ -968,11 +982,56 @@ void test_play_mid_event(Bench& b) {
     b.check(spy.play_done == round + 1, "one PLAY_DONE per playback");
   }
 
+  // START and STOP completing at an event's reference edge and one edge later
+  ApbRequest start_request, stop_request;
+  start_request.write = stop_request.write = true;
+  start_request.addr = stop_request.addr = TCJ_PLAY_CTRL;
+  start_request.wdata = TCJ_PLAY_CTRL_START;
+  stop_request.wdata = TCJ_PLAY_CTRL_STOP;
+  for (int offset = 0; offset < 2; ++offset) {
+    long k = b.next_event_index() + 1;
+    ApbResult start = b.apb_at(start_request, b.predict_event_edge(k) + offset - 2);
+    long stop_event = k + 3;
+    ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(stop_event) + offset - 2);
+    b.note("START at E_k + %d of event %ld, STOP at E_k + %d of event %ld",
+           static_cast<int>(start.edge - b.predict_event_edge(k)), k,
+           static_cast<int>(stop.edge - b.predict_event_edge(stop_event)), stop_event);
+    b.run_events(3);
+    b.drain();
+    auto expected = log.started_between(start.edge, stop.edge);
+    b.check(spy.played_events == expected && log.played_between(start.edge, b.edge()) == expected &&
+                !expected.empty() && expected.front() == k + offset && expected.back() == stop_event - 1 + offset,
+            "START and STOP at offset " + std::to_string(offset) + " of a reference edge");
+  }
+
+  // Resync with a new slot during playback
+  uint32_t slot = static_cast<uint32_t>((b.rng() % (n / 2 - 1)) + 1);
+  b.apb_write(TCJ_SLOT, slot);
+  ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(2);
+  uint64_t resync = b.queued_edge() + 5;
+  b.schedule_resync(resync);
+  b.note("resync at edge %llu during playback, new slot %u", static_cast<unsigned long long>(resync), slot);
+  b.run(n * 4);
+  wait_markers_spy(b);
+  ApbResult stop = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+  b.run_events(3);
+  b.drain();
+  auto expected = log.started_between(start.edge, stop.edge);
+  b.check(spy.played_events == expected && log.played_between(start.edge, b.edge()) == expected && expected.size() >= 4,
+          "every event across the resync played, and no dropped slot match");
+  long after_resync = -1;
+  for (long index : expected)
+    if (log.entries[index].edge > resync && after_resync < 0) after_resync = index;
+  b.check(after_resync >= 0 && (log.entries[after_resync].flags & tcjm::FLAG_RESYNC),
+          "the first played event after the resync carries FLAG_RESYNC");
+
   // A STOP while nothing plays is served and does nothing
+  long done = spy.play_done;
   spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
   b.run_events(2);
   b.drain();
-  b.check(spy.play_done == 3, "a STOP while idle ends nothing");
+  b.check(spy.play_done == done, "a STOP while idle ends nothing");
 }
 
 // Resets in mid-playback and mid-capture
