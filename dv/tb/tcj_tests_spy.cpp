@@ -749,20 +749,37 @@ void test_spy_freeze_flags(Bench& b) {
     wait_markers_spy(b);
     b.run_events(2);
     arm(b);
-    long k = b.quiet_event(b.next_event_index() + 5, 3);
-    b.check(k >= 0, "an event clear of orbit markers exists");
-    if (k < 0) return;
+    long quiet_start = b.quiet_event(b.next_event_index() + 5, 6);
+    b.check(quiet_start >= 0, "an event clear of orbit markers exists");
+    if (quiet_start < 0) return;
+    long k = quiet_start + 2;
     b.note("lane %d sends a bad CRC with event %ld, freeze on flags 0x%x", lane, k, mask);
     b.corrupt_crc(k, lane);
+
+    // With the CRC freeze, another lane drops valid in an earlier held event
+    const int other = (lane + 1) % b.n_lanes;
+    if (round == 1) {
+      b.note("lane %d drops valid at word %d of event %ld", other, b.build.n_eta / 2, quiet_start);
+      b.drop_valid(quiet_start, other, b.build.n_eta / 2);
+    }
     run_until_frozen(b, spy, 40);
 
     // The CRC event keeps its towers, the next one has the lane masked
     long selected = round == 0 ? k + 1 : k;
     check_frozen(b, spy, selected, held_after_condition(b));
     int crc_slot = spy.slot_of(k);
+    // The lane that dropped valid stays masked until the next marker
+    uint32_t masked = round == 1 ? 1u << other : 0u;
     b.check(crc_slot >= 0 && spy.slots[crc_slot].valid && spy.slots[crc_slot].word[3] == (1u << lane) &&
-                spy.slots[crc_slot].word[2] == 0,
-            "the CRC event is held with its error bit and no masked lane");
+                spy.slots[crc_slot].word[2] == masked,
+            "the CRC event is held with its error bit and no masked lane of its own");
+    if (round == 1) {
+      int s = spy.slot_of(quiet_start);
+      bool half = s >= 0 && spy.slots[s].valid && spy.slots[s].word[2] == (1u << other);
+      for (int j = b.build.n_eta / 2; half && j < b.build.n_eta; ++j)
+        half = spy.rows[other][s * b.build.n_eta + j] == 0;
+      b.check(half, "the event with the valid drop is held with the lane zero from the dropped word");
+    }
     if (round == 0) {
       int s = spy.slot_of(k + 1);
       bool zero = s >= 0 && spy.slots[s].valid && spy.slots[s].word[2] == (1u << lane);
@@ -772,6 +789,7 @@ void test_spy_freeze_flags(Bench& b) {
     b.drain();
     read_back(b, spy, round == 0 ? "lane flag freeze" : "CRC flag freeze");
     b.expect_read(TCJ_LANE_CRC, 1u << lane);
+    b.expect_read(TCJ_LANE_FAIL, round == 1 ? (1u << lane) | (1u << other) : 1u << lane);
     b.apb_write(TCJ_LANE_CRC, 0xFFFFFFFFu);
     b.apb_write(TCJ_LANE_FAIL, 0xFFFFFFFFu);
   }
@@ -785,6 +803,30 @@ void test_spy_freeze_flags(Bench& b) {
   check_frozen(b, spy, saturated_event, held_after_condition(b));
   b.drain();
   read_back(b, spy, "saturation flag freeze");
+
+  // FREEZE and a record read acted on at the edge where a frame matches
+  const uint64_t frame_end = static_cast<uint64_t>(b.build.frame_l() + b.build.frame_words());
+  for (int round = 0; round < 2; ++round) {
+    arm(b);
+    saturated_event = b.next_event_index() + spy.held_events + 1;
+    b.run_until_event_started(saturated_event);
+    uint64_t freeze = b.event(saturated_event)->edge + frame_end;
+    ApbRequest request;
+    request.write = round == 0;
+    request.addr = round == 0 ? TCJ_SPY_CTRL : TCJ_SPY_RECORD(0, 1);
+    request.wdata = TCJ_SPY_CTRL_FREEZE;
+    request.check_data = false;
+    long freezes = spy.freezes;
+    ApbResult met = b.apb_at(request, freeze + 1 - 2);
+    b.note("%s acted on at the freeze edge %llu", round == 0 ? "FREEZE" : "record read",
+           static_cast<unsigned long long>(freeze));
+    b.check(met.edge == freeze + 1, "the access completes one edge after the freeze edge");
+    b.run(8);
+    b.check(spy.freezes == freezes + 1 && spy.selected == saturated_event, "one freeze on the matching event");
+    check_frozen(b, spy, saturated_event, held_after_condition(b));
+    expect_masked(b, TCJ_SPY_RECORD(spy.slot_of(saturated_event), 0), spy.slots[spy.slot_of(saturated_event)].word[0],
+                  0xFFFFFFFFu & ~(7u << 12), "record of the selected event");
+  }
   wait_markers_spy(b);
   b.run_events(3);
   b.drain();
@@ -1003,6 +1045,23 @@ void test_play_mid_event(Bench& b) {
                 !expected.empty() && expected.front() == k + offset && expected.back() == stop_event - 1 + offset,
             "START and STOP at offset " + std::to_string(offset) + " of a reference edge");
   }
+
+  // STOP inside the last event of the count ends playback once
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+  configure_playback(b, 0, 2, 1);
+  long done_before = spy.play_done;
+  {
+    long k = b.next_event_index() + 1;
+    ApbResult start = b.apb_at(start_request, b.predict_event_edge(k) - 4);
+    ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(k + 1) + n / 2);
+    b.run_events(3);
+    b.drain();
+    auto expected = log.started_between(start.edge, stop.edge);
+    b.check(spy.played_events == expected && expected.size() == 2 && spy.play_done == done_before + 1,
+            "STOP in the last event of the count: both events played, one PLAY_DONE");
+    expect_masked(b, TCJ_SPY_STATUS, 0, TCJ_SPY_STATUS_PLAYING, "PLAYING clear");
+  }
+  configure_playback(b, 0, 3, 0);
 
   // Resync with a new slot during playback
   uint32_t slot = static_cast<uint32_t>((b.rng() % (n / 2 - 1)) + 1);
@@ -1241,9 +1300,10 @@ void test_play_dead_time(Bench& b) {
     return tcjm::generate_event(b.build, b.gen, b.rng);
   };
   const int count = spy.held_events;
-  std::vector<Towers> events(count, Towers(b.build.n_towers()));
-  for (auto& towers : events)
-    for (auto& tower : towers) tower.et = 511;
+  std::vector<Towers> events;
+  tcjm::GenConfig saturated;
+  saturated.saturate_all = true;
+  for (int e = 0; e < count; ++e) events.push_back(tcjm::generate_event(b.build, saturated, b.rng));
   load_rows(b, spy, 0, events);
 
   long frames = 0, off_slot = 0, live = 0, objects_expected = 0, objects_seen = 0;
