@@ -875,13 +875,31 @@ void test_play_self_test(Bench& b) {
   expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "IRQ_STATUS.PLAY_DONE");
   b.expect_read(TCJ_LANE_LOCKED, 0);
 
-  // Play again in two passes of three, from the second stored event
+  // Play again in passes of three from the second stored event, across a dropped marker and a bank swap
   b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
-  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, 2);
+  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, 6);
   spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
-  b.run_events(9);
+  b.drop_next_marker();
+  BankImage image = b.random_image(b.rng, true);
+  for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
+  for (int eta = 0; eta < b.build.n_eta; eta += 4)
+    for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), image.jet[eta][w]);
+  int bank_before = b.live_bank();
+  b.arm_ahead(1);
+  b.run_events(20);
   b.drain();
-  b.check(spy.played_events.size() == 6 && spy.play_done == 2, "two passes of three played");
+  b.check(spy.played_events.size() == 18 && spy.play_done == 2, "six passes of three played");
+  b.check(b.live_bank() != bank_before, "banks swapped during the playback");
+  long flagged = 0, swapped = 0;
+  for (long index : spy.played_events) {
+    auto found = log.entries.find(index);
+    if (found == log.entries.end()) continue;
+    if (found->second.flags & tcjm::FLAG_BUNCH) ++flagged;
+  }
+  for (auto& item : log.entries)
+    if (item.second.played && item.second.edge > b.last_swap_edge()) ++swapped;
+  b.note("%ld played events flagged FLAG_BUNCH, %ld played on the new bank", flagged, swapped);
+  b.check(flagged > 0 && swapped > 0, "played events crossed the missing marker and the swap");
   b.set_lanes_silent(false);
 }
 
