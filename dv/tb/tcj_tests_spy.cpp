@@ -1296,11 +1296,22 @@ void test_spy_registers(Bench& b) {
   b.expect_error(false, TCJ_SPY_RECORD(0, 0));
   b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
   b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
-  b.run(3 * n);
+  b.run(n);
   spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
   b.run(4);
   b.apb_read(TCJ_SPY_STATUS);
-  b.check(spy.frozen, "model frozen by hand");
+  b.check(spy.frozen && !spy.held, "frozen by hand before any record is valid");
+
+  // Follow SPY_STATUS while records become valid, then freeze by hand
+  arm(b);
+  for (int i = 0; i < 6 * n; ++i) b.apb_read(TCJ_SPY_STATUS);
+  spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+  b.run(4);
+  b.apb_read(TCJ_SPY_STATUS);
+  b.check(spy.frozen && spy.held, "frozen by hand with valid records");
+  for (int s = 0; s < events; ++s)
+    expect_masked(b, TCJ_SPY_RECORD(s, 0), spy.slots[s].valid ? TCJ_SPY_RECORD_VALID : 0u, TCJ_SPY_RECORD_VALID,
+                  "record VALID after the freeze");
   b.drain();
 }
 
