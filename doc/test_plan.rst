@@ -198,6 +198,8 @@ checks each played frame on its slot against the model of the stored towers.
      - ``spy_resets``
    * - spy register map, reset values and every PSLVERR case of the spy pages
      - ``spy_registers``
+   * - random spy operations, soft resets and buffer accesses under traffic
+     - ``spy_random``
    * - 10,000 played saturated events with zero dead time
      - ``play_dead_time``
 

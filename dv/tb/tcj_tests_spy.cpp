@@ -1141,7 +1141,7 @@ void test_spy_resets(Bench& b) {
   spy_write(b, TCJ_SPY_COND, 0);
   arm(b);
   b.run_events(3);
-  ApbResult reset = b.apb_at(soft, mid_event(b.next_event_index() + 1));
+  ApbResult reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
   ApbResult first = b.apb_at(status, reset.edge + 2);
   b.check(!first.error && first.edge == reset.edge + 4 && (first.rdata & TCJ_SPY_STATUS_ARMED),
           "spy access set up in the first cycle after the soft reset, still armed");
@@ -1163,7 +1163,7 @@ void test_spy_resets(Bench& b) {
   configure_playback(b, 0, 2, 0);
   spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
   b.run_events(3);
-  reset = b.apb_at(soft, mid_event(b.next_event_index() + 1));
+  reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
   first = b.apb_at(status, reset.edge + 2);
   b.check(!first.error && first.edge == reset.edge + 4 && !(first.rdata & TCJ_SPY_STATUS_PLAYING),
           "spy access set up in the first cycle after the soft reset, PLAYING clear");
@@ -1315,6 +1315,153 @@ void test_spy_registers(Bench& b) {
   b.drain();
 }
 
+// Random spy operations under random traffic
+
+void test_spy_random(Bench& b) {
+  standard_spy_start(b, 400, true);
+  SpyModel spy(b);
+  const int n = b.build.n_eta;
+  const int events = spy.held_events;
+  long saturate_from = -1;
+  ++b.source_epoch;
+  b.source = [&b, &saturate_from](const Event& e) {
+    random_traffic(b);
+    Towers towers = tcjm::generate_event(b.build, b.gen, b.rng);
+    for (auto& tower : towers) tower.et = std::min<uint16_t>(tower.et, 500);
+    if (saturate_from >= 0 && e.index >= saturate_from && b.rng() % 4 == 0)
+      towers[b.rng() % towers.size()].et = 511;
+    return towers;
+  };
+  FrameLog log;
+  log.install(b);
+
+  // Fill both buffers, so every played row is predicted
+  b.note("filling the input spy with random words");
+  for (int lane = 0; lane < b.n_lanes; ++lane) {
+    spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+    for (int row = 0; row < 256; ++row) {
+      uint64_t word = b.rng();
+      spy_write(b, TCJ_SPY_IN(row, 0), static_cast<uint32_t>(word));
+      spy_write(b, TCJ_SPY_IN(row, 1), static_cast<uint32_t>(word >> 32));
+    }
+  }
+  saturate_from = b.next_event_index();
+
+  // Run random operations, each a random time apart
+  long total = b.options.events > 0 ? b.options.events : 400;
+  long compared = 0, refused = 0;
+  ApbRequest soft;
+  soft.write = true;
+  soft.addr = TCJ_CTRL;
+  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  for (long op = 0; op < total; ++op) {
+    b.run(static_cast<long>(b.rng() % (2 * n)));
+    int pick = static_cast<int>(b.rng() % 100);
+    ApbResult result;
+    if (pick < 8) {
+      result = b.apb_write(TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+    } else if (pick < 12) {
+      result = b.apb_write(TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+    } else if (pick < 18) {
+      int first_row = static_cast<int>(b.rng() % 256);
+      int count = 1 + static_cast<int>(b.rng() % events);
+      int passes = static_cast<int>(b.rng() % 4);
+      result = b.apb_write(TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(first_row, count, passes));
+    } else if (pick < 26) {
+      result = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    } else if (pick < 32) {
+      result = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+    } else if (pick < 38) {
+      const Event* recent = b.event(b.next_event_index() - 2);
+      uint32_t bunch = recent ? (recent->bunch + static_cast<uint32_t>(n / 2 * (b.rng() % 3))) % 400 : 0;
+      uint32_t cond = TCJ_SPY_COND_BUNCH(bunch) | (b.rng() % 2 ? TCJ_SPY_COND_BUNCH_EN : 0u);
+      result = b.apb_write(TCJ_SPY_COND, cond);
+    } else if (pick < 42) {
+      result = b.apb_write(TCJ_SPY_FLAG_MASK, b.rng() % 2 ? TCJ_FLAG_ET_SAT : 0u);
+    } else if (pick < 44) {
+      // Soft reset acting in the middle of an event clear of markers, away from its registration edge
+      long k = b.quiet_event(b.next_event_index() + 1, 1);
+      if (k < 0) continue;
+      result = b.apb_at(soft, b.predict_event_edge(k) + 4 + b.rng() % (n - 8) - 1);
+    } else if (pick < 60) {
+      result = b.apb_read(TCJ_SPY_STATUS);
+    } else if (pick < 70) {
+      int s = static_cast<int>(b.rng() % events);
+      int w = static_cast<int>(b.rng() % 4);
+      result = b.apb_read(TCJ_SPY_RECORD(s, w), false);
+      if (!result.error && spy.slots[s].valid) {
+        uint32_t mask = w == 0 ? ~(7u << 12) : 0xFFFFFFFFu;
+        if ((result.rdata & mask) != (spy.slots[s].word[w] & mask)) {
+          Mismatch m;
+          m.event = spy.slots[s].event;
+          m.word = w;
+          m.what = "record " + std::to_string(s);
+          m.expected = hex32(spy.slots[s].word[w] & mask);
+          m.seen = hex32(result.rdata & mask);
+          b.fail(m);
+        }
+        ++compared;
+      }
+    } else if (pick < 80) {
+      int lane = static_cast<int>(b.rng() % b.n_lanes);
+      int row = static_cast<int>(b.rng() % 256);
+      int w = static_cast<int>(b.rng() % 2);
+      b.apb_write(TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+      result = b.apb_read(TCJ_SPY_IN(row, w), false);
+      if (!result.error && ((spy.row_known[lane][row] >> w) & 1)) {
+        uint32_t expected = static_cast<uint32_t>(spy.rows[lane][row] >> (32 * w));
+        if (result.rdata != expected) {
+          Mismatch m;
+          m.word = row;
+          m.lane = lane;
+          m.what = "input row half " + std::to_string(w);
+          m.expected = hex32(expected);
+          m.seen = hex32(result.rdata);
+          b.fail(m);
+        }
+        ++compared;
+      }
+    } else if (pick < 88) {
+      int row = static_cast<int>(b.rng() % (8 * events));
+      row -= row % 8;
+      row += static_cast<int>(b.rng() % b.build.frame_words());
+      int v = static_cast<int>(b.rng() % 8);
+      result = b.apb_read(TCJ_SPY_FRAME(row, v), false);
+      if (!result.error && ((spy.frame_known[row] >> v) & 1)) {
+        if (result.rdata != spy.frames[row][v]) {
+          Mismatch m;
+          m.word = row;
+          m.lane = v / 2;
+          m.what = "frame row word " + std::to_string(v);
+          m.expected = hex32(spy.frames[row][v]);
+          m.seen = hex32(result.rdata);
+          b.fail(m);
+        }
+        ++compared;
+      }
+    } else {
+      int lane = static_cast<int>(b.rng() % b.n_lanes);
+      int row = static_cast<int>(b.rng() % 256);
+      b.apb_write(TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+      result = b.apb_write(TCJ_SPY_IN(row, 0), static_cast<uint32_t>(b.rng()));
+      if (!result.error) b.apb_write(TCJ_SPY_IN(row, 1), static_cast<uint32_t>(b.rng()));
+    }
+    if (result.error) ++refused;
+    if ((op + 1) % 100 == 0)
+      b.note("%ld of %ld operations: %ld freezes, %ld playbacks ended, %ld buffer words compared, %ld refused", op + 1,
+             total, spy.freezes, spy.play_done, compared, refused);
+  }
+  b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+  b.run_events(4);
+  b.drain();
+  long played = 0;
+  for (auto& item : log.entries) played += item.second.played;
+  b.note("%ld frames, %ld played, %ld freezes, %ld buffer words compared", static_cast<long>(log.entries.size()), played,
+         spy.freezes, compared);
+  b.check(log.off_slot == 0, "every frame on its slot");
+  b.check(spy.freezes > 0 && played > 0 && compared > 0, "the random run froze, played and compared buffers");
+}
+
 // Zero dead time with played saturated events
 
 void test_play_dead_time(Bench& b) {
@@ -1389,6 +1536,7 @@ const std::map<std::string, TestFunction>& spy_test_table() {
       {"play_mid_event", test_play_mid_event},
       {"spy_resets", test_spy_resets},
       {"spy_registers", test_spy_registers},
+      {"spy_random", test_spy_random},
       {"play_dead_time", test_play_dead_time},
   };
   return table;
