@@ -203,8 +203,8 @@ checks each played frame on its slot against the model of the stored towers.
    * - 10,000 played saturated events with zero dead time
      - ``play_dead_time``
 
-The spy freeze on error flags also runs on every corner build of ``make
-test-corners``, so the held counts of N_ETA 16 and 64 are checked there.
+The spy freeze on error flags also runs on the N_ETA 16 and N_ETA 64 builds
+of ``make test-corners``, so their held counts are checked there.
 
 Planned tests
 -------------

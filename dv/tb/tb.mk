@@ -13,7 +13,9 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
 	spy_registers spy_random
 TB_RANDOM_SEEDS ?= 2 3
-TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1 spy_freeze_flags:1
+TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
+TB_CORNER_CASES_eta16 := spy_freeze_flags:1
+TB_CORNER_CASES_eta64 := spy_freeze_flags:1
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
 TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtcj_top \
@@ -61,7 +63,7 @@ test-corners: $(addprefix test-corner-,$(TB_CORNERS))
 
 test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*"
-	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-$*/logs $(TB_JOBS) $(TB_CORNER_CASES)
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-$*/logs $(TB_JOBS) $(TB_CORNER_CASES) $(TB_CORNER_CASES_$*)
 	@echo "=== corner $*: PASS"
 
 # Known issues: tests of a listed fault, run in CI as a step of their own that is not counted

@@ -759,8 +759,8 @@ void test_spy_freeze_flags(Bench& b) {
     // With the CRC freeze, another lane drops valid in an earlier held event
     const int other = (lane + 1) % b.n_lanes;
     if (round == 1) {
-      b.note("lane %d drops valid at word %d of event %ld", other, b.build.n_eta / 2, quiet_start);
-      b.drop_valid(quiet_start, other, b.build.n_eta / 2);
+      b.note("lane %d drops valid at word %d of event %ld", other, b.build.n_eta / 2, k - 1);
+      b.drop_valid(k - 1, other, b.build.n_eta / 2);
     }
     run_until_frozen(b, spy, 40);
 
@@ -774,7 +774,7 @@ void test_spy_freeze_flags(Bench& b) {
                 spy.slots[crc_slot].word[2] == masked,
             "the CRC event is held with its error bit and no masked lane of its own");
     if (round == 1) {
-      int s = spy.slot_of(quiet_start);
+      int s = spy.slot_of(k - 1);
       bool half = s >= 0 && spy.slots[s].valid && spy.slots[s].word[2] == (1u << other);
       for (int j = b.build.n_eta / 2; half && j < b.build.n_eta; ++j)
         half = spy.rows[other][s * b.build.n_eta + j] == 0;
