@@ -95,6 +95,7 @@ class SpyModel {
   bool armed = false, frozen = false, held = false;
   int held_slot = 0;
   long selected = -1;
+  long first_capture = -1;
   uint64_t freeze_edge = 0;
   long freezes = 0, play_done = 0;
   std::vector<long> played_events;
@@ -146,6 +147,7 @@ class SpyModel {
       if (e->edge + 1 == t && armed && !e->dropped) {
         int s = next_slot;
         next_slot = (next_slot + 1) % held_events;
+        if (first_capture < 0) first_capture = e->index;
         invalidate_slot(s);
         slots[s].event = e->index;
       }
@@ -397,6 +399,7 @@ class SpyModel {
           held = false;
           next_slot = 0;
           selected = -1;
+          first_capture = -1;
           for (int s = 0; s < held_events; ++s) invalidate_slot(s);
         }
         if ((value & TCJ_SPY_CTRL_FREEZE) && armed) {
@@ -939,7 +942,7 @@ void test_play_live_lanes(Bench& b) {
   b.note("ARM completes at E_k + %d of event %ld", static_cast<int>(armed.edge - b.predict_event_edge(k)), k);
   b.check(armed.edge == b.predict_event_edge(k) + 1 + offset, "ARM completes at the planned edge");
   b.run_events(6);
-  b.check(spy.slots[0].event == k + offset, "first captured event is the first with E_k at or after the ARM edge");
+  b.check(spy.first_capture == k + offset, "first captured event is the first with E_k at or after the ARM edge");
   spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
   b.run(4);
   b.check(spy.frozen && spy.held, "manual freeze holds events");
