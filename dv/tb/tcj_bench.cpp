@@ -379,6 +379,7 @@ void Bench::timing_lookahead(uint64_t at, const TimingPins& pins) {
     t_resync_flag_ = false;
     t_drain_check_ = false;
     t_have_last_ = false;
+    t_started_ = 0;
     edge_timing_[at] = timing;
     return;
   }
@@ -473,6 +474,7 @@ void Bench::create_event(uint64_t at, bool started) {
   e.bunch = static_cast<uint16_t>(t_bunch_);
   e.orbit = t_orbit_;
   if (started) {
+    e.tag = static_cast<uint32_t>(t_started_++ & 7);
     if (t_marker_error_) e.flags |= tcjm::FLAG_BUNCH;
     if (t_resync_flag_) e.flags |= tcjm::FLAG_RESYNC;
     t_resync_flag_ = false;
@@ -851,6 +853,8 @@ void Bench::soft_reset_now(uint64_t t) {
     frame_order_.erase(std::remove(frame_order_.begin(), frame_order_.end(), e.index), frame_order_.end());
   }
   for (auto& lane : lanes_) lane.state = LaneState::Unlocked;
+  // Forget the markers before the soft reset, whose lock attempts it cancels
+  marker_seen_ = false;
   if (spy_reset) spy_reset(t, false);
   if (copy_event_ >= 0) {
     const Event* copy = event(copy_event_);

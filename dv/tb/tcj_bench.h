@@ -93,6 +93,7 @@ struct Event {
   uint32_t zeroed_lanes = 0;                     // lanes that delivered zeroed words
   uint32_t crc_lanes = 0;                        // lanes whose CRC mismatched at the end of the event
   bool played = false;
+  uint32_t tag = 0;  // started events since rst_n, modulo 8
 };
 
 struct LaneModel {
@@ -309,6 +310,7 @@ class Bench {
   bool t_drain_check_ = false;
   bool t_have_last_ = false;
   uint64_t t_last_event_ = 0;
+  long t_started_ = 0;
   long next_index_ = 0;
   struct EdgeTiming {
     bool valid = false;

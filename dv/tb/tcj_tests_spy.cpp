@@ -96,6 +96,7 @@ class SpyModel {
   int held_slot = 0;
   long selected = -1;
   long first_capture = -1;
+
   uint64_t freeze_edge = 0;
   long freezes = 0, play_done = 0;
   std::vector<long> played_events;
@@ -220,7 +221,8 @@ class SpyModel {
     Slot& slot = slots[s];
     slot.valid = true;
     slot.valid_edge = t;
-    slot.word[0] = (e.bunch & 0xFFFu) | (static_cast<uint32_t>(e.bank & 1) << 15) | TCJ_SPY_RECORD_VALID;
+    slot.word[0] = (e.bunch & 0xFFFu) | (e.tag << 12) |
+                   (static_cast<uint32_t>(e.bank & 1) << 15) | TCJ_SPY_RECORD_VALID;
     slot.word[1] = e.orbit;
     slot.word[2] = e.zeroed_lanes;
     slot.word[3] = e.crc_lanes;
@@ -328,7 +330,8 @@ class SpyModel {
         *known = true;
         break;
       case TCJ_SPY_LANE:
-        if (r.write && r.wdata >= static_cast<uint32_t>(b.n_lanes)) *error = true;
+        if (r.write && ((lane_select & ~strobe_mask(r.strb)) | value) >= static_cast<uint32_t>(b.n_lanes))
+          *error = true;
         *rdata = lane_select;
         *known = true;
         break;
@@ -411,7 +414,7 @@ class SpyModel {
         }
         break;
       case TCJ_SPY_LANE:
-        lane_select = r.wdata & static_cast<uint32_t>(b.n_lanes - 1);
+        lane_select = (lane_select & ~mask) | value;
         break;
       case TCJ_SPY_COND:
         cond = merge(cond, kCondMask);
@@ -489,7 +492,6 @@ void read_back(Bench& b, SpyModel& spy, const char* label) {
   };
 
   // Records
-  std::vector<uint32_t> tags(spy.held_events, 0);
   for (int s = 0; s < spy.held_events; ++s) {
     const SpyModel::Slot& slot = spy.slots[s];
     ApbResult word0 = b.apb_read(TCJ_SPY_RECORD(s, 0), false);
@@ -498,27 +500,14 @@ void read_back(Bench& b, SpyModel& spy, const char* label) {
       report(slot.event, 0, -1, "record " + std::to_string(s) + " VALID", slot.valid, word0.error ? 0xDEADu : valid);
     if (!slot.valid) continue;
     ++valid_slots;
-    tags[s] = TCJ_SPY_RECORD_TAG(word0.rdata);
-    const uint32_t fields = 0xFFFu | (1u << 15) | TCJ_SPY_RECORD_VALID;
-    if ((word0.rdata & fields) != slot.word[0])
-      report(slot.event, 0, -1, "record " + std::to_string(s) + " bunch, bank, VALID", slot.word[0],
-             word0.rdata & fields);
+    if (word0.rdata != slot.word[0])
+      report(slot.event, 0, -1, "record " + std::to_string(s) + " bunch, tag, bank, VALID", slot.word[0], word0.rdata);
     for (int w = 1; w < 4; ++w) {
       ApbResult result = b.apb_read(TCJ_SPY_RECORD(s, w), false);
       if (result.error || result.rdata != slot.word[w])
         report(slot.event, w, -1, "record " + std::to_string(s) + " word", slot.word[w],
                result.error ? 0xDEADu : result.rdata);
     }
-  }
-
-  // Check the tags of consecutive held events
-  for (int s = 0; s < spy.held_events; ++s) {
-    int next = (s + 1) % spy.held_events;
-    if (!spy.slots[s].valid || !spy.slots[next].valid) continue;
-    if (spy.slots[next].event != spy.slots[s].event + 1) continue;
-    if (tags[next] != ((tags[s] + 1) & 7))
-      report(spy.slots[next].event, 0, -1, "record tag after slot " + std::to_string(s), (tags[s] + 1) & 7,
-             tags[next]);
   }
 
   // Every lane row
@@ -828,7 +817,7 @@ void test_spy_freeze_flags(Bench& b) {
     b.check(spy.freezes == freezes + 1 && spy.selected == saturated_event, "one freeze on the matching event");
     check_frozen(b, spy, saturated_event, held_after_condition(b));
     expect_masked(b, TCJ_SPY_RECORD(spy.slot_of(saturated_event), 0), spy.slots[spy.slot_of(saturated_event)].word[0],
-                  0xFFFFFFFFu & ~(7u << 12), "record of the selected event");
+                  0xFFFFFFFFu, "record of the selected event");
   }
   wait_markers_spy(b);
   b.run_events(3);
@@ -1150,10 +1139,18 @@ void test_spy_resets(Bench& b) {
           "spy access set up in the first cycle after the soft reset, still armed");
   wait_markers_spy(b);
   b.run_events(3);
+
+  // A soft reset at an event's registration edge drops it, and the event takes no slot
+  long k = b.next_event_index() + 1;
+  reset = b.apb_at(soft, b.predict_event_edge(k));
+  b.note("soft reset acting at E_k + 1 of event %ld", k);
+  b.check(spy.slot_of(k) < 0, "the event dropped at its registration edge takes no slot");
+  wait_markers_spy(b);
+  b.run_events(3);
   spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
   b.run(4);
   b.drain();
-  read_back(b, spy, "capture across a soft reset");
+  read_back(b, spy, "capture across soft resets");
 
   // Soft reset in mid-playback
   b.note("soft reset in mid-playback");
@@ -1382,10 +1379,9 @@ void test_spy_random(Bench& b) {
     } else if (pick < 42) {
       result = b.apb_write(TCJ_SPY_FLAG_MASK, b.rng() % 2 ? TCJ_FLAG_ET_SAT : 0u);
     } else if (pick < 44) {
-      // Soft reset acting in the middle of an event clear of markers, away from its registration edge
-      long k = b.quiet_event(b.next_event_index() + 1, 1);
-      if (k < 0) continue;
-      result = b.apb_at(soft, b.predict_event_edge(k) + 4 + b.rng() % (n - 8) - 1);
+      // Soft reset at any edge of the next event, its start and registration edges included
+      uint64_t event_edge = b.predict_event_edge(b.next_event_index() + 1);
+      result = b.apb_at(soft, event_edge + b.rng() % n - 1);
     } else if (pick < 60) {
       result = b.apb_read(TCJ_SPY_STATUS);
     } else if (pick < 70) {
@@ -1393,7 +1389,7 @@ void test_spy_random(Bench& b) {
       int w = static_cast<int>(b.rng() % 4);
       result = b.apb_read(TCJ_SPY_RECORD(s, w), false);
       if (!result.error && spy.slots[s].valid) {
-        uint32_t mask = w == 0 ? ~(7u << 12) : 0xFFFFFFFFu;
+        uint32_t mask = 0xFFFFFFFFu;
         if ((result.rdata & mask) != (spy.slots[s].word[w] & mask)) {
           Mismatch m;
           m.event = spy.slots[s].event;
