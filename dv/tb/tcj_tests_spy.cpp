@@ -670,7 +670,7 @@ void test_spy_freeze_bunch(Bench& b) {
   // An orbit of whole rotations repeats the bunch of every event slot
   b.read_build();
   const int period = b.build.n_eta / 2;
-  int orbit_length = period * (10 + static_cast<int>(b.rng() % 6));
+  int orbit_length = period * (256 / b.build.n_eta + 2 + static_cast<int>(b.rng() % 6));
   b.start_traffic(orbit_length, static_cast<int>(b.rng() % period), true);
   b.load_both_banks(b.random_image(b.rng, true));
   b.clear_status();
@@ -741,7 +741,7 @@ void test_spy_freeze_flags(Bench& b) {
     wait_markers_spy(b);
     b.run_events(2);
     arm(b);
-    long quiet_start = b.quiet_event(b.next_event_index() + 5, 6);
+    long quiet_start = b.quiet_event(b.next_event_index() + spy.held_events, 6);
     b.check(quiet_start >= 0, "an event clear of orbit markers exists");
     if (quiet_start < 0) return;
     long k = quiet_start + 2;
@@ -869,7 +869,8 @@ void test_play_self_test(Bench& b) {
 
   // Play again in passes of three from the second stored event, across a dropped marker and a bank swap
   b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
-  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, 6);
+  const int passes = 256 / b.build.n_eta;
+  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, passes);
   spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
   b.drop_next_marker();
   BankImage image = b.random_image(b.rng, true);
@@ -878,9 +879,10 @@ void test_play_self_test(Bench& b) {
     for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), image.jet[eta][w]);
   int bank_before = b.live_bank();
   b.arm_ahead(1);
-  b.run_events(20);
+  b.run_events(3 * passes + 2);
   b.drain();
-  b.check(spy.played_events.size() == 18 && spy.play_done == 2, "six passes of three played");
+  b.check(spy.played_events.size() == static_cast<size_t>(3 * passes) && spy.play_done == 2,
+          "every pass of three played");
   b.check(b.live_bank() != bank_before, "banks swapped during the playback");
   long flagged = 0, swapped = 0;
   for (long index : spy.played_events) {
