@@ -733,6 +733,9 @@ void test_spy_freeze_flags(Bench& b) {
   };
   b.run_events(4);
   const int lane = static_cast<int>(b.rng() % b.n_lanes);
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_SPY_FROZEN);
+  b.run(2);
+  b.check(!b.irq_pin(), "irq low before the freeze");
 
   for (int round = 0; round < 2; ++round) {
     uint32_t mask = round == 0 ? TCJ_FLAG_LANE : TCJ_FLAG_CRC;
@@ -758,7 +761,10 @@ void test_spy_freeze_flags(Bench& b) {
 
     // The CRC event keeps its towers, the next one has the lane masked
     long selected = round == 0 ? k + 1 : k;
+    b.check(b.irq_pin(), "irq raised by SPY_FROZEN");
     check_frozen(b, spy, selected, held_after_condition(b));
+    b.run(2);
+    b.check(!b.irq_pin(), "irq low once SPY_FROZEN is cleared");
     int crc_slot = spy.slot_of(k);
     // The lane that dropped valid stays masked until the next marker
     uint32_t masked = round == 1 ? 1u << other : 0u;
