@@ -873,11 +873,10 @@ void test_play_self_test(Bench& b) {
   expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "IRQ_STATUS.PLAY_DONE");
   b.expect_read(TCJ_LANE_LOCKED, 0);
 
-  // Play again in passes of three from the second stored event, across a dropped marker and a bank swap
+  // Play again in passes of three from the second stored event, until stopped after a missing marker and a swap
   b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
-  const int passes = 256 / b.build.n_eta;
-  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, passes);
-  spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  configure_playback(b, (first_row + b.build.n_eta) % 256, 3, 0);
+  ApbResult again = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
   b.drop_next_marker();
   BankImage image = b.random_image(b.rng, true);
   for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
@@ -885,11 +884,15 @@ void test_play_self_test(Bench& b) {
     for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), image.jet[eta][w]);
   int bank_before = b.live_bank();
   b.arm_ahead(1);
-  b.run_events(3 * passes + 2);
-  b.drain();
-  b.check(spy.played_events.size() == static_cast<size_t>(3 * passes) && spy.play_done == 2,
-          "every pass of three played");
+  for (long guard = 0; b.live_bank() == bank_before && guard < 100000; ++guard) b.step();
   b.check(b.live_bank() != bank_before, "banks swapped during the playback");
+  b.run_events(2);
+  ApbResult stop = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+  b.run_events(3);
+  b.drain();
+  auto expected = log.started_between(again.edge, stop.edge);
+  b.check(spy.played_events == expected && expected.size() >= 3 && spy.play_done == 2,
+          "every event from START to STOP played");
   long flagged = 0, swapped = 0;
   for (long index : spy.played_events) {
     auto found = log.entries.find(index);
