@@ -136,6 +136,8 @@ Targets
 
 The latency and dead-time targets are measured by ``make test-top`` (tests
 ``latency`` and ``dead_time``) and on every corner by ``make test-corners``.
+``make test-top`` also runs the dead-time target on played events
+(``play_dead_time``).
 The accuracy targets are measured by ``make accuracy``, which runs generated
 events through the default build and compares MET and the calibrated jets with
 a double-precision NumPy model. The same run checks the jet finder's seeds and
