@@ -825,6 +825,33 @@ void test_spy_freeze_flags(Bench& b) {
     expect_masked(b, TCJ_SPY_RECORD(spy.slot_of(saturated_event), 0), spy.slots[spy.slot_of(saturated_event)].word[0],
                   0xFFFFFFFFu, "record of the selected event");
   }
+
+  // A mask write completing at the freeze edge is seen, one edge later it is not
+  for (int late = 0; late < 2; ++late) {
+    spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+    arm(b);
+    saturated_event = b.next_event_index() + spy.held_events + 1;
+    b.run_until_event_started(saturated_event);
+    uint64_t freeze = b.event(saturated_event)->edge + frame_end;
+    ApbRequest request;
+    request.write = true;
+    request.addr = TCJ_SPY_FLAG_MASK;
+    request.wdata = TCJ_FLAG_ET_SAT;
+    ApbResult written = b.apb_at(request, freeze + late - 2);
+    b.note("flag mask write completes at edge %llu, the frame is tested at edge %llu",
+           static_cast<unsigned long long>(written.edge), static_cast<unsigned long long>(freeze));
+    b.run(8);
+    b.check(late ? !spy.frozen : spy.selected == saturated_event,
+            late ? "a mask written one edge late does not freeze" : "a mask written at the freeze edge freezes");
+    if (late) {
+      b.run(2 * b.build.n_eta);
+      spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+      b.run(4);
+      b.check(spy.frozen, "frozen by hand");
+    }
+    expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, "SPY_STATUS after the mask test");
+    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
+  }
   wait_markers_spy(b);
   b.run_events(3);
   b.drain();
