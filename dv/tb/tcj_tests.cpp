@@ -1219,7 +1219,7 @@ void test_registers(Bench& b) {
                                static_cast<uint32_t>(TCJ_CAL_ROW(0, b.build.n_phi / 32 + 8)),
                                TCJ_CAL_ROW(0, 15),
                                static_cast<uint32_t>(TCJ_JET_ROW(n, 0)),
-                               0x3000,
+                               0x6000,
                                0xFFFC};
   for (uint32_t addr : unmapped) {
     b.expect_error(false, addr);
