@@ -73,9 +73,11 @@ carries its fix. The last column names the test or run that covers it.
    * - The input spy held one event at N_ETA = 64, and an error-triggered
        capture was overwritten before the event's flags were final.
      - medium
-     - The spy records continuously and freezes once the selected event's
-       frame is complete.
-     - not built yet (spy and playback are a listed known issue)
+     - The spy records continuously into 256 rows per lane and tests the
+       freeze condition on the sent frame, so a flag set late in the pipeline
+       selects its own event.
+     - ``spy_freeze_flags`` (top level, also on the N_ETA 16 and 64 builds),
+       spy unit test
    * - An equal-ET plateau across phi zero gave two seeds, because ties were
        broken by absolute tower index.
      - high
@@ -83,12 +85,37 @@ carries its fix. The last column names the test or run that covers it.
        across strips, and a chain of equal towers that closes the whole ring
        seeds its lowest phi.
      - ``plateau_phi_zero`` (top level), jet and e/γ unit tests
-   * - Synthesis merges the three copies of a triplicated configuration bit,
-       leaving one flop and a voter that is a wire.
+   * - Synthesis merges flip-flops with equal inputs. Yosys folds the three
+       copies of a triplicated register into one flop and reduces the voter
+       to a wire, so an upset of that flop reaches the block with no
+       correction and no count.
      - high
-     - Each copy sits in its own instance with hierarchy kept through
-       synthesis and layout, and a netlist test flips one copy.
-     - not built yet (triplication is a listed known issue)
+     - Each copy is its own ``tcj_tmr_copy`` instance whose hierarchy is kept
+       through synthesis and layout. ``make synth`` checks that every
+       triplicated register has three copy instances, one flip-flop per bit
+       in each, and a voter that reads all three, and fails otherwise.
+     - ``make synth`` copy check. On the RTL: ``tmr_upset``,
+       ``tmr_two_copies``, ``tmr_double_upset``, ``tmr_swap_edge`` and the
+       csr unit test. The netlist flip test is not run yet.
+   * - One copy of the bank pointer upset at the swap edge swaps the banks
+       twice or not at all.
+     - high
+     - The next pointer is computed from the voted pointer and loaded into
+       all three copies.
+     - ``tmr_swap_edge``, csr unit test
+   * - A double upset of the bank lock makes its unused code and hangs the
+       lock.
+     - high
+     - The unused code opens the lock at the next edge.
+     - csr unit test
+   * - A plateau that fits in one window but whose towers do not all lie
+       within h of each other (a U) gives two seeds, because neither seed
+       sees the other.
+     - medium
+     - None yet. The specification's claim is narrowed to plateaus whose
+       towers all lie within h of each other in both coordinates, and the
+       case is a listed known issue.
+     - ``plateau_u`` (``make test-top-known``, fails as listed)
    * - An ARM write that lands just after the named orbit has started waits
        2^32 orbits, and the idle bank stays locked for days.
      - high
@@ -113,4 +140,5 @@ carries its fix. The last column names the test or run that covers it.
      - Playback is inserted after deskew and lane masking and switches at
        event boundaries, while the lane state machines keep following the
        pins.
-     - not built yet (rule in the specification)
+     - ``play_self_test``, ``play_live_lanes``, ``play_mid_event`` (top
+       level)
