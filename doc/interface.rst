@@ -1407,16 +1407,16 @@ being intact. Then:
   at edge t + 2, so a read that completes at edge t + 3 or later sees both.
 
 In general, CNT_TMR adds one at edge e + 1 for every edge e at which any two
-copies of any register of the table in ``u_csr``, or of a triplicated spy
-setting, differ. It counts cycles, not registers or bits, so upsets of
+copies of any register of the table, or of a triplicated spy setting,
+differ. It counts cycles, not registers or bits, so upsets of
 several registers, or of different bits in different copies of one register,
 in the same cycle add one. Each bit is voted on its own, so all of them are
 corrected at the next edge. A copy that is held at a wrong value for n edges
 counts n. CNT_TMR saturates at 2^32 − 1 and is cleared by CTRL.CNT_CLEAR.
 ``irq`` follows IRQ_STATUS.TMR when IRQ_ENABLE.TMR is set.
 
-The live ORBIT_LENGTH and SLOT copies in ``u_ctl`` are voted and corrected by
-the same rule, but their disagreement is not counted in CNT_TMR.
+The live ORBIT_LENGTH and SLOT copies in ``u_ctl`` are voted, corrected and
+counted by the same rule.
 
 When the same bit is upset in two copies in the same cycle, the upset wins.
 The voted value takes the upset bit from that cycle on, the block acts on it

@@ -21,7 +21,7 @@ const char* const kCsrCopies[] = {
     "u_csr.u_cfg.u_tmr_live_bank",   "u_csr.u_cfg.u_tmr_bank_state",    "u_csr.u_cfg.u_tmr_arm_orbit",
     "u_csr.u_cfg.u_tmr_arm_before",  "u_csr.u_cfg.u_tmr_refill_seen",   "u_csr.u_tmr_soft_reset"};
 
-// Live timing settings, voted but not counted
+// Live timing settings in the timing unit, counted like the others
 const char* const kCtlCopies[] = {"u_ctl.u_tmr_last_bunch", "u_ctl.u_tmr_half_bunch", "u_ctl.u_tmr_slot"};
 
 const char* const kLiveBank = "u_csr.u_cfg.u_tmr_live_bank";
@@ -125,8 +125,8 @@ void tmr_upset(Bench& b) {
     Triplicated reg(name);
     int copy = static_cast<int>(b.rng() % 3);
     int bit = static_cast<int>(b.rng() % reg.width());
-    b.note("flip copy %d bit %d of %s, not counted", copy, bit, name);
-    upset_and_restore(b, reg, {{copy, bit}}, false, name);
+    b.note("flip copy %d bit %d of %s", copy, bit, name);
+    upset_and_restore(b, reg, {{copy, bit}}, true, name);
     b.run(8 + static_cast<long>(b.rng() % 40));
   }
 

@@ -21,12 +21,17 @@ interface tcj_status_if;
   logic [BUNCH_W-1:0] bunch;
   logic [ORBIT_W-1:0] orbit;
 
+  // Disagreement between the copies of the live timing settings
+  logic ctl_tmr_mismatch;
+
   modport rx(output lane_locked, lane_fail, lane_crc);
   modport cal(output cal_parity);
   modport jet(output jet_parity);
-  modport ctl(output marker_err, slot_drop, frame_sent, synced, orbit_advance, bunch, orbit);
+  modport ctl(
+      output marker_err, slot_drop, frame_sent, synced, orbit_advance, bunch, orbit, ctl_tmr_mismatch
+  );
   modport csr(
       input lane_locked, lane_fail, lane_crc, cal_parity, jet_parity,
-      input marker_err, slot_drop, frame_sent, synced, orbit_advance, bunch, orbit
+      input marker_err, slot_drop, frame_sent, synced, orbit_advance, bunch, orbit, ctl_tmr_mismatch
   );
 endinterface

@@ -338,6 +338,12 @@ module tcj_csr
   assign cfg.arm_orbit = arm_orbit;
   assign cfg.parity_test = parity_test;
 
+  // Gather every copy mismatch
+  logic tmr_mismatch;
+
+  assign tmr_mismatch = cfg_mismatch || soft_rst_mismatch || status.ctl_tmr_mismatch
+      || spy.tmr_mismatch;
+
   // Counters, sticky bits and interrupt
   tcj_csr_status u_status (
       .clk(clk),
@@ -351,7 +357,7 @@ module tcj_csr
       .frame_sent(status.frame_sent),
       .swap(swap),
       .unlock(lock_end),
-      .tmr_mismatch(cfg_mismatch || soft_rst_mismatch || spy.tmr_mismatch),
+      .tmr_mismatch(tmr_mismatch),
       .spy_frozen(spy.frozen_event),
       .play_done(spy.play_done_event),
       .cnt_clear(cnt_clear),

@@ -76,11 +76,7 @@ module tcj_ctl
       .mismatch(live_mismatch[2])
   );
 
-  // The copies correct themselves, and no port carries their mismatch to the counter
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_live_mismatch;
-  assign unused_live_mismatch = |live_mismatch;
-  // verilator lint_on UNUSEDSIGNAL
+  assign status.ctl_tmr_mismatch = |live_mismatch;
 
   logic seen_strobe;
   logic synced;

@@ -147,6 +147,7 @@ module tb_csr_top
   assign status.slot_drop = slot_drop;
   assign status.frame_sent = frame_sent;
   assign status.synced = synced;
+  assign status.ctl_tmr_mismatch = 1'b0;
   assign status.orbit_advance = orbit_advance;
   assign status.bunch = bunch;
   assign status.orbit = orbit;
