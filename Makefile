@@ -88,3 +88,4 @@ ci-step-%:
 
 clean:
 	rm -rf $(BUILD)
+-include syn/synth.mk

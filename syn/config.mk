@@ -1,0 +1,51 @@
+# Tisdale-CJT flow configuration
+
+SRC ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME ?= tcj_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export PLATFORM = ihp-sg13g2
+
+# Read the default build, or the reference adder stage
+ifeq ($(DESIGN_NAME),tcj_stage_ref)
+export VERILOG_FILES = $(SRC)/syn/tcj_stage_ref.sv
+else
+# Expand the nested file lists of the default build
+tcj_file_list = $(if $(1),$(foreach word,$(filter-out -f +%,$(file <$(SRC)/$(1))),$(if \
+  $(filter %.f,$(word)),$(call tcj_file_list,$(word)),$(SRC)/$(word))))
+export VERILOG_FILES = $(call tcj_file_list,rtl/tcj_rtl.f)
+export VERILOG_INCLUDE_DIRS = $(SRC)/rtl
+export VERILOG_DEFINES = -D TCJ_SRAM_IHP
+endif
+export SDC_FILE = $(SRC)/syn/tcj_top.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Keep each copy of a triplicated register and its voter as separate
+# instances. The names that read_slang gives them carry the instance path, so
+# the module list of SYNTH_KEEP_MODULES cannot name them.
+export SYNTH_CANONICALIZE_TCL = $(SRC)/syn/keep.tcl
+
+# The reorderer holds its wide, shallow delay lines in flops (7 rows of up to
+# 1,664 bits) because a 64-row macro would leave most of its rows unused.
+# Raise the limit above the largest such array, so a far larger one is still
+# refused.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Corners and SRAM macro views
+export CORNERS = slow fast
+SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+# Layout
+export CORE_UTILIZATION = 40
+export HOLD_SLACK_MARGIN = 0.2

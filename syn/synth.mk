@@ -1,0 +1,60 @@
+# Full-size synthesis and static timing
+
+FLOW_HOME ?= /opt/orfs/flow
+PDK_ROOT ?= /opt/pdk
+STA ?= sta
+SYNTH_CORES ?= 2
+SYNTH_DIR := $(abspath $(BUILD))/synth
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(SYNTH_CORES) \
+  PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp
+
+SYNTH_LIB_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2/lib
+SYNTH_SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+SYNTH_SRAMS := RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist
+SYNTH_LIBS_slow := $(SYNTH_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach m,$(SYNTH_SRAMS),$(SYNTH_SRAM_DIR)/$(m)_slow_1p08V_125C.lib)
+SYNTH_LIBS_fast := $(SYNTH_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib \
+  $(foreach m,$(SYNTH_SRAMS),$(SYNTH_SRAM_DIR)/$(m)_fast_1p32V_m55C.lib)
+SYNTH_RESULT = results/ihp-sg13g2/$(1)/base/$(2)
+
+.PHONY: synth synth-ref synth-top
+
+# Synthesize the reference stage and the default build, time both, report
+synth: synth-ref synth-top
+	@echo "synth: timing the reference stage at the slow corner"
+	@$(call synth_sta,ref,tcj_stage_ref,slow,)
+	@echo "synth: timing the default build at the slow and fast corners"
+	@limit=$$($(PYTHON) scripts/synth_report.py --reference $(SYNTH_DIR)/sta/ref/slow); \
+	$(call synth_sta,top,tcj_top,slow,$$limit) && \
+	$(call synth_sta,top,tcj_top,fast,$$limit)
+	@$(PYTHON) scripts/synth_report.py --sta $(SYNTH_DIR)/sta/top \
+	  --reference $(SYNTH_DIR)/sta/ref/slow \
+	  --netlist $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v) \
+	  --elaborated $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_1_yosys_canonicalize.rtlil) \
+	  --liberty $(SYNTH_LIBS_slow) \
+	  --logs $(SYNTH_DIR)/top/logs/ihp-sg13g2/tcj_top/base \
+	  --out $(SYNTH_DIR)/report.txt
+
+synth-ref:
+	@echo "synth: reference stage, flow log in $(SYNTH_DIR)/ref/synth.log"
+	@mkdir -p $(SYNTH_DIR)/ref
+	@$(SYNTH_FLOW) WORK_HOME=$(SYNTH_DIR)/ref DESIGN_NAME=tcj_stage_ref synth \
+	  > $(SYNTH_DIR)/ref/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/ref/synth.log; exit 1; }
+
+synth-top:
+	@echo "synth: default build, flow log in $(SYNTH_DIR)/top/synth.log"
+	@mkdir -p $(SYNTH_DIR)/top
+	@start=$$(date +%s); \
+	$(SYNTH_FLOW) WORK_HOME=$(SYNTH_DIR)/top synth \
+	  > $(SYNTH_DIR)/top/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/top/synth.log; exit 1; }; \
+	echo "synth: default build took $$(( $$(date +%s) - start )) s"
+
+# Run OpenSTA on one netlist at one corner: name, top, corner, stage limit
+synth_sta = mkdir -p $(SYNTH_DIR)/sta/$(1)/$(3) && \
+  STA_NETLIST=$(SYNTH_DIR)/$(1)/$(call SYNTH_RESULT,$(2),1_2_yosys.v) STA_TOP=$(2) \
+  STA_LIBS="$(SYNTH_LIBS_$(3))" STA_SDC=$(CURDIR)/syn/tcj_top.sdc \
+  STA_OUT=$(SYNTH_DIR)/sta/$(1)/$(3) STA_STAGE_LIMIT=$(4) \
+  $(STA) -no_init -no_splash -exit scripts/synth_sta.tcl \
+  > $(SYNTH_DIR)/sta/$(1)/$(3)/sta.log 2>&1 || \
+  { tail -n 20 $(SYNTH_DIR)/sta/$(1)/$(3)/sta.log; exit 1; }
