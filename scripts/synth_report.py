@@ -298,15 +298,17 @@ def build_report(args):
     own = {"instances": [i for i in modules[top]["instances"] if i["type"] not in modules],
            "widths": {}, "ports": {}}
     modules["(top level)"] = own
-    units.append(("top", count_module("(top level)", modules, library, cache)))
+    units.append(("top", "top level", count_module("(top level)", modules, library, cache)))
     for instance in modules[top]["instances"]:
         if instance["type"] in modules:
-            units.append((instance["name"], count_module(instance["type"], modules, library, cache)))
+            label = f"{instance['name']} ({instance['type'].split('$')[0]})"
+            units.append((instance["name"], label,
+                          count_module(instance["type"], modules, library, cache)))
     whole = count_module(top, modules, library, cache)
 
     lines.append("Units")
     rows = []
-    for name, total in units + [("total", whole)]:
+    for _, name, total in units + [("total", "total", whole)]:
         macros = sum(total["macros"].values())
         rows.append([name, total["cells"], f"{total['area']:.0f}", total["flops"],
                      total["latches"], macros, f"{total['macro_area']:.0f}",
@@ -358,18 +360,21 @@ def build_report(args):
     by_unit = defaultdict(list)
     for path in violators:
         by_unit[unit_of(path["end"])].append(path)
+    unknown = set(by_unit) - {name for name, _, _ in units}
+    if unknown:
+        raise ReportError(f"stage rule endpoints in no unit: {', '.join(sorted(unknown))}")
     rows = []
-    for name, _ in units:
+    for name, label, _ in units:
         found = by_unit.get(name, [])
         worst = f"{max(p['delay'] for p in found):.3f}" if found else "-"
-        rows.append([name, len(found), worst])
+        rows.append([label, len(found), worst])
     lines += format_table(["unit", "endpoints over the reference", "worst delay"], rows)
     lines.append("")
-    for name, _ in units:
+    for name, label, _ in units:
         found = by_unit.get(name, [])
         if not found:
             continue
-        lines.append(f"{name}: {len(found)} endpoints over {limit:.3f} ns")
+        lines.append(f"{label}: {len(found)} endpoints over {limit:.3f} ns")
         lines += format_table(["delay", "start point", "end point"],
                               [[f"{p['delay']:.3f}", p["start"], p["end"]] for p in found])
         lines.append("")

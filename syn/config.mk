@@ -29,10 +29,9 @@ export SYNTH_HIERARCHICAL = 1
 # the module list of SYNTH_KEEP_MODULES cannot name them.
 export SYNTH_CANONICALIZE_TCL = $(SRC)/syn/keep.tcl
 
-# The reorderer holds its wide, shallow delay lines in flops (7 rows of up to
-# 1,664 bits) because a 64-row macro would leave most of its rows unused.
-# Raise the limit above the largest such array, so a far larger one is still
-# refused.
+# Allow the reorderer's wide, shallow delay lines in flops. Its longest one
+# holds 16 words of 832 bits (13,312 bits), which in macros would use 7 of
+# their 64 rows. A larger array must still go to a macro.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Corners and SRAM macro views

@@ -25,7 +25,8 @@ synth: synth-ref synth-top
 	@echo "synth: timing the reference stage at the slow corner"
 	@$(call synth_sta,ref,tcj_stage_ref,slow,)
 	@echo "synth: timing the default build at the slow and fast corners"
-	@limit=$$($(PYTHON) scripts/synth_report.py --reference $(SYNTH_DIR)/sta/ref/slow); \
+	@limit=$$($(PYTHON) scripts/synth_report.py --reference $(SYNTH_DIR)/sta/ref/slow) || exit 1; \
+	echo "synth: reference stage takes $$limit ns"; \
 	$(call synth_sta,top,tcj_top,slow,$$limit) && \
 	$(call synth_sta,top,tcj_top,fast,$$limit)
 	@$(PYTHON) scripts/synth_report.py --sta $(SYNTH_DIR)/sta/top \
