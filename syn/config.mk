@@ -22,12 +22,18 @@ export SDC_FILE = $(SRC)/syn/tcj_top.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
 
-# Keep each copy of a triplicated register and its voter as separate
-# instances. The names that read_slang gives them carry the instance path, so
-# the module list of SYNTH_KEEP_MODULES cannot name them.
+# Keep each unit, and each copy of a triplicated register and its voter, as a
+# module of its own and flatten the rest. read_slang names every module after
+# its instance path, so SYNTH_KEEP_MODULES cannot list them and the script
+# marks them instead. Keeping every module makes ABC run once per module,
+# which took hours on this design.
+export SYNTH_HIERARCHICAL = 0
 export SYNTH_CANONICALIZE_TCL = $(SRC)/syn/keep.tcl
+
+# Map with ABC's area script. The speed script repeats its mapping five times
+# and needs hours on this design; both scripts size cells against the clock.
+export ABC_AREA = 1
 
 # Allow the reorderer's wide, shallow delay lines in flops. Its longest one
 # holds 16 words of 832 bits (13,312 bits), which in macros would use 7 of

@@ -39,17 +39,25 @@ synth: synth-ref synth-top
 
 synth-ref:
 	@echo "synth: reference stage, flow log in $(SYNTH_DIR)/ref/synth.log"
-	@mkdir -p $(SYNTH_DIR)/ref
+	@$(call synth_fresh,ref,tcj_stage_ref)
 	@$(SYNTH_FLOW) WORK_HOME=$(SYNTH_DIR)/ref DESIGN_NAME=tcj_stage_ref synth \
 	  > $(SYNTH_DIR)/ref/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/ref/synth.log; exit 1; }
 
 synth-top:
 	@echo "synth: default build, flow log in $(SYNTH_DIR)/top/synth.log"
-	@mkdir -p $(SYNTH_DIR)/top
+	@$(call synth_fresh,top,tcj_top)
 	@start=$$(date +%s); \
 	$(SYNTH_FLOW) WORK_HOME=$(SYNTH_DIR)/top synth \
 	  > $(SYNTH_DIR)/top/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/top/synth.log; exit 1; }; \
 	echo "synth: default build took $$(( $$(date +%s) - start )) s"
+
+# Start a flow folder afresh when the configuration, the keep script or the
+# constraints changed, because the flow tracks only the sources
+SYNTH_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/keep.tcl $(CURDIR)/syn/tcj_top.sdc
+synth_fresh = netlist=$(SYNTH_DIR)/$(1)/$(call SYNTH_RESULT,$(2),1_2_yosys.v); \
+  if [ -f $$netlist ] && [ -n "$$(find $(SYNTH_SETUP) -newer $$netlist)" ]; then \
+    echo "synth: setup changed, restarting $(SYNTH_DIR)/$(1)"; rm -rf $(SYNTH_DIR)/$(1); fi; \
+  mkdir -p $(SYNTH_DIR)/$(1)
 
 # Run OpenSTA on one netlist at one corner: name, top, corner, stage limit
 synth_sta = mkdir -p $(SYNTH_DIR)/sta/$(1)/$(3) && \
