@@ -23,16 +23,17 @@ export SDC_FILE = $(SRC)/syn/tcj_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Keep each unit, and each copy of a triplicated register and its voter, as a
-# module of its own and flatten the rest. read_slang names every module after
-# its instance path, so SYNTH_KEEP_MODULES cannot list them and the script
-# marks them instead. Keeping every module makes ABC run once per module,
-# which took hours on this design.
-export SYNTH_HIERARCHICAL = 0
+# Keep every module of the design, so that ABC maps one module at a time.
+# Flattened units need too much memory: ABC was killed on the egc unit with
+# Yosys at 13 GB. read_slang names every module after its instance path, so
+# SYNTH_KEEP_MODULES cannot list the triplicated registers and the script
+# marks them, and the units, whatever the hierarchy setting.
+export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SRC)/syn/keep.tcl
 
 # Map with ABC's area script. The speed script repeats its mapping five times
-# and needs hours on this design; both scripts size cells against the clock.
+# and took about 25 s for each of the 500 modules. Both scripts size cells
+# against the clock.
 export ABC_AREA = 1
 
 # Allow the reorderer's wide, shallow delay lines in flops. Its longest one
