@@ -91,6 +91,24 @@ package tcj_pkg;
     return bin;
   endfunction
 
+  // Carry-save tree depth down to two rows, and the register stages of a tree
+  // (tcj_csa) that is registered after every stage_levels-th level
+  function automatic int csa_levels(input int count);
+    int left;
+    int levels;
+    left   = count;
+    levels = 0;
+    while (left > 2) begin
+      left = 2 * (left / 3) + left % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  function automatic int csa_latency(input int levels, input int stage_levels);
+    return (stage_levels > 0) ? levels / stage_levels : 0;
+  endfunction
+
   // Output objects, in frame order of fields
   localparam int OBJ_W = 32;
   localparam int OBJ_ET_W = 16;

@@ -1,12 +1,17 @@
 // Carry-save reduction tree
 
-module tcj_csa #(
-    parameter  int N_IN   = 3,
-    parameter  int WIDTH  = 16,
-    parameter  int LEVELS = full_levels(N_IN),
-    localparam int N_OUT  = rows_after(N_IN, LEVELS)
+module tcj_csa
+  import tcj_pkg::csa_levels;
+#(
+    parameter  int N_IN         = 3,
+    parameter  int WIDTH        = 16,
+    parameter  int LEVELS       = csa_levels(N_IN),
+    parameter  int STAGE_LEVELS = 0,
+    localparam int N_OUT        = rows_after(N_IN, LEVELS)
 ) (
-    input  logic [ N_IN-1:0][WIDTH-1:0] rows,
+    input logic clk = 1'b0,
+    input logic en = 1'b1,
+    input logic [N_IN-1:0][WIDTH-1:0] rows,
     output logic [N_OUT-1:0][WIDTH-1:0] reduced
 );
 
@@ -19,18 +24,15 @@ module tcj_csa #(
     return left;
   endfunction
 
-  // Levels down to two rows
-  function automatic int full_levels(input int count);
-    int left;
-    int levels;
-    left   = count;
-    levels = 0;
-    while (left > 2) begin
-      left = 2 * (left / 3) + left % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
+  if (STAGE_LEVELS < 0) begin : g_check_stage
+    $error("tcj_csa STAGE_LEVELS %0d is negative", STAGE_LEVELS);
+  end
+
+  // Sink the clock and enable of a purely combinational tree
+  if (STAGE_LEVELS == 0 || LEVELS < STAGE_LEVELS) begin : g_comb
+    logic unused;
+    assign unused = &{1'b0, clk, en};
+  end
 
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
     localparam int Count = rows_after(N_IN, l);
@@ -41,6 +43,7 @@ module tcj_csa #(
     end else begin : g_compress
       localparam int Prev = rows_after(N_IN, l - 1);
       localparam int Groups = Prev / 3;
+      logic [Count-1:0][WIDTH-1:0] level_out;
 
       // Add each group of three
       for (genvar g = 0; g < Groups; g++) begin : g_group
@@ -51,13 +54,22 @@ module tcj_csa #(
         assign a = g_level[l-1].row[3*g];
         assign b = g_level[l-1].row[3*g+1];
         assign c = g_level[l-1].row[3*g+2];
-        assign row[2*g] = a ^ b ^ c;
-        assign row[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+        assign level_out[2*g] = a ^ b ^ c;
+        assign level_out[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
       end
 
       // Pass the leftover rows
       for (genvar r = 0; r < Prev % 3; r++) begin : g_pass
-        assign row[2*Groups+r] = g_level[l-1].row[3*Groups+r];
+        assign level_out[2*Groups+r] = g_level[l-1].row[3*Groups+r];
+      end
+
+      // Register every STAGE_LEVELS-th level
+      if (STAGE_LEVELS > 0 && l % STAGE_LEVELS == 0) begin : g_stage
+        always_ff @(posedge clk) begin
+          if (en) row <= level_out;
+        end
+      end else begin : g_wire
+        assign row = level_out;
       end
     end
   end
