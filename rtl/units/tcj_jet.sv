@@ -170,11 +170,11 @@ module tcj_jet
   logic gain_bad;
   logic unused_mask;
 
-  assign read_valid = ctl[9+HALF].valid;
-  assign read_first = ctl[9+HALF].first;
-  assign read_last = ctl[9+HALF].last;
-  assign read_bank = ctl[9+HALF].bank;
-  assign read_row = ctl[9+HALF].eta;
+  assign read_valid = ctl[GAIN_READ_AGE].valid;
+  assign read_first = ctl[GAIN_READ_AGE].first;
+  assign read_last = ctl[GAIN_READ_AGE].last;
+  assign read_bank = ctl[GAIN_READ_AGE].bank;
+  assign read_row = ctl[GAIN_READ_AGE].eta;
 
   // Copy one event per lock
   // A second copy must not start, because the next event's first centre is read
@@ -239,7 +239,7 @@ module tcj_jet
   strip_ctl_t out_ctl;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign out_ctl = ctl[13+HALF];
+  assign out_ctl = ctl[SLOT_OUT_AGE];
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -266,8 +266,8 @@ module tcj_jet
   logic [TAG_W-1:0] gain_tag;
   logic parity_event;
 
-  assign gain_valid = ctl[10+HALF].valid;
-  assign gain_tag = ctl[10+HALF].tag;
+  assign gain_valid = ctl[GAIN_POST_AGE].valid;
+  assign gain_tag = ctl[GAIN_POST_AGE].tag;
   assign parity_event = gain_valid && gain_bad;
 
   always_ff @(posedge clk) begin

@@ -135,7 +135,7 @@ module tcj_jet_cal
   logic [ETA_BITS-1:0] centre_eta;
   logic edge_window;
 
-  assign centre_eta  = ctl[13+HALF].eta;
+  assign centre_eta  = ctl[SLOT_OUT_AGE].eta;
   assign edge_window = (int'(centre_eta) < HALF) || (int'(centre_eta) > N_ETA - 1 - HALF);
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_out

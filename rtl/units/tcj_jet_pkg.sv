@@ -36,6 +36,11 @@ package tcj_jet_pkg;
   localparam int UNIT_LAT = HALF + 15;
   localparam int CTL_DEPTH = HALF + 14;
 
+  // Strip record ages of the gain read, the parity post and the output slots
+  localparam int GAIN_READ_AGE = HALF + 9;
+  localparam int GAIN_POST_AGE = HALF + 10;
+  localparam int SLOT_OUT_AGE = HALF + 13;
+
   // Rows of a window of half-width h around eta ce that lie inside the event
   function automatic int rows_inside(input int ce, input int half);
     int low;
