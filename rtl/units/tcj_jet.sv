@@ -140,6 +140,7 @@ module tcj_jet
   logic [N_JET_SLOTS-1:0][1:0] slot_offset;
   logic [N_JET_SLOTS-1:0] slot_sat;
   logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et;
+  logic [N_JET_SLOTS-1:0] slot_negative;
 
   tcj_jet_pu u_pu (
       .clk(clk),
@@ -153,7 +154,8 @@ module tcj_jet
       .slot_valid(slot_valid),
       .slot_offset(slot_offset),
       .slot_sat(slot_sat),
-      .slot_et(slot_et)
+      .slot_et(slot_et),
+      .slot_negative(slot_negative)
   );
 
   // Read the gain row ahead of the bin
@@ -227,6 +229,7 @@ module tcj_jet
       .slot_offset(slot_offset),
       .slot_sat(slot_sat),
       .slot_et(slot_et),
+      .slot_negative(slot_negative),
       .gain_row(gain_row),
       .gain_bad(gain_bad),
       .ctl(ctl),

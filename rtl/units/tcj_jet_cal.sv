@@ -9,6 +9,7 @@ module tcj_jet_cal
     input logic [N_JET_SLOTS-1:0][1:0] slot_offset,
     input logic [N_JET_SLOTS-1:0] slot_sat,
     input logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et,
+    input logic [N_JET_SLOTS-1:0] slot_negative,
     input logic [N_BINS-1:0][GAIN_W-1:0] gain_row,
     input logic gain_bad,
     // verilator lint_off UNUSEDSIGNAL
@@ -18,61 +19,83 @@ module tcj_jet_cal
     output slot_t [N_JET_SLOTS-1:0] slot
 );
 
-  localparam int Rows = GAIN_W + 1;
-  localparam int Rows1 = csa_rows_after(Rows, 3);
-  localparam int Rows2 = csa_rows_after(Rows1, 2);
+  localparam int Rows = GAIN_DIGITS;
+  localparam int Levels = 3;
   localparam int RoundBit = 14;
   localparam int ResultLsb = 15;
+  localparam int TopShift = 2 * (GAIN_DIGITS - 1);
 
-  if (Rows2 != 2) begin : g_rows_check
+  if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
     $error("tcj_jet_cal: carry-save tree does not end in two rows");
+  end
+  if (GAIN_W % 2 != 0 || RoundBit < TopShift) begin : g_gain_check
+    $error("tcj_jet_cal: the top gain digit must be 0 or 1 and clear the rounding bit");
   end
 
   // Select the gain of each slot's bin
+  // E + 16 is formed here so that the top row can carry the rounding term. E stays
+  // below 2^24 - 16 for every window size, so the sum does not wrap.
   logic [N_JET_SLOTS-1:0][GAIN_W-1:0] gain_1;
   logic [N_JET_SLOTS-1:0][E_W-1:0] et_1;
+  logic [N_JET_SLOTS-1:0][E_W-1:0] et_up_1;
   logic [N_JET_SLOTS-1:0] valid_1;
   logic [N_JET_SLOTS-1:0][1:0] offset_1;
   logic [N_JET_SLOTS-1:0] sat_1;
+  logic [N_JET_SLOTS-1:0] negative_1;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
-      gain_1[j] <= gain_bad ? GAIN_UNITY : gain_row[jet_bin(slot_et[j][E_W-1:8])];
+      gain_1[j]  <= gain_bad ? GAIN_UNITY : gain_row[jet_bin(slot_et[j][E_W-1:8])];
+      et_up_1[j] <= slot_et[j] + E_W'(1 << (RoundBit - TopShift));
     end
     et_1 <= slot_et;
     valid_1 <= slot_valid;
     offset_1 <= slot_offset;
     sat_1 <= slot_sat;
+    negative_1 <= slot_negative;
   end
 
-  // Reduce E g + 2^14 in carry-save form
-  logic [N_JET_SLOTS-1:0][Rows1-1:0][PROD_W-1:0] part_2;
+  // Reduce E g + 2^14 to two rows
+  // Radix-4 digits of the gain, each complemented over its own bits, put their
+  // correction into the next row. The top digit is 0 or 1, and its row is either
+  // (E + 16) << 10 or the rounding term alone.
+  logic [N_JET_SLOTS-1:0][1:0][PROD_W-1:0] pair_2;
   logic [N_JET_SLOTS-1:0] valid_2;
   logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
+  logic [N_JET_SLOTS-1:0] negative_2;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_product
-    logic [ Rows-1:0][PROD_W-1:0] rows;
-    logic [Rows1-1:0][PROD_W-1:0] reduced;
+    logic [2*GAIN_DIGITS:0] gain_bits;
+    booth_t [GAIN_DIGITS-1:0] digit;
+    logic [Rows-1:0][PROD_W-1:0] rows;
+    logic [1:0][PROD_W-1:0] reduced;
+
+    assign gain_bits = {(2 * GAIN_DIGITS - GAIN_W)'(0), gain_1[j], 1'b0};
 
     always_comb begin
-      for (int i = 0; i < GAIN_W; i++) begin
-        rows[i] = gain_1[j][i] ? (PROD_W'(et_1[j]) << i) : '0;
+      for (int i = 0; i < GAIN_DIGITS; i++) digit[i] = booth_digit(gain_bits[2*i+:3]);
+      for (int i = 0; i < GAIN_DIGITS - 1; i++) begin
+        logic [PROD_W-1:0] magnitude;
+        magnitude = digit[i].twice ? PROD_W'(et_1[j]) << 1 : digit[i].once ? PROD_W'(et_1[j]) : '0;
+        rows[i]   = (digit[i].negative ? ~magnitude : magnitude) << (2 * i);
+        if (i > 0) rows[i][2*i-2] = digit[i-1].negative;
       end
-      rows[GAIN_W] = PROD_W'(1) << RoundBit;
+      rows[Rows-1] = digit[Rows-1].once ? PROD_W'(et_up_1[j]) << TopShift : PROD_W'(1) << RoundBit;
+      rows[Rows-1][TopShift-2] = digit[Rows-2].negative;
     end
 
     tcj_csa #(
         .N_IN  (Rows),
         .WIDTH (PROD_W),
-        .LEVELS(3)
+        .LEVELS(Levels)
     ) u_csa (
         .rows(rows),
         .reduced(reduced)
     );
 
     always_ff @(posedge clk) begin
-      part_2[j] <= reduced;
+      pair_2[j] <= reduced;
     end
   end
 
@@ -80,9 +103,10 @@ module tcj_jet_cal
     valid_2 <= valid_1;
     offset_2 <= offset_1;
     sat_2 <= sat_1;
+    negative_2 <= negative_1;
   end
 
-  // Finish the reduction, add the low slice
+  // Add the low slice
   logic [N_JET_SLOTS-1:0][2*LO_W-1:LO_W] sum_3;
   logic [N_JET_SLOTS-1:0][2*LO_W-1:LO_W] carry_3;
   logic [N_JET_SLOTS-1:0] low_carry_3;
@@ -92,6 +116,7 @@ module tcj_jet_cal
   logic [N_JET_SLOTS-1:0] valid_3;
   logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
+  logic [N_JET_SLOTS-1:0] negative_3;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_low
     logic [1:0][PROD_W-1:0] pair;
@@ -102,15 +127,7 @@ module tcj_jet_cal
     logic low_carry;
     logic [1:0] top;
 
-    tcj_csa #(
-        .N_IN  (Rows1),
-        .WIDTH (PROD_W),
-        .LEVELS(2)
-    ) u_csa (
-        .rows(part_2[j]),
-        .reduced(pair)
-    );
-
+    assign pair = pair_2[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
     assign top = pair[0][PROD_W-1:2*LO_W] + pair[1][PROD_W-1:2*LO_W];
 
@@ -129,6 +146,7 @@ module tcj_jet_cal
     valid_3 <= valid_2;
     offset_3 <= offset_2;
     sat_3 <= sat_2;
+    negative_3 <= negative_2;
   end
 
   // Add the middle slice and saturate
@@ -149,7 +167,13 @@ module tcj_jet_cal
 
     always_comb begin
       obj = '0;
-      obj.et = (sat_3[j] || overflow) ? OBJ_ET_MAX : {middle[LO_W-2:0], low_bit_3[j]};
+      if (sat_3[j]) begin
+        obj.et = OBJ_ET_MAX;
+      end else if (negative_3[j]) begin
+        obj.et = '0;
+      end else begin
+        obj.et = overflow ? OBJ_ET_MAX : {middle[LO_W-2:0], low_bit_3[j]};
+      end
       obj.eta = OBJ_ETA_W'(centre_eta);
       obj.phi = OBJ_PHI_W'(4 * j) | OBJ_PHI_W'(offset_3[j]);
       obj.quality[QUAL_JET_SAT] = sat_3[j];

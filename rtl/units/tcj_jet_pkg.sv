@@ -41,6 +41,25 @@ package tcj_jet_pkg;
   localparam int GAIN_POST_AGE = HALF + 10;
   localparam int SLOT_OUT_AGE = HALF + 13;
 
+  // Radix-4 Booth digit of 0, 1 or 2 with a sign
+  typedef struct packed {
+    logic negative;
+    logic twice;
+    logic once;
+  } booth_t;
+
+  localparam int K_DIGITS = K_W / 2 + 1;
+  localparam int GAIN_DIGITS = GAIN_W / 2 + 1;
+
+  // Recode bits 2i+1, 2i and 2i-1 of a multiplier
+  function automatic booth_t booth_digit(input logic [2:0] bits);
+    booth_t digit;
+    digit.once = bits[1] ^ bits[0];
+    digit.twice = (bits[2] && !bits[1] && !bits[0]) || (!bits[2] && bits[1] && bits[0]);
+    digit.negative = bits[2] && !(bits[1] && bits[0]);
+    return digit;
+  endfunction
+
   // Rows of a window of half-width h around eta ce that lie inside the event
   function automatic int rows_inside(input int ce, input int half);
     int low;

@@ -18,29 +18,62 @@ module tcj_jet_pu
     output logic [N_JET_SLOTS-1:0] slot_valid,
     output logic [N_JET_SLOTS-1:0][1:0] slot_offset,
     output logic [N_JET_SLOTS-1:0] slot_sat,
-    output logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et
+    output logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et,
+    output logic [N_JET_SLOTS-1:0] slot_negative
 );
 
-  localparam int Rows = K_W + 1;
-  localparam int Rows1 = csa_rows_after(Rows, 3);
-  localparam int Rows2 = csa_rows_after(Rows1, 2);
-  localparam logic [9:0] RoundUp = 10'd267;
+  localparam int Rows = K_DIGITS + 1;
+  localparam int Levels = 4;
+  localparam logic [9:0] RoundUp = 10'd255;
 
-  if (Rows2 != 2) begin : g_rows_check
+  typedef booth_t [K_DIGITS-1:0] digits_t;
+
+  if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
     $error("tcj_jet_pu: carry-save tree does not end in two rows");
   end
   if (pileup_k_max() >= (1 << K_W)) begin : g_k_check
     $error("tcj_jet_pu: pile-up scale does not fit K_W bits");
   end
 
-  // Look up the pile-up scale
-  function automatic logic [K_W-1:0] scale_of(input logic [ETA_BITS-1:0] eta);
-    logic [K_W-1:0] k;
-    k = '0;
-    for (int ce = 0; ce < N_ETA; ce++) begin
-      if (eta == ETA_BITS'(ce)) k = pileup_k(ce);
+  // Recode -K as Booth digits, because the product is subtracted
+  function automatic digits_t scale_digits(input int ce);
+    logic [2*K_DIGITS:0] k;
+    digits_t digits;
+    k = {(2 * K_DIGITS - K_W)'(0), pileup_k(ce), 1'b0};
+    for (int i = 0; i < K_DIGITS; i++) begin
+      digits[i] = booth_digit(k[2*i+:3]);
+      digits[i].negative = (digits[i].once || digits[i].twice) && !digits[i].negative;
     end
-    return k;
+    return digits;
+  endfunction
+
+  // Round up and add one for each complemented row
+  function automatic logic [9:0] low_of(input int ce);
+    digits_t digits;
+    logic [9:0] low;
+    digits = scale_digits(ce);
+    low = RoundUp;
+    for (int i = 0; i < K_DIGITS; i++) low += 10'(digits[i].negative);
+    return low;
+  endfunction
+
+  // Look up the digits and constant of a row
+  function automatic digits_t digits_of(input logic [ETA_BITS-1:0] eta);
+    digits_t digits;
+    digits = '0;
+    for (int ce = 0; ce < N_ETA; ce++) begin
+      if (eta == ETA_BITS'(ce)) digits = scale_digits(ce);
+    end
+    return digits;
+  endfunction
+
+  function automatic logic [9:0] constant_of(input logic [ETA_BITS-1:0] eta);
+    logic [9:0] low;
+    low = '0;
+    for (int ce = 0; ce < N_ETA; ce++) begin
+      if (eta == ETA_BITS'(ce)) low = low_of(ce);
+    end
+    return low;
   endfunction
 
   // Register the seed map
@@ -93,7 +126,8 @@ module tcj_jet_pu
   logic [N_JET_SLOTS-1:0] sat_2;
   logic [N_JET_SLOTS-1:0][E_W-1:0] sum_2;
   logic [N_JET_SLOTS-1:0][E_W-1:0] annulus_2;
-  logic [K_W-1:0] scale_2;
+  digits_t digits_2;
+  logic [9:0] low_2;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
@@ -113,38 +147,44 @@ module tcj_jet_pu
     valid_2 <= valid_1;
     offset_2 <= offset_1;
     sat_2 <= sat_1;
-    scale_2 <= scale_of(ctl[6+HALF].eta);
+    digits_2 <= digits_of(ctl[6+HALF].eta);
+    low_2 <= constant_of(ctl[6+HALF].eta);
   end
 
-  // Reduce 1024 S + 255 - A K in carry-save form
-  logic [N_JET_SLOTS-1:0][Rows1-1:0][Q_W-1:0] part_3;
+  // Reduce 1024 S + 255 - A K to two rows
+  // E = 4 S - ((A K) >> 8) is taken as (1024 S + 255 - A K) >> 8, which needs no
+  // separate floor. A negative digit complements its whole row, and the low constant
+  // carries the ones that this leaves out.
+  logic [N_JET_SLOTS-1:0][1:0][Q_W-1:0] pair_3;
   logic [N_JET_SLOTS-1:0] valid_3;
   logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_product
-    logic [ Rows-1:0][Q_W-1:0] rows;
-    logic [Rows1-1:0][Q_W-1:0] reduced;
+    logic [Rows-1:0][Q_W-1:0] rows;
+    logic [1:0][Q_W-1:0] reduced;
 
-    // Subtract each partial product as its complement, the ones go into the constant
     always_comb begin
-      for (int i = 0; i < K_W; i++) begin
-        rows[i] = ~(scale_2[i] ? (Q_W'(annulus_2[j]) << i) : '0);
+      for (int i = 0; i < K_DIGITS; i++) begin
+        logic [Q_W-1:0] magnitude;
+        magnitude = digits_2[i].twice ? Q_W'(annulus_2[j]) << (2 * i + 1)
+            : digits_2[i].once ? Q_W'(annulus_2[j]) << (2 * i) : '0;
+        rows[i] = digits_2[i].negative ? ~magnitude : magnitude;
       end
-      rows[K_W] = {sum_2[j], RoundUp};
+      rows[K_DIGITS] = {sum_2[j], low_2};
     end
 
     tcj_csa #(
         .N_IN  (Rows),
         .WIDTH (Q_W),
-        .LEVELS(3)
+        .LEVELS(Levels)
     ) u_csa (
         .rows(rows),
         .reduced(reduced)
     );
 
     always_ff @(posedge clk) begin
-      part_3[j] <= reduced;
+      pair_3[j] <= reduced;
     end
   end
 
@@ -154,7 +194,7 @@ module tcj_jet_pu
     sat_3 <= sat_2;
   end
 
-  // Finish the reduction, add the low slice
+  // Add the low slice
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] sum_4;
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] carry_4;
   logic [N_JET_SLOTS-1:0] low_carry_4;
@@ -171,15 +211,7 @@ module tcj_jet_pu
     // verilator lint_on UNUSEDSIGNAL
     logic low_carry;
 
-    tcj_csa #(
-        .N_IN  (Rows1),
-        .WIDTH (Q_W),
-        .LEVELS(2)
-    ) u_csa (
-        .rows(part_3[j]),
-        .reduced(pair)
-    );
-
+    assign pair = pair_3[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
 
     always_ff @(posedge clk) begin
@@ -196,20 +228,21 @@ module tcj_jet_pu
     sat_4 <= sat_3;
   end
 
-  // Add the middle slice and clamp
-  for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_clamp
+  // Add the middle slice and find the sign
+  // The clamp of a negative E to zero is left to the output stage of the calibration,
+  // to keep a 24-bit select off the end of this 16-bit add.
+  for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_middle
     logic [LO_W-1:0] middle;
     logic middle_carry;
     logic [1:0] top;
-    logic negative;
 
     assign {middle_carry, middle} = (LO_W + 1)'(sum_4[j][2*LO_W-1:LO_W])
         + (LO_W + 1)'(carry_4[j][2*LO_W-1:LO_W]) + (LO_W + 1)'(low_carry_4[j]);
     assign top = sum_4[j][Q_W-1:2*LO_W] + carry_4[j][Q_W-1:2*LO_W];
-    assign negative = middle_carry ? (top[1] ^ top[0]) : top[1];
 
     always_ff @(posedge clk) begin
-      slot_et[j] <= negative ? '0 : {middle, low_4[j]};
+      slot_et[j] <= {middle, low_4[j]};
+      slot_negative[j] <= middle_carry ? (top[1] ^ top[0]) : top[1];
     end
   end
 
