@@ -16,7 +16,7 @@ module tcj_egc
   localparam int Centre = 2;
 
   // Strip sampled at S, window of centre c complete when strip c+2 is in,
-  // two stages of seed and cluster logic, three of sums, two of output
+  // one stage of seeds, two of cluster trees, three of margin and rounding, one of output
   localparam int Latency = Centre + 8;
 
   if (Latency != EGC_LAT) begin : g_check_lat
@@ -206,10 +206,10 @@ module tcj_egc
   logic [15:0] tau_iso_base;
   logic [ 7:0] tau_iso_slope;
 
-  assign eg_iso_base   = cfg.thr[pipe_bank[1]].eg_iso_base;
-  assign eg_iso_slope  = cfg.thr[pipe_bank[1]].eg_iso_slope;
-  assign tau_iso_base  = cfg.thr[pipe_bank[1]].tau_iso_base;
-  assign tau_iso_slope = cfg.thr[pipe_bank[1]].tau_iso_slope;
+  assign eg_iso_base   = cfg.thr[pipe_bank[2]].eg_iso_base;
+  assign eg_iso_slope  = cfg.thr[pipe_bank[2]].eg_iso_slope;
+  assign tau_iso_base  = cfg.thr[pipe_bank[2]].tau_iso_base;
+  assign tau_iso_slope = cfg.thr[pipe_bank[2]].tau_iso_slope;
 
   // Slots: seed at phi 2j or 2j+1
   logic [Slots-1:0] slot_seed;
@@ -272,7 +272,7 @@ module tcj_egc
   end
 
   // Objects from the slot results, empty slots zero
-  localparam int ObjStage = 5;
+  localparam int ObjStage = 6;
 
   slot_t [Slots-1:0] eg_obj;
   slot_t [Slots-1:0] tau_obj;
@@ -304,17 +304,13 @@ module tcj_egc
     end
   end
 
-  // Two output registers bring the slots to the centre's edge
-  slot_t [Slots-1:0] eg_hold;
-  slot_t [Slots-1:0] tau_hold;
+  // Register the slots at the centre's edge
   slot_t [Slots-1:0] eg_out;
   slot_t [Slots-1:0] tau_out;
 
   always_ff @(posedge clk) begin
-    eg_hold  <= eg_obj;
-    tau_hold <= tau_obj;
-    eg_out   <= eg_hold;
-    tau_out  <= tau_hold;
+    eg_out  <= eg_obj;
+    tau_out <= tau_obj;
   end
 
   assign eg.valid   = pipe_valid[Stages-1];

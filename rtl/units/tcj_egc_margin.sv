@@ -1,8 +1,11 @@
 // Isolation margin in carry-save form
 
-module tcj_egc_margin #(
+module tcj_egc_margin
+  import tcj_pkg::csa_levels;
+#(
     parameter int W = 30
 ) (
+    input  logic         clk,
     input  logic [W-1:0] e_sum,
     input  logic [W-1:0] e_carry,
     input  logic [W-1:0] i_sum,
@@ -16,8 +19,14 @@ module tcj_egc_margin #(
   // E * slope from both halves of E, then 256 * base, then -256 * I as
   // 256 * (~s + ~c + 2), all modulo 2^W
   localparam int Rows = 20;
+  localparam int StageLevels = 4;
+
+  if (csa_levels(Rows) <= StageLevels || csa_levels(Rows) >= 2 * StageLevels) begin : g_stage_check
+    $error("tcj_egc_margin: the tree must end between its first and second register");
+  end
 
   logic [Rows-1:0][W-1:0] rows;
+  logic [1:0][W-1:0] reduced;
 
   always_comb begin
     for (int k = 0; k < 8; k++) begin
@@ -30,12 +39,20 @@ module tcj_egc_margin #(
     rows[19] = W'(512);
   end
 
+  // Register after level four and after the last level
   tcj_csa #(
-      .N_IN (Rows),
-      .WIDTH(W)
+      .N_IN(Rows),
+      .WIDTH(W),
+      .STAGE_LEVELS(StageLevels)
   ) u_tree (
+      .clk(clk),
       .rows(rows),
-      .reduced({m_carry, m_sum})
+      .reduced(reduced)
   );
+
+  always_ff @(posedge clk) begin
+    m_sum   <= reduced[0];
+    m_carry <= reduced[1];
+  end
 
 endmodule

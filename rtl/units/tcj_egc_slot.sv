@@ -16,7 +16,7 @@ module tcj_egc_slot
     input logic [2:0][7:0] in_eg,
     input logic [2:0][7:0] in_tau,
 
-    // Isolation thresholds of the event's bank, one stage later
+    // Isolation thresholds of the event's bank, two stages later
     input logic [15:0] eg_iso_base,
     input logic [ 7:0] eg_iso_slope,
     input logic [15:0] tau_iso_base,
@@ -34,10 +34,20 @@ module tcj_egc_slot
     output logic out_tau_sat
 );
 
-  // Sums are kept modulo 2^30, wide enough for the signed isolation margin
+  // Cluster and annulus sums stay below 2^21 and are exact in carry-save form at that
+  // width, because every row is positive. The margin is kept modulo 2^30.
+  localparam int TreeW = 21;
   localparam int SumW = 30;
   localparam int EgRows = 25;
   localparam int TauRows = 35;
+  localparam int TreeStage = 4;
+
+  localparam int EgLevels = csa_levels(EgRows);
+  localparam int TauLevels = csa_levels(TauRows);
+
+  if (EgLevels <= TreeStage || EgLevels >= 2 * TreeStage || TauLevels != 2 * TreeStage) begin : g_tree_check
+    $error("tcj_egc_slot: the cluster trees must end in two rows after two stages");
+  end
 
   // Centre the window on the seed, offsets -3..3
   logic odd;
@@ -62,10 +72,10 @@ module tcj_egc_slot
   end
 
   // Split the window into cluster and annulus
-  logic [EgRows-1:0][SumW-1:0] eg_in_rows;
-  logic [EgRows-1:0][SumW-1:0] eg_out_rows;
-  logic [TauRows-1:0][SumW-1:0] tau_in_rows;
-  logic [TauRows-1:0][SumW-1:0] tau_out_rows;
+  logic [EgRows-1:0][TreeW-1:0] eg_in_rows;
+  logic [EgRows-1:0][TreeW-1:0] eg_out_rows;
+  logic [TauRows-1:0][TreeW-1:0] tau_in_rows;
+  logic [TauRows-1:0][TreeW-1:0] tau_out_rows;
   logic [EgRows-1:0] eg_sat_rows;
   logic [TauRows-1:0] tau_sat_rows;
   logic [4:0][6:0] eg_member;
@@ -93,96 +103,92 @@ module tcj_egc_slot
   always_comb begin
     for (int r = 0; r < 5; r++) begin
       for (int d = 0; d < 5; d++) begin
-        eg_in_rows[5*r+d]  = eg_member[r][d+1] ? SumW'(win[r][d+1]) : '0;
-        eg_out_rows[5*r+d] = eg_member[r][d+1] ? '0 : SumW'(win[r][d+1]);
+        eg_in_rows[5*r+d]  = eg_member[r][d+1] ? TreeW'(win[r][d+1]) : '0;
+        eg_out_rows[5*r+d] = eg_member[r][d+1] ? '0 : TreeW'(win[r][d+1]);
         eg_sat_rows[5*r+d] = eg_member[r][d+1] && win_sat[r][d+1];
       end
       for (int d = 0; d < 7; d++) begin
-        tau_in_rows[7*r+d]  = tau_member[r][d] ? SumW'(win[r][d]) : '0;
-        tau_out_rows[7*r+d] = tau_member[r][d] ? '0 : SumW'(win[r][d]);
+        tau_in_rows[7*r+d]  = tau_member[r][d] ? TreeW'(win[r][d]) : '0;
+        tau_out_rows[7*r+d] = tau_member[r][d] ? '0 : TreeW'(win[r][d]);
         tau_sat_rows[7*r+d] = tau_member[r][d] && win_sat[r][d];
       end
     end
   end
 
-  logic eg_sat_any;
-  logic tau_sat_any;
+  // Carry flags and candidate bits to the output register
+  localparam int Flags = 6;
+  localparam int Delay = 4;
 
-  assign eg_sat_any  = |eg_sat_rows;
-  assign tau_sat_any = |tau_sat_rows;
+  logic [Flags-1:0] flags_0;
+  logic [Delay:1][Flags-1:0] flags_q;
+  logic seed_q;
+  logic odd_q;
+  logic eg_valid_q;
+  logic em_q;
+  logic eg_sat_q;
+  logic tau_sat_q;
 
-  // Carry-save sums of cluster and annulus
-  logic [SumW-1:0] eg_e_sum_next;
-  logic [SumW-1:0] eg_e_carry_next;
-  logic [SumW-1:0] eg_i_sum_next;
-  logic [SumW-1:0] eg_i_carry_next;
-  logic [SumW-1:0] tau_e_sum_next;
-  logic [SumW-1:0] tau_e_carry_next;
-  logic [SumW-1:0] tau_i_sum_next;
-  logic [SumW-1:0] tau_i_carry_next;
-
-  tcj_csa #(
-      .N_IN (EgRows),
-      .WIDTH(SumW)
-  ) u_eg_e (
-      .rows(eg_in_rows),
-      .reduced({eg_e_carry_next, eg_e_sum_next})
-  );
-
-  tcj_csa #(
-      .N_IN (EgRows),
-      .WIDTH(SumW)
-  ) u_eg_i (
-      .rows(eg_out_rows),
-      .reduced({eg_i_carry_next, eg_i_sum_next})
-  );
-
-  tcj_csa #(
-      .N_IN (TauRows),
-      .WIDTH(SumW)
-  ) u_tau_e (
-      .rows(tau_in_rows),
-      .reduced({tau_e_carry_next, tau_e_sum_next})
-  );
-
-  tcj_csa #(
-      .N_IN (TauRows),
-      .WIDTH(SumW)
-  ) u_tau_i (
-      .rows(tau_out_rows),
-      .reduced({tau_i_carry_next, tau_i_sum_next})
-  );
-
-  logic [2:0] seed_pipe;
-  logic [2:0] odd_pipe;
-  logic [2:0] eg_valid_pipe;
-  logic [2:0] em_pipe;
-  logic [2:0] eg_sat_pipe;
-  logic [2:0] tau_sat_pipe;
-  logic [SumW-1:0] eg_e_sum;
-  logic [SumW-1:0] eg_e_carry;
-  logic [SumW-1:0] eg_i_sum;
-  logic [SumW-1:0] eg_i_carry;
-  logic [SumW-1:0] tau_e_sum;
-  logic [SumW-1:0] tau_e_carry;
-  logic [SumW-1:0] tau_i_sum;
-  logic [SumW-1:0] tau_i_carry;
+  assign flags_0 = {|seed, odd, |(seed & eg_pass), em[odd], |eg_sat_rows, |tau_sat_rows};
+  assign {seed_q, odd_q, eg_valid_q, em_q, eg_sat_q, tau_sat_q} = flags_q[Delay];
 
   always_ff @(posedge clk) begin
-    seed_pipe <= {seed_pipe[1:0], |seed};
-    odd_pipe <= {odd_pipe[1:0], odd};
-    eg_valid_pipe <= {eg_valid_pipe[1:0], |(seed & eg_pass)};
-    em_pipe <= {em_pipe[1:0], em[odd]};
-    eg_sat_pipe <= {eg_sat_pipe[1:0], eg_sat_any};
-    tau_sat_pipe <= {tau_sat_pipe[1:0], tau_sat_any};
-    eg_e_sum <= eg_e_sum_next;
-    eg_e_carry <= eg_e_carry_next;
-    eg_i_sum <= eg_i_sum_next;
-    eg_i_carry <= eg_i_carry_next;
-    tau_e_sum <= tau_e_sum_next;
-    tau_e_carry <= tau_e_carry_next;
-    tau_i_sum <= tau_i_sum_next;
-    tau_i_carry <= tau_i_carry_next;
+    flags_q[1] <= flags_0;
+    for (int k = 2; k <= Delay; k++) flags_q[k] <= flags_q[k-1];
+  end
+
+  // Reduce cluster and annulus sums over two stages
+  // The 35-row trees register after levels four and eight, the 25-row trees after level
+  // four and here after level seven.
+  logic [1:0][TreeW-1:0] eg_e_next;
+  logic [1:0][TreeW-1:0] eg_i_next;
+  logic [1:0][TreeW-1:0] eg_e;
+  logic [1:0][TreeW-1:0] eg_i;
+  logic [1:0][TreeW-1:0] tau_e;
+  logic [1:0][TreeW-1:0] tau_i;
+
+  tcj_csa #(
+      .N_IN(EgRows),
+      .WIDTH(TreeW),
+      .STAGE_LEVELS(TreeStage)
+  ) u_eg_e (
+      .clk(clk),
+      .rows(eg_in_rows),
+      .reduced(eg_e_next)
+  );
+
+  tcj_csa #(
+      .N_IN(EgRows),
+      .WIDTH(TreeW),
+      .STAGE_LEVELS(TreeStage)
+  ) u_eg_i (
+      .clk(clk),
+      .rows(eg_out_rows),
+      .reduced(eg_i_next)
+  );
+
+  tcj_csa #(
+      .N_IN(TauRows),
+      .WIDTH(TreeW),
+      .STAGE_LEVELS(TreeStage)
+  ) u_tau_e (
+      .clk(clk),
+      .rows(tau_in_rows),
+      .reduced(tau_e)
+  );
+
+  tcj_csa #(
+      .N_IN(TauRows),
+      .WIDTH(TreeW),
+      .STAGE_LEVELS(TreeStage)
+  ) u_tau_i (
+      .clk(clk),
+      .rows(tau_out_rows),
+      .reduced(tau_i)
+  );
+
+  always_ff @(posedge clk) begin
+    eg_e <= eg_e_next;
+    eg_i <= eg_i_next;
   end
 
   // Isolated when E * slope + 256 * (base - I) >= 0, which is
@@ -192,107 +198,97 @@ module tcj_egc_slot
   logic [SumW-1:0] tau_m_sum;
   logic [SumW-1:0] tau_m_carry;
 
-  tcj_egc_margin u_eg_margin (
-      .e_sum  (eg_e_sum),
-      .e_carry(eg_e_carry),
-      .i_sum  (eg_i_sum),
-      .i_carry(eg_i_carry),
+  tcj_egc_margin #(
+      .W(SumW)
+  ) u_eg_margin (
+      .clk    (clk),
+      .e_sum  (SumW'(eg_e[0])),
+      .e_carry(SumW'(eg_e[1])),
+      .i_sum  (SumW'(eg_i[0])),
+      .i_carry(SumW'(eg_i[1])),
       .base   (eg_iso_base),
       .slope  (eg_iso_slope),
       .m_sum  (eg_m_sum),
       .m_carry(eg_m_carry)
   );
 
-  tcj_egc_margin u_tau_margin (
-      .e_sum  (tau_e_sum),
-      .e_carry(tau_e_carry),
-      .i_sum  (tau_i_sum),
-      .i_carry(tau_i_carry),
+  tcj_egc_margin #(
+      .W(SumW)
+  ) u_tau_margin (
+      .clk    (clk),
+      .e_sum  (SumW'(tau_e[0])),
+      .e_carry(SumW'(tau_e[1])),
+      .i_sum  (SumW'(tau_i[0])),
+      .i_carry(SumW'(tau_i[1])),
       .base   (tau_iso_base),
       .slope  (tau_iso_slope),
       .m_sum  (tau_m_sum),
       .m_carry(tau_m_carry)
   );
 
-  // Resolve cluster energy and margin in two 16-bit slices
+  // Add the low slice of each cluster energy
   logic [16:0] eg_e_low;
   logic [16:0] tau_e_low;
-  logic eg_m_low_carry;
-  logic tau_m_low_carry;
-  logic [16:0] eg_m_low;
-  logic [16:0] tau_m_low;
-  logic [SumW-1:16] eg_e_high_sum;
-  logic [SumW-1:16] eg_e_high_carry;
-  logic [SumW-1:16] tau_e_high_sum;
-  logic [SumW-1:16] tau_e_high_carry;
-  logic [SumW-1:16] eg_m_high_sum;
-  logic [SumW-1:16] eg_m_high_carry;
-  logic [SumW-1:16] tau_m_high_sum;
-  logic [SumW-1:16] tau_m_high_carry;
+  logic [TreeW-1:16] eg_e_high_sum;
+  logic [TreeW-1:16] eg_e_high_carry;
+  logic [TreeW-1:16] tau_e_high_sum;
+  logic [TreeW-1:16] tau_e_high_carry;
 
   always_ff @(posedge clk) begin
-    eg_e_low <= {1'b0, eg_e_sum[15:0]} + {1'b0, eg_e_carry[15:0]};
-    tau_e_low <= {1'b0, tau_e_sum[15:0]} + {1'b0, tau_e_carry[15:0]};
-    eg_e_high_sum <= eg_e_sum[SumW-1:16];
-    eg_e_high_carry <= eg_e_carry[SumW-1:16];
-    tau_e_high_sum <= tau_e_sum[SumW-1:16];
-    tau_e_high_carry <= tau_e_carry[SumW-1:16];
-    eg_m_high_sum <= eg_m_sum[SumW-1:16];
-    eg_m_high_carry <= eg_m_carry[SumW-1:16];
-    tau_m_high_sum <= tau_m_sum[SumW-1:16];
-    tau_m_high_carry <= tau_m_carry[SumW-1:16];
-    eg_m_low_carry <= eg_m_low[16];
-    tau_m_low_carry <= tau_m_low[16];
+    eg_e_low <= {1'b0, eg_e[0][15:0]} + {1'b0, eg_e[1][15:0]};
+    tau_e_low <= {1'b0, tau_e[0][15:0]} + {1'b0, tau_e[1][15:0]};
+    eg_e_high_sum <= eg_e[0][TreeW-1:16];
+    eg_e_high_carry <= eg_e[1][TreeW-1:16];
+    tau_e_high_sum <= tau_e[0][TreeW-1:16];
+    tau_e_high_carry <= tau_e[1][TreeW-1:16];
   end
 
-  // The ET rounding drops the three low bits of E, and the margin needs
-  // only the carry of its low slice
+  // Add the high slice
+  // Cluster energies are below 2^19, so only three high bits matter, and the rounding
+  // drops the three low bits.
   logic unused;
-  assign unused = &{1'b0, eg_e_low[2:0], tau_e_low[2:0], eg_m_low[15:0], tau_m_low[15:0]};
-
-  // Only the carry of the low margin slice is kept
-  assign eg_m_low = {1'b0, eg_m_sum[15:0]} + {1'b0, eg_m_carry[15:0]};
-  assign tau_m_low = {1'b0, tau_m_sum[15:0]} + {1'b0, tau_m_carry[15:0]};
-
-  // Cluster energies are below 2^19, so only three high bits matter
   logic [2:0] eg_e_high;
   logic [2:0] tau_e_high;
   logic [15:3] eg_e_low_r;
   logic [15:3] tau_e_low_r;
-  logic [SumW-1:16] eg_m_high;
-  logic [SumW-1:16] tau_m_high;
+
+  assign unused = &{1'b0, eg_e_low[2:0], tau_e_low[2:0]};
 
   always_ff @(posedge clk) begin
-    eg_e_high   <= 3'(eg_e_high_sum + eg_e_high_carry + (SumW - 16)'(eg_e_low[16]));
-    tau_e_high  <= 3'(tau_e_high_sum + tau_e_high_carry + (SumW - 16)'(tau_e_low[16]));
+    eg_e_high   <= 3'(eg_e_high_sum + eg_e_high_carry + (TreeW - 16)'(eg_e_low[16]));
+    tau_e_high  <= 3'(tau_e_high_sum + tau_e_high_carry + (TreeW - 16)'(tau_e_low[16]));
     eg_e_low_r  <= eg_e_low[15:3];
     tau_e_low_r <= tau_e_low[15:3];
-    eg_m_high   <= eg_m_high_sum + eg_m_high_carry + (SumW - 16)'(eg_m_low_carry);
-    tau_m_high  <= tau_m_high_sum + tau_m_high_carry + (SumW - 16)'(tau_m_low_carry);
   end
 
-  // Object ET (E + 8) >> 4 as ((E >> 3) + 1) >> 1, and the margin sign
+  // Round the energies and take the margin signs
+  // Object ET (E + 8) >> 4 is formed as ((E >> 3) + 1) >> 1. The sign needs only the carry
+  // into the top bit of the margin, a compare rather than a sum.
   logic [15:0] eg_e_div8;
   logic [15:0] tau_e_div8;
   logic [OBJ_ET_W-1:0] eg_round;
   logic [OBJ_ET_W-1:0] tau_round;
+  logic [SumW-1:0] eg_margin;
+  logic [SumW-1:0] tau_margin;
 
   assign eg_e_div8  = {eg_e_high, eg_e_low_r};
   assign tau_e_div8 = {tau_e_high, tau_e_low_r};
   assign eg_round   = OBJ_ET_W'(({1'b0, eg_e_div8} + 17'd1) >> 1);
   assign tau_round  = OBJ_ET_W'(({1'b0, tau_e_div8} + 17'd1) >> 1);
+  assign eg_margin  = eg_m_sum + eg_m_carry;
+  assign tau_margin = tau_m_sum + tau_m_carry;
 
   always_ff @(posedge clk) begin
-    out_seed <= seed_pipe[2];
-    out_odd <= odd_pipe[2];
-    out_eg_valid <= eg_valid_pipe[2];
-    out_em <= em_pipe[2];
-    out_eg_sat <= eg_sat_pipe[2];
-    out_tau_sat <= tau_sat_pipe[2];
-    out_eg_et <= eg_sat_pipe[2] ? OBJ_ET_MAX : eg_round;
-    out_tau_et <= tau_sat_pipe[2] ? OBJ_ET_MAX : tau_round;
-    out_eg_iso <= !eg_m_high[SumW-1];
-    out_tau_iso <= !tau_m_high[SumW-1];
+    out_seed <= seed_q;
+    out_odd <= odd_q;
+    out_eg_valid <= eg_valid_q;
+    out_em <= em_q;
+    out_eg_sat <= eg_sat_q;
+    out_tau_sat <= tau_sat_q;
+    out_eg_et <= eg_sat_q ? OBJ_ET_MAX : eg_round;
+    out_tau_et <= tau_sat_q ? OBJ_ET_MAX : tau_round;
+    out_eg_iso <= !eg_margin[SumW-1];
+    out_tau_iso <= !tau_margin[SumW-1];
   end
 
 endmodule
