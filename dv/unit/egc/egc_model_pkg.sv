@@ -10,6 +10,8 @@ package egc_model_pkg;
     bit sat[N_ETA][N_PHI];
     bit em[N_ETA][N_PHI];
     int hoe[N_ETA][N_PHI];
+    int plateau[N_ETA][N_PHI];
+    int plateaus;
   } event_t;
 
   typedef slot_t eg_slots_t[N_EG_SLOTS];
@@ -155,12 +157,14 @@ package egc_model_pkg;
     function void clear_event(ref event_t ev);
       for (int e = 0; e < N_ETA; e++) begin
         for (int p = 0; p < N_PHI; p++) begin
-          ev.et[e][p]  = 0;
+          ev.et[e][p] = 0;
           ev.sat[e][p] = 0;
-          ev.em[e][p]  = below(2) == 0;
+          ev.em[e][p] = below(2) == 0;
           ev.hoe[e][p] = below(8);
+          ev.plateau[e][p] = 0;
         end
       end
+      ev.plateaus = 0;
     endfunction
 
     function void put(ref event_t ev, input int e, input int p, input int value);
@@ -226,6 +230,50 @@ package egc_model_pkg;
       for (int p = 0; p < N_PHI; p++) ev.et[e0][p] = (p % 3 == 0) ? value : value - 1;
     endfunction
 
+    // Place plateaus that fit in one window, as random subsets of 2 x 2 boxes over a
+    // lower background, each with its own value. The boxes are two towers apart, so no
+    // plateau tower sees another plateau. Towers carry their plateau's number, from 1.
+    function void fill_compact(ref event_t ev);
+      int eta_offset;
+      int phi_offset;
+      int value;
+      int count;
+      bit full;
+      for (int e = 0; e < N_ETA; e++) begin
+        for (int p = 0; p < N_PHI; p++) begin
+          if (below(100) < 40) ev.et[e][p] = below(300);
+        end
+      end
+      eta_offset = below(4) - 1;
+      phi_offset = below(N_PHI);
+      for (int e0 = eta_offset; e0 < N_ETA; e0 += 4) begin
+        for (int b = 0; b < N_PHI; b += 4) begin
+          if (below(3) == 0) continue;
+          value = 1600 + 16 * (ev.plateaus + 1) + below(16);
+          full  = below(4) == 0;
+          count = 0;
+          ev.plateaus++;
+          for (int e = e0; e <= e0 + 1; e++) begin
+            for (int d = 0; d <= 1; d++) begin
+              if (e < 0 || e >= N_ETA || !(full || below(2) == 0)) continue;
+              ev.et[e][(phi_offset+b+d)%N_PHI] = value;
+              ev.plateau[e][(phi_offset+b+d)%N_PHI] = ev.plateaus;
+              count++;
+            end
+          end
+          if (count == 0) begin
+            if (e0 < 0) begin
+              ev.et[0][(phi_offset+b)%N_PHI] = value;
+              ev.plateau[0][(phi_offset+b)%N_PHI] = ev.plateaus;
+            end else begin
+              ev.et[e0][(phi_offset+b)%N_PHI] = value;
+              ev.plateau[e0][(phi_offset+b)%N_PHI] = ev.plateaus;
+            end
+          end
+        end
+      end
+    endfunction
+
     // A lone cluster with one annulus tower at the isolation threshold or one above
     function void fill_isolation(ref event_t ev, input thr_t thr);
       int e0;
@@ -250,6 +298,7 @@ package egc_model_pkg;
       case (kind)
         "random": fill_random(ev);
         "plateau": fill_plateau(ev);
+        "compact": fill_compact(ev);
         "isolation": fill_isolation(ev, thr);
         "saturated": begin
           for (int e = 0; e < N_ETA; e++) begin

@@ -88,6 +88,8 @@ module tb_egc
   int tau_seen = 0;
   int iso_seen = 0;
   bit in_reset = 1'b1;
+  int plateau_seen[int];
+  int plateau_expected[int];
 
   function automatic void fail(input string what);
     errors++;
@@ -157,6 +159,19 @@ module tb_egc
         end
         check_list("e/gamma", entry, eg.slot, entry.eg);
         check_list("tau", entry, tau.slot, entry.tau);
+
+        // Count the seeds on each plateau tower, from the design and the reference
+        for (int j = 0; j < N_TAU_SLOTS; j++) begin
+          int id;
+          if (tau.slot[j].valid === 1'b1) begin
+            id = events[entry.index].plateau[entry.centre][int'(tau.slot[j].obj.phi)%N_PHI];
+            if (id != 0) plateau_seen[entry.index*1024+id]++;
+          end
+          if (entry.tau[j].valid) begin
+            id = events[entry.index].plateau[entry.centre][int'(entry.tau[j].obj.phi)];
+            if (id != 0) plateau_expected[entry.index*1024+id]++;
+          end
+        end
         for (int j = 0; j < N_EG_SLOTS; j++) begin
           eg_seen += int'(entry.eg[j].valid);
           tau_seen += int'(entry.tau[j].valid);
@@ -257,6 +272,7 @@ module tb_egc
     // Back-to-back events, then gaps and resets in mid-traffic
     repeat (24) add_step("random", 0);
     repeat (8) add_step("plateau", 0);
+    repeat (8) add_step("compact", 0);
     repeat (24) add_step("isolation", 0);
     add_step("saturated", 0);
     add_step("zero", 0);
@@ -286,6 +302,29 @@ module tb_egc
     $display("tb_egc: %0d events planned over %0d cycles", n_events, runs);
   end
 
+  // Check that each compact plateau gives exactly one seed, in the reference and the design
+  function automatic void check_plateaus();
+    int checked;
+    int key;
+    int expected;
+    int seen;
+    checked = 0;
+    for (int k = 0; k < n_events; k++) begin
+      if (kind_of[k] != "compact") continue;
+      for (int id = 1; id <= events[k].plateaus; id++) begin
+        key = k * 1024 + id;
+        expected = plateau_expected.exists(key) ? plateau_expected[key] : 0;
+        seen = plateau_seen.exists(key) ? plateau_seen[key] : 0;
+        if (expected != 1)
+          fail($sformatf("event %0d plateau %0d: reference seeds %0d", k, id, expected));
+        if (seen != 1) fail($sformatf("event %0d plateau %0d: design seeds %0d", k, id, seen));
+        checked++;
+      end
+    end
+    $display("tb_egc: %0d compact plateaus checked", checked);
+    if (checked < 50) fail($sformatf("only %0d compact plateaus were checked", checked));
+  endfunction
+
   // Progress and the end of the run
   always @(posedge clk) begin
     if (cycle % 500 == 499) begin
@@ -295,6 +334,7 @@ module tb_egc
     end
     if (cycle == runs) begin
       if (queue.size() != 0) fail($sformatf("%0d centres never came", queue.size()));
+      check_plateaus();
       if (eg_seen < 100 || tau_seen < 200 || iso_seen < 20) begin
         fail($sformatf(
              "too few candidates: %0d e/gamma, %0d tau, %0d isolated", eg_seen, tau_seen, iso_seen
