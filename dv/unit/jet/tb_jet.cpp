@@ -1,5 +1,6 @@
 // Jet finder unit test
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <map>
@@ -97,6 +98,13 @@ int rows_inside(int ce, int half) {
   return high - low + 1;
 }
 
+// Pile-up scale K(ce), 10 fraction bits
+int64_t pileup_k(int ce) {
+  int64_t n_j = int64_t(kWin) * rows_inside(ce, kHalf);
+  int64_t n_a = int64_t(kWin + 2) * rows_inside(ce, kHalf + 1) - n_j;
+  return (2048 * n_j + n_a) / (2 * n_a);
+}
+
 // Test the ring closure of value v at cp
 bool closure(const Event& ev, int ce, int cp) {
   int v = ev.at(ce, cp);
@@ -127,7 +135,9 @@ bool is_seed(const Event& ev, int ce, int cp, int thr) {
   return true;
 }
 
-Slot jet_of(const Event& ev, int ce, int cp, const Gains& gains) {
+// A nonzero round_shift moves the rounding of P by that many 1/65536 GeV, to show
+// which jets depend on it
+Slot jet_of(const Event& ev, int ce, int cp, const Gains& gains, int round_shift = 0) {
   int64_t s = 0;
   int64_t box = 0;
   bool saturated = false;
@@ -142,10 +152,8 @@ Slot jet_of(const Event& ev, int ce, int cp, const Gains& gains) {
     }
   }
   int64_t a = box - s;
-  int64_t n_j = int64_t(kWin) * rows_inside(ce, kHalf);
-  int64_t n_a = int64_t(kWin + 2) * rows_inside(ce, kHalf + 1) - n_j;
-  int64_t k = (2048 * n_j + n_a) / (2 * n_a);
-  int64_t p = (a * k) >> 8;
+  int64_t k = pileup_k(ce);
+  int64_t p = (a * k - round_shift) >> 8;
   int64_t e_pu = 4 * s - p;
   if (e_pu < 0) e_pu = 0;
   int64_t x = e_pu >> 8;
@@ -161,6 +169,13 @@ Slot jet_of(const Event& ev, int ce, int cp, const Gains& gains) {
   slot.quality = (saturated ? 1u : 0u) | ((ce - kHalf < 0 || ce + kHalf > kEta - 1) ? 2u : 0u);
   return slot;
 }
+
+// Equal towers that are pairwise within h in eta and in phi
+struct Plateau {
+  int event = 0;
+  int value = 0;
+  std::vector<int> towers;
+};
 
 struct Centre {
   int event = 0;
@@ -219,6 +234,9 @@ class Bench {
   std::map<long, int> expect_flag_;
   std::map<long, bool> expect_refill_;
   std::map<int, int> seeds_seen_;
+  std::map<int, std::vector<int>> seed_towers_;
+  std::vector<Plateau> plateaus_;
+  int unity_row_ = -1;
   int next_tag_ = 0;
 
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
@@ -233,6 +251,9 @@ class Bench {
   Event blank(const std::string& name, int bank);
   Event random_event(const std::string& name, int bank, int jets, bool coarse);
   void add_jet(Event& ev, int ce, int cp, int peak);
+  Event plateau_event(const std::string& name, int bank, std::vector<Plateau>& found);
+  bool rounding_jet(Event& ev, int cp, int round_shift);
+  void check_plateaus();
   int queue_event(const Event& ev);
   void queue_gap(int cycles);
   void run_schedule(bool refill);
@@ -274,7 +295,10 @@ void Bench::check_outputs() {
         got.valid = get_bits(top_->cand_slot, lsb + 32, 1);
         Slot want = centre.slots[j];
         if (!want.valid) want = Slot();
-        if (got.valid) seeds_seen_[centre.event]++;
+        if (got.valid) {
+          seeds_seen_[centre.event]++;
+          seed_towers_[centre.event].push_back(int(got.eta) * kPhi + int(got.phi));
+        }
         if (want.valid) checked_seeds_++;
         if (!(got == want)) {
           std::snprintf(what, sizeof what,
@@ -335,6 +359,7 @@ void Bench::load_gains() {
       gains_.bad[bank][row] = bad;
       for (int bin = 0; bin < kBins; bin++) {
         gains_.gain[bank][row][bin] = (row == 5 && bank == 0) ? 1023 : uniform(300, 1023);
+        if (bank == 0 && row == unity_row_) gains_.gain[bank][row][bin] = 512;
       }
       for (int word = 0; word < 8; word++) {
         uint32_t data = uint32_t(gains_.gain[bank][row][2 * word]) |
@@ -377,6 +402,110 @@ Event Bench::random_event(const std::string& name, int bank, int jets, bool coar
     for (int i = 0; i < kEta * kPhi; i++) ev.et[i] = (ev.et[i] / 1024) * 1024;
   }
   return ev;
+}
+
+// Place equal-tower plateaus in boxes of (h + 1) x (h + 1), each a random subset of its
+// box, over a background below every plateau. Boxes are h + 1 apart, so no plateau
+// tower sees another plateau.
+Event Bench::plateau_event(const std::string& name, int bank, std::vector<Plateau>& found) {
+  Event ev = blank(name, bank);
+  for (auto& value : ev.et) {
+    if (uniform(0, 99) < 40) value = uniform(0, 300);
+  }
+  int stride = 2 * kHalf + 2;
+  int eta_offset = uniform(0, stride - 1) - kHalf;
+  int phi_offset = uniform(0, kPhi - 1);
+  std::vector<int> used;
+  for (int e0 = eta_offset; e0 < kEta; e0 += stride) {
+    for (int b = 0; b + stride <= kPhi; b += stride) {
+      if (uniform(0, 2) == 0) continue;
+      Plateau plateau;
+      do {
+        plateau.value = uniform(400, 30000);
+      } while (std::find(used.begin(), used.end(), plateau.value) != used.end());
+      used.push_back(plateau.value);
+      bool full = uniform(0, 3) == 0;
+      std::vector<int> box;
+      for (int e = e0; e <= e0 + kHalf; e++) {
+        for (int d = 0; d <= kHalf; d++) {
+          if (e < 0 || e >= kEta) continue;
+          box.push_back(e * kPhi + (phi_offset + b + d) % kPhi);
+        }
+      }
+      if (box.empty()) continue;
+      for (int index : box) {
+        if (full || uniform(0, 1) == 0) plateau.towers.push_back(index);
+      }
+      if (plateau.towers.empty()) plateau.towers.push_back(box[uniform(0, int(box.size()) - 1)]);
+      for (int index : plateau.towers) ev.et[index] = plateau.value;
+      found.push_back(plateau);
+    }
+  }
+  return ev;
+}
+
+// Put a lone seed of value v at (unity row, cp) and annulus towers of sum A, choosing v
+// and A so that moving the rounding of P by round_shift changes the jet ET
+bool Bench::rounding_jet(Event& ev, int cp, int round_shift) {
+  int ce = unity_row_;
+  std::vector<int> annulus;
+  for (int e = ce - kHalf - 1; e <= ce + kHalf + 1; e++) {
+    if (e < 0 || e >= kEta) continue;
+    annulus.push_back(e * kPhi + ((cp - kHalf - 1) % kPhi + kPhi) % kPhi);
+    annulus.push_back(e * kPhi + (cp + kHalf + 1) % kPhi);
+  }
+  for (int a = 0; a <= 1500; a++) {
+    int left = a;
+    for (int index : annulus) {
+      ev.et[index] = std::min(left, thr_[0] - 1);
+      left -= ev.et[index];
+    }
+    if (left > 0) break;
+    int64_t product = a * pileup_k(ce);
+    if ((product >> 8) == ((product - round_shift) >> 8)) continue;
+    int first = std::max<int64_t>(thr_[0] + 1, (product >> 10) + 256);
+    for (int v = first; v < first + 64; v++) {
+      ev.et[ce * kPhi + cp] = v;
+      Slot exact = jet_of(ev, ce, cp, gains_);
+      Slot moved = jet_of(ev, ce, cp, gains_, round_shift);
+      if (exact.et != moved.et) {
+        std::printf("  rounding jet at (%d, %d): seed %d, annulus %d, K %ld, ET %u, %u with the rounding moved by %d\n",
+                    ce, cp, v, a, long(pileup_k(ce)), exact.et, moved.et, round_shift);
+        return true;
+      }
+    }
+  }
+  for (int index : annulus) ev.et[index] = 0;
+  ev.et[ce * kPhi + cp] = 0;
+  return false;
+}
+
+// Every plateau must give exactly one seed, in the reference and in the design
+void Bench::check_plateaus() {
+  int checked = 0;
+  for (const Plateau& plateau : plateaus_) {
+    const Event& ev = events_[plateau.event];
+    int expected = 0;
+    int seen = 0;
+    for (int index : plateau.towers) {
+      if (is_seed(ev, index / kPhi, index % kPhi, thr_[ev.bank])) expected++;
+      for (int tower : seed_towers_[plateau.event]) seen += tower == index ? 1 : 0;
+    }
+    char what[160];
+    if (expected != 1) {
+      std::snprintf(what, sizeof what, "reference gives %d seeds for a plateau of %zu towers at value %d", expected,
+                    plateau.towers.size(), plateau.value);
+      fail(what);
+    }
+    if (seen != 1) {
+      std::snprintf(what, sizeof what, "design gives %d seeds for a plateau of %zu towers at value %d in event %s",
+                    seen, plateau.towers.size(), plateau.value, ev.name.c_str());
+      fail(what);
+    }
+    checked++;
+  }
+  std::printf("  plateaus: %d checked, errors %ld\n", checked, errors_);
+  if (checked < 20) fail("too few plateaus were checked");
 }
 
 int Bench::queue_event(const Event& source) {
@@ -470,8 +599,14 @@ int Bench::run() {
   for (int i = 0; i < 4; i++) tick();
   top_->rst_n = 1;
   tick();
+  // Pick a unity-gain row whose K is odd, so the rounding of P can move either way
+  for (int ce = kEta - 1; ce >= 0 && unity_row_ < 0; ce--) {
+    if (ce != 5 && pileup_k(ce) % 2 == 1) unity_row_ = ce;
+  }
+  if (unity_row_ < 0) fail("no eta row has an odd pile-up scale");
   load_gains();
-  std::printf("  loaded gain rows of both banks (%d cycles)\n", int(cycle_));
+  std::printf("  loaded gain rows of both banks (%d cycles), unity gain on bank 0 row %d\n", int(cycle_),
+              unity_row_);
 
   // Queue directed shapes
   int straddle = -1;
@@ -555,6 +690,13 @@ int Bench::run() {
     add_jet(next, 1, 40 % kPhi, 14000);
     queue_event(next);
   }
+  {
+    Event ev = blank("pile-up rounding", 0);
+    bool up = unity_row_ >= 0 && rounding_jet(ev, kPhi / 4, 1);
+    bool down = unity_row_ >= 0 && rounding_jet(ev, 3 * kPhi / 4, -1);
+    if (!up || !down) fail("no jet found whose ET depends on the pile-up rounding");
+    queue_event(ev);
+  }
   run_schedule(false);
   std::printf("  directed events: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_,
               errors_);
@@ -567,6 +709,20 @@ int Bench::run() {
   std::printf("  seeds: plateau %d, equal strip %d, ring above run %d, equal event %d, straddle %d\n",
               seeds_seen_[plateau], seeds_seen_[strip_ring], seeds_seen_[ring_run], seeds_seen_[flat],
               seeds_seen_[straddle]);
+
+  // Run plateaus that fit in one window
+  for (int i = 0; i < 6; i++) {
+    std::vector<Plateau> found;
+    int bank = i % 2;
+    Event ev = plateau_event("plateaus", bank, found);
+    int index = queue_event(ev);
+    for (Plateau& plateau : found) {
+      plateau.event = index;
+      plateaus_.push_back(plateau);
+    }
+  }
+  run_schedule(false);
+  check_plateaus();
 
   // Run random events on both banks, with gaps and many ties
   for (int i = 0; i < 24; i++) {
