@@ -106,13 +106,12 @@ module tcj_jet_cal
     negative_2 <= negative_1;
   end
 
-  // Add the low slice
-  logic [N_JET_SLOTS-1:0][2*LO_W-1:LO_W] sum_3;
-  logic [N_JET_SLOTS-1:0][2*LO_W-1:LO_W] carry_3;
+  // Add the low slice and both choices of the middle slice
+  // The middle slice is summed for a low carry of 0 and of 1, with its overflow test, so
+  // that the output stage only selects and saturates.
   logic [N_JET_SLOTS-1:0] low_carry_3;
-  logic [N_JET_SLOTS-1:0] low_bit_3;
-  logic [N_JET_SLOTS-1:0] top_nonzero_3;
-  logic [N_JET_SLOTS-1:0] top_up_nonzero_3;
+  logic [N_JET_SLOTS-1:0][1:0][LO_W-1:0] et_3;
+  logic [N_JET_SLOTS-1:0][1:0] overflow_3;
   logic [N_JET_SLOTS-1:0] valid_3;
   logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
@@ -126,19 +125,24 @@ module tcj_jet_cal
     // verilator lint_on UNUSEDSIGNAL
     logic low_carry;
     logic [1:0] top;
+    logic [1:0][LO_W-1:0] middle;
+    logic [1:0] middle_carry;
 
     assign pair = pair_2[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
     assign top = pair[0][PROD_W-1:2*LO_W] + pair[1][PROD_W-1:2*LO_W];
 
-    // The top bits are tested for both values of the middle carry, to keep the 16-bit slice alone
+    for (genvar c = 0; c < 2; c++) begin : g_choice
+      assign {middle_carry[c], middle[c]} = (LO_W + 1)'(pair[0][2*LO_W-1:LO_W])
+          + (LO_W + 1)'(pair[1][2*LO_W-1:LO_W]) + (LO_W + 1)'(c);
+    end
+
     always_ff @(posedge clk) begin
-      sum_3[j] <= pair[0][2*LO_W-1:LO_W];
-      carry_3[j] <= pair[1][2*LO_W-1:LO_W];
       low_carry_3[j] <= low_carry;
-      low_bit_3[j] <= low[ResultLsb];
-      top_nonzero_3[j] <= (top != 2'd0);
-      top_up_nonzero_3[j] <= (top != 2'd3);
+      for (int c = 0; c < 2; c++) begin
+        et_3[j][c] <= {middle[c][LO_W-2:0], low[ResultLsb]};
+        overflow_3[j][c] <= (middle_carry[c] ? (top != 2'd3) : (top != 2'd0)) || middle[c][LO_W-1];
+      end
     end
   end
 
@@ -149,7 +153,7 @@ module tcj_jet_cal
     negative_3 <= negative_2;
   end
 
-  // Add the middle slice and saturate
+  // Select the middle slice and saturate
   logic [ETA_BITS-1:0] centre_eta;
   logic edge_window;
 
@@ -157,13 +161,7 @@ module tcj_jet_cal
   assign edge_window = (int'(centre_eta) < HALF) || (int'(centre_eta) > N_ETA - 1 - HALF);
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_out
-    logic [LO_W-1:0] middle;
-    logic middle_carry;
-    logic overflow;
     obj_t obj;
-
-    assign {middle_carry, middle} = (LO_W + 1)'(sum_3[j]) + (LO_W + 1)'(carry_3[j]) + (LO_W + 1)'(low_carry_3[j]);
-    assign overflow = (middle_carry ? top_up_nonzero_3[j] : top_nonzero_3[j]) || middle[LO_W-1];
 
     always_comb begin
       obj = '0;
@@ -171,8 +169,10 @@ module tcj_jet_cal
         obj.et = OBJ_ET_MAX;
       end else if (negative_3[j]) begin
         obj.et = '0;
+      end else if (overflow_3[j][low_carry_3[j]]) begin
+        obj.et = OBJ_ET_MAX;
       end else begin
-        obj.et = overflow ? OBJ_ET_MAX : {middle[LO_W-2:0], low_bit_3[j]};
+        obj.et = et_3[j][low_carry_3[j]];
       end
       obj.eta = OBJ_ETA_W'(centre_eta);
       obj.phi = OBJ_PHI_W'(4 * j) | OBJ_PHI_W'(offset_3[j]);
