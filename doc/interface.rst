@@ -383,11 +383,22 @@ tower of its window.
 One exception closes a ring of equal towers. Where every tower of value v in
 strip ce has another tower of value v at an offset in [−h, −1], the tower of
 value v with the lowest phi in that strip treats its ties at negative offsets
-in its own strip as beaten. A plateau of equal towers that fits in one window
-therefore yields exactly one seed, also across phi zero. A larger plateau can
-give more than one, because each seed is only compared within its own window
-(for example, a full ring of equal towers at eta 7 and a run of the same value
-at eta 6, phi 10 to 12, give seeds at (6, 10) and (7, 0) with W = 9).
+in its own strip as beaten.
+
+A plateau is a set of towers of equal value v, with v ≥ 1 and at least the
+seed threshold, where every other tower in the window of any of its towers is
+below v. A plateau yields exactly one seed when every tower of it lies within h
+of every other in both coordinates (|e − e'| ≤ h and |d| ≤ h for every pair),
+also across phi zero. That seed is the tower that every other tower of the
+plateau follows. For the clusterer (h = 1) these are the plateaus inside a
+2 × 2 block. Any other plateau can give more than one seed, because each seed
+is compared only within its own window, even when the whole plateau fits in
+one window. With W = 9, for example:
+
+* equal towers at (0, 0), at phi 0 and phi 8 in rows 1 to 5, and at phi 0 to 8
+  in row 5 give seeds at (0, 0) and (1, 8),
+* a full ring of equal towers at eta 7 and a run of the same value at eta 6,
+  phi 10 to 12 give seeds at (6, 10) and (7, 0).
 
 Jet finder
 ~~~~~~~~~~
