@@ -57,24 +57,24 @@ module tcj_jet_pu
     return low;
   endfunction
 
-  // Look up the digits and constant of a row
-  function automatic digits_t digits_of(input logic [ETA_BITS-1:0] eta);
-    digits_t digits;
-    digits = '0;
-    for (int ce = 0; ce < N_ETA; ce++) begin
-      if (eta == ETA_BITS'(ce)) digits = scale_digits(ce);
-    end
-    return digits;
+  // Tabulate the digits and constant of every row
+  typedef digits_t [N_ETA-1:0] digit_table_t;
+  typedef logic [N_ETA-1:0][9:0] low_table_t;
+
+  function automatic digit_table_t digit_table();
+    digit_table_t table_rows;
+    for (int ce = 0; ce < N_ETA; ce++) table_rows[ce] = scale_digits(ce);
+    return table_rows;
   endfunction
 
-  function automatic logic [9:0] constant_of(input logic [ETA_BITS-1:0] eta);
-    logic [9:0] low;
-    low = '0;
-    for (int ce = 0; ce < N_ETA; ce++) begin
-      if (eta == ETA_BITS'(ce)) low = low_of(ce);
-    end
-    return low;
+  function automatic low_table_t low_table();
+    low_table_t table_rows;
+    for (int ce = 0; ce < N_ETA; ce++) table_rows[ce] = low_of(ce);
+    return table_rows;
   endfunction
+
+  localparam digit_table_t DigitTable = digit_table();
+  localparam low_table_t LowTable = low_table();
 
   // Register the seed map
   logic [N_PHI-1:0] seed_q;
@@ -92,6 +92,8 @@ module tcj_jet_pu
   logic [N_JET_SLOTS-1:0] sat_1;
   lo_t [N_JET_SLOTS-1:0] sum_lo_1;
   lo_t [N_JET_SLOTS-1:0] annulus_lo_1;
+  digits_t digits_1;
+  logic [9:0] low_1;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
@@ -118,15 +120,19 @@ module tcj_jet_pu
       annulus_lo_1[j] <= annulus_pick;
       pick[j] <= seed_q[4*j+:4];
     end
+    digits_1 <= DigitTable[ctl[5+HALF].eta];
+    low_1 <= LowTable[ctl[5+HALF].eta];
   end
 
   // Compact the high slices
+  // Each slot takes its own copy of the digits, cleared where it has no seed, so that no
+  // register drives the partial products of every slot.
   logic [N_JET_SLOTS-1:0] valid_2;
   logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
   logic [N_JET_SLOTS-1:0][E_W-1:0] sum_2;
   logic [N_JET_SLOTS-1:0][E_W-1:0] annulus_2;
-  digits_t digits_2;
+  digits_t [N_JET_SLOTS-1:0] digits_2;
   logic [9:0] low_2;
 
   always_ff @(posedge clk) begin
@@ -147,8 +153,8 @@ module tcj_jet_pu
     valid_2 <= valid_1;
     offset_2 <= offset_1;
     sat_2 <= sat_1;
-    digits_2 <= digits_of(ctl[6+HALF].eta);
-    low_2 <= constant_of(ctl[6+HALF].eta);
+    for (int j = 0; j < N_JET_SLOTS; j++) digits_2[j] <= valid_1[j] ? digits_1 : '0;
+    low_2 <= low_1;
   end
 
   // Reduce 1024 S + 255 - A K to two rows
@@ -167,9 +173,9 @@ module tcj_jet_pu
     always_comb begin
       for (int i = 0; i < K_DIGITS; i++) begin
         logic [Q_W-1:0] magnitude;
-        magnitude = digits_2[i].twice ? Q_W'(annulus_2[j]) << (2 * i + 1)
-            : digits_2[i].once ? Q_W'(annulus_2[j]) << (2 * i) : '0;
-        rows[i] = digits_2[i].negative ? ~magnitude : magnitude;
+        magnitude = digits_2[j][i].twice ? Q_W'(annulus_2[j]) << (2 * i + 1)
+            : digits_2[j][i].once ? Q_W'(annulus_2[j]) << (2 * i) : '0;
+        rows[i] = digits_2[j][i].negative ? ~magnitude : magnitude;
       end
       rows[K_DIGITS] = {sum_2[j], low_2};
     end
