@@ -124,24 +124,25 @@ module tcj_jet_cal
     logic [LO_W-1:0] low;
     // verilator lint_on UNUSEDSIGNAL
     logic low_carry;
-    logic [1:0] top;
-    logic [1:0][LO_W-1:0] middle;
+    logic [2:0] top;
+    logic [1:0][LO_W-2:0] middle;
     logic [1:0] middle_carry;
 
+    // Sum bits 30 to 16 with their carry into bit 31, and bits 33 to 31 apart, so that
+    // the overflow test waits for a carry rather than a sum bit
     assign pair = pair_2[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
-    assign top = pair[0][PROD_W-1:2*LO_W] + pair[1][PROD_W-1:2*LO_W];
+    assign top = pair[0][PROD_W-1:2*LO_W-1] + pair[1][PROD_W-1:2*LO_W-1];
 
     for (genvar c = 0; c < 2; c++) begin : g_choice
-      assign {middle_carry[c], middle[c]} = (LO_W + 1)'(pair[0][2*LO_W-1:LO_W])
-          + (LO_W + 1)'(pair[1][2*LO_W-1:LO_W]) + (LO_W + 1)'(c);
+      assign {middle_carry[c], middle[c]} = LO_W'(pair[0][2*LO_W-2:LO_W]) + LO_W'(pair[1][2*LO_W-2:LO_W]) + LO_W'(c);
     end
 
     always_ff @(posedge clk) begin
       low_carry_3[j] <= low_carry;
       for (int c = 0; c < 2; c++) begin
-        et_3[j][c] <= {middle[c][LO_W-2:0], low[ResultLsb]};
-        overflow_3[j][c] <= (middle_carry[c] ? (top != 2'd3) : (top != 2'd0)) || middle[c][LO_W-1];
+        et_3[j][c] <= {middle[c], low[ResultLsb]};
+        overflow_3[j][c] <= middle_carry[c] ? (top != 3'd7) : (top != 3'd0);
       end
     end
   end
