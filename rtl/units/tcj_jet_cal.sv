@@ -107,11 +107,13 @@ module tcj_jet_cal
   end
 
   // Add the low slice and both choices of the middle slice
-  // The middle slice is summed for a low carry of 0 and of 1, with its overflow test, so
-  // that the output stage only selects and saturates.
+  // The middle slice is summed for a low carry of 0 and of 1, so that the output stage
+  // only selects, tests the overflow and saturates.
   logic [N_JET_SLOTS-1:0] low_carry_3;
   logic [N_JET_SLOTS-1:0][1:0][LO_W-1:0] et_3;
-  logic [N_JET_SLOTS-1:0][1:0] overflow_3;
+  logic [N_JET_SLOTS-1:0][1:0] middle_carry_3;
+  logic [N_JET_SLOTS-1:0] top_nonzero_3;
+  logic [N_JET_SLOTS-1:0] top_up_nonzero_3;
   logic [N_JET_SLOTS-1:0] valid_3;
   logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
@@ -128,8 +130,7 @@ module tcj_jet_cal
     logic [1:0][LO_W-2:0] middle;
     logic [1:0] middle_carry;
 
-    // Sum bits 30 to 16 with their carry into bit 31, and bits 33 to 31 apart, so that
-    // the overflow test waits for a carry rather than a sum bit
+    // Sum bits 30 to 16 with their carry into bit 31, and bits 33 to 31 apart
     assign pair = pair_2[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
     assign top = pair[0][PROD_W-1:2*LO_W-1] + pair[1][PROD_W-1:2*LO_W-1];
@@ -140,10 +141,10 @@ module tcj_jet_cal
 
     always_ff @(posedge clk) begin
       low_carry_3[j] <= low_carry;
-      for (int c = 0; c < 2; c++) begin
-        et_3[j][c] <= {middle[c], low[ResultLsb]};
-        overflow_3[j][c] <= middle_carry[c] ? (top != 3'd7) : (top != 3'd0);
-      end
+      et_3[j] <= {{middle[1], low[ResultLsb]}, {middle[0], low[ResultLsb]}};
+      middle_carry_3[j] <= middle_carry;
+      top_nonzero_3[j] <= (top != 3'd0);
+      top_up_nonzero_3[j] <= (top != 3'd7);
     end
   end
 
@@ -162,7 +163,10 @@ module tcj_jet_cal
   assign edge_window = (int'(centre_eta) < HALF) || (int'(centre_eta) > N_ETA - 1 - HALF);
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_out
+    logic overflow;
     obj_t obj;
+
+    assign overflow = middle_carry_3[j][low_carry_3[j]] ? top_up_nonzero_3[j] : top_nonzero_3[j];
 
     always_comb begin
       obj = '0;
@@ -170,7 +174,7 @@ module tcj_jet_cal
         obj.et = OBJ_ET_MAX;
       end else if (negative_3[j]) begin
         obj.et = '0;
-      end else if (overflow_3[j][low_carry_3[j]]) begin
+      end else if (overflow) begin
         obj.et = OBJ_ET_MAX;
       end else begin
         obj.et = et_3[j][low_carry_3[j]];
