@@ -265,14 +265,15 @@ next stage holds only the low 16-bit add. The calibration product E · g recodes
 the gain in radix 4. Its top digit is 0 or 1, and that row carries the rounding
 term 2^14, as (E + 16) · 2^10 or alone, so six rows reduce to two in three
 levels. The stage after that sums the middle slice for both values of the low
-carry, so the output stage only selects, zeroes a negative E and saturates.
+carry, so the output stage only selects, tests the overflow, zeroes a negative E
+and saturates.
 The jet latency stays at h + 15.
 
 The clusterer reduces its 25- and 35-row cluster and annulus sums over two
 stages of at most four carry-save levels, and the 20-row isolation margin over
 two more. The sign of the margin is a compare in the stage that rounds the
-cluster ET. These stages replace two output registers, so the latency stays
-at 10.
+cluster ET. The extra stage takes the place of one of the two output registers
+of the unit, so the latency stays at 10.
 
 Assertions
 ----------
