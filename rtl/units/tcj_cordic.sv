@@ -167,38 +167,14 @@ module tcj_cordic
 
   logic last_up;
   data_t last_step;
-  logic [DataW-1:0] rounded;
-  logic [DataW-1:0] right_value;
-  logic [DataW+15:0] left_value;
-  logic [MISS_W-1:0] magnitude;
   logic [1:0] quadrant;
   logic mirror;
   data_t atan_step;
   logic [DataW-1:0] angle_base;
   logic [DataW-1:0] angle_full;
-  logic [ANGLE_W-1:0] angle;
 
   assign last_up = !g_stage[Last].y[DataW-1];
   assign last_step = g_stage[Last].y >>> Last;
-
-  // x + (y >> 10) or x - (y >> 10), plus the rounding bit
-  assign rounded = last_up ? g_stage[Last].x + last_step + g_stage[Last].g_rotate.round_bit
-                           : g_stage[Last].x + ~last_step + g_stage[Last].g_rotate.round_bit + 1'b1;
-
-  assign right_value = rounded >> g_stage[Last].g_rotate.right_shift;
-  assign left_value = {16'b0, rounded} << g_stage[Last].g_rotate.left_shift;
-
-  always_comb begin
-    if (g_stage[Last].zero) begin
-      magnitude = '0;
-    end else if (g_stage[Last].g_rotate.right_mode) begin
-      magnitude = right_value;
-    end else if (left_value[DataW+15:MISS_W] != '0) begin
-      magnitude = '1;
-    end else begin
-      magnitude = left_value[MISS_W-1:0];
-    end
-  end
 
   // Angle + 32 as base +/- z, the base folding the quadrant, the
   // rounding offset and the last arctangent step
@@ -216,17 +192,63 @@ module tcj_cordic
   end
 
   assign angle_full = mirror ? angle_base - g_stage[Last].z : angle_base + g_stage[Last].z;
-  assign angle = ANGLE_W'(angle_full >> (DataW - ANGLE_W));
+
+  // Add x, +/-(y >> 10) and the rounding bit over one carry-save level
+  logic [DataW-1:0] step_term;
+  logic [DataW-1:0] round_sum;
+  logic [DataW-1:0] round_carry;
+
+  assign step_term = last_up ? last_step : ~last_step;
+
+  tcj_csa #(
+      .N_IN (3),
+      .WIDTH(DataW)
+  ) u_round (
+      .rows({g_stage[Last].g_rotate.round_bit, step_term, g_stage[Last].x}),
+      .reduced({round_carry, round_sum})
+  );
+
+  // Register the rounded magnitude and the angle
+  logic out_zero;
+  logic out_right_mode;
+  logic [4:0] out_right_shift;
+  logic [4:0] out_left_shift;
+  logic [DataW-1:0] rounded;
+  logic [ANGLE_W-1:0] angle;
 
   always_ff @(posedge clk) begin
     if (valid[Last]) begin
-      out_kind  <= g_stage[Last].kind;
-      out_tag   <= g_stage[Last].tag;
-      out_mag   <= magnitude;
-      out_angle <= g_stage[Last].zero ? '0 : angle;
+      out_kind <= g_stage[Last].kind;
+      out_tag <= g_stage[Last].tag;
+      out_zero <= g_stage[Last].zero;
+      out_right_mode <= g_stage[Last].g_rotate.right_mode;
+      out_right_shift <= g_stage[Last].g_rotate.right_shift;
+      out_left_shift <= g_stage[Last].g_rotate.left_shift;
+      rounded <= round_sum + round_carry + DataW'(!last_up);
+      angle <= ANGLE_W'(angle_full >> (DataW - ANGLE_W));
     end
   end
 
+  // Scale the magnitude back, saturating the left shift
+  logic [ DataW-1:0] right_value;
+  logic [DataW+15:0] left_value;
+
+  assign right_value = rounded >> out_right_shift;
+  assign left_value  = {16'b0, rounded} << out_left_shift;
+
+  always_comb begin
+    if (out_zero) begin
+      out_mag = '0;
+    end else if (out_right_mode) begin
+      out_mag = right_value;
+    end else if (left_value[DataW+15:MISS_W] != '0) begin
+      out_mag = '1;
+    end else begin
+      out_mag = left_value[MISS_W-1:0];
+    end
+  end
+
+  assign out_angle = out_zero ? '0 : angle;
   assign out_valid = valid[Stages-1];
 
 endmodule

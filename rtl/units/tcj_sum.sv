@@ -16,8 +16,8 @@ module tcj_sum
   localparam int MhtShift = 15;
 
   // Cycles from the strip or centre sample edge to the CORDIC entry edge
-  localparam int MetFeed = 10;
-  localparam int MhtFeed = 8;
+  localparam int MetFeed = SUM_MET_FEED;
+  localparam int MhtFeed = SUM_MHT_FEED;
   localparam int MhtEntry = JET_LAT + MhtFeed;
   localparam int MetPadNeed = MhtEntry - MetFeed - N_ETA + 1;
   localparam int MetPad = (MetPadNeed > 0) ? MetPadNeed : 0;

@@ -119,6 +119,13 @@ module tcj_sum_met
   localparam int RowsX = row_count(1'b0);
   localparam int RowsY = row_count(1'b1);
 
+  function automatic int rows_left(input int count, input int levels);
+    int left;
+    left = count;
+    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
+    return left;
+  endfunction
+
   // Input strip
   logic in_valid;
   logic in_first;
@@ -150,10 +157,8 @@ module tcj_sum_met
   // Follow the event on the strip markers
   logic open;
   logic take;
-  logic close;
 
-  assign take  = in_valid && (in_first || open);
-  assign close = take && in_last;
+  assign take = in_valid && (in_first || open);
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -163,34 +168,107 @@ module tcj_sum_met
     end
   end
 
-  // Total ET in carry-save form
-  logic [N_PHI+1:0][EtW-1:0] et_rows;
+  // Pipelined tree over the towers of a strip, ending at two or three rows
+  localparam int TreeLat = SUM_MET_TREE_LAT;
+  localparam int EtStage = (csa_levels(N_PHI) + TreeLat - 2) / TreeLat;
+  localparam int EtLevels = EtStage * TreeLat;
+  localparam int EtOut = rows_left(N_PHI, EtLevels);
+
+  if (EtStage > SUM_CSA_STAGE || EtOut > 3 || TreeLat < 2) begin : g_check_et_tree
+    $error("tcj_sum_met ET tree needs %0d levels per stage", EtStage);
+  end
+
+  logic [N_PHI-1:0][EtW-1:0] et_rows;
+  logic [EtOut-1:0][EtW-1:0] et_tree;
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) et_rows[p] = EtW'(in_et[p]);
+  end
+
+  tcj_csa #(
+      .N_IN        (N_PHI),
+      .WIDTH       (EtW),
+      .LEVELS      (EtLevels),
+      .STAGE_LEVELS(EtStage)
+  ) u_et_tree (
+      .clk    (clk),
+      .rows   (et_rows),
+      .reduced(et_tree)
+  );
+
+  // Carry the strip markers along the tree
+  logic [TreeLat-1:0] pipe_take;
+  logic [TreeLat-1:0] pipe_first;
+  logic [TreeLat-1:0] pipe_last;
+  logic [TreeLat-1:0] pipe_sat;
+  logic [TreeLat-1:0][TAG_W-1:0] pipe_tag;
+  logic et_take;
+  logic et_first;
+  logic et_last;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      pipe_take <= '0;
+    end else begin
+      pipe_take <= {pipe_take[TreeLat-2:0], take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_first <= {pipe_first[TreeLat-2:0], in_first};
+    pipe_last  <= {pipe_last[TreeLat-2:0], in_last};
+    pipe_sat   <= {pipe_sat[TreeLat-2:0], |in_sat};
+    pipe_tag   <= {pipe_tag[TreeLat-2:0], in_tag};
+  end
+
+  assign et_take  = pipe_take[TreeLat-1];
+  assign et_first = pipe_first[TreeLat-1];
+  assign et_last  = pipe_last[TreeLat-1];
+
+  // Accumulate the total ET in carry-save form
+  logic [EtOut+1:0][EtW-1:0] et_acc_rows;
   logic [EtW-1:0] et_sum_next;
   logic [EtW-1:0] et_carry_next;
   logic [EtW-1:0] et_sum;
   logic [EtW-1:0] et_carry;
   logic sat_seen;
+  logic et_closed;
 
-  always_comb begin
-    for (int p = 0; p < N_PHI; p++) et_rows[p] = EtW'(in_et[p]);
-    et_rows[N_PHI]   = in_first ? '0 : et_sum;
-    et_rows[N_PHI+1] = in_first ? '0 : et_carry;
-  end
+  assign et_acc_rows[EtOut-1:0] = et_tree;
+  assign et_acc_rows[EtOut] = et_first ? '0 : et_sum;
+  assign et_acc_rows[EtOut+1] = et_first ? '0 : et_carry;
 
   tcj_csa #(
-      .N_IN (N_PHI + 2),
+      .N_IN (EtOut + 2),
       .WIDTH(EtW)
-  ) u_et_tree (
-      .rows(et_rows),
+  ) u_et_acc (
+      .rows(et_acc_rows),
       .reduced({et_carry_next, et_sum_next})
   );
 
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (et_take) begin
       et_sum   <= et_sum_next;
       et_carry <= et_carry_next;
-      sat_seen <= (!in_first && sat_seen) || (|in_sat);
+      sat_seen <= (!et_first && sat_seen) || pipe_sat[TreeLat-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      et_closed <= 1'b0;
+    end else begin
+      et_closed <= et_take && et_last;
+    end
+  end
+
+  // Hold the event tag and saturation until the vectors resolve
+  logic [TAG_W-1:0] close_tag;
+  logic close_sat;
+
+  always_ff @(posedge clk) begin
+    if (et_take && et_last) close_tag <= pipe_tag[TreeLat-1];
+    if (et_closed) close_sat <= sat_seen;
   end
 
   // Fold the four mirrored columns of each first-quadrant phi
@@ -292,140 +370,179 @@ module tcj_sum_met
     end
   end
 
-  // Constant products of the low slices
-  logic prod_lo_valid;
-  logic prod_hi_valid;
+  // Constant products of both slices, each over a pipelined tree
+  localparam int ProdStage = (csa_levels(RowsX > RowsY ? RowsX : RowsY) + TreeLat - 2) / TreeLat;
+  localparam int ProdLevels = ProdStage * TreeLat;
+  localparam int OutX = rows_left(RowsX, ProdLevels);
+  localparam int OutY = rows_left(RowsY, ProdLevels);
+
+  if (ProdStage > SUM_CSA_STAGE || OutX > 3 || OutY > 3) begin : g_check_prod_tree
+    $error("tcj_sum_met product trees need %0d levels per stage", ProdStage);
+  end
+
   logic [RowsX-1:0][VEC_W-1:0] lo_rows_x;
   logic [RowsY-1:0][VEC_W-1:0] lo_rows_y;
-  logic [VEC_W-1:0] lo_sum_x;
-  logic [VEC_W-1:0] lo_carry_x;
-  logic [VEC_W-1:0] lo_sum_y;
-  logic [VEC_W-1:0] lo_carry_y;
-  logic [VEC_W-1:0] part_sum_x;
-  logic [VEC_W-1:0] part_carry_x;
-  logic [VEC_W-1:0] part_sum_y;
-  logic [VEC_W-1:0] part_carry_y;
+  logic [RowsX-1:0][VEC_W-1:0] hi_rows_x;
+  logic [RowsY-1:0][VEC_W-1:0] hi_rows_y;
+  logic [ OutX-1:0][VEC_W-1:0] lo_tree_x;
+  logic [ OutY-1:0][VEC_W-1:0] lo_tree_y;
+  logic [ OutX-1:0][VEC_W-1:0] hi_tree_x;
+  logic [ OutY-1:0][VEC_W-1:0] hi_tree_y;
 
-  for (genvar r = 0; r < RowsX; r++) begin : g_lo_row_x
+  for (genvar r = 0; r < RowsX; r++) begin : g_row_x
     localparam int Column = row_column(1'b0, r);
     localparam int Shift = row_shift(1'b0, r);
     assign lo_rows_x[r] = VEC_W'(lo_x[Column]) << Shift;
+    assign hi_rows_x[r] = VEC_W'(signed'(hi_x[Column])) << (16 + Shift);
   end
-  for (genvar r = 0; r < RowsY; r++) begin : g_lo_row_y
+  for (genvar r = 0; r < RowsY; r++) begin : g_row_y
     localparam int Column = row_column(1'b1, r);
     localparam int Shift = row_shift(1'b1, r);
     assign lo_rows_y[r] = VEC_W'(lo_y[Column]) << Shift;
+    assign hi_rows_y[r] = VEC_W'(signed'(hi_y[Column])) << (16 + Shift);
   end
 
   tcj_csa #(
-      .N_IN (RowsX),
-      .WIDTH(VEC_W)
+      .N_IN        (RowsX),
+      .WIDTH       (VEC_W),
+      .LEVELS      (ProdLevels),
+      .STAGE_LEVELS(ProdStage)
   ) u_lo_tree_x (
-      .rows(lo_rows_x),
-      .reduced({lo_carry_x, lo_sum_x})
+      .clk    (clk),
+      .rows   (lo_rows_x),
+      .reduced(lo_tree_x)
   );
 
   tcj_csa #(
-      .N_IN (RowsY),
-      .WIDTH(VEC_W)
+      .N_IN        (RowsY),
+      .WIDTH       (VEC_W),
+      .LEVELS      (ProdLevels),
+      .STAGE_LEVELS(ProdStage)
   ) u_lo_tree_y (
-      .rows(lo_rows_y),
-      .reduced({lo_carry_y, lo_sum_y})
+      .clk    (clk),
+      .rows   (lo_rows_y),
+      .reduced(lo_tree_y)
   );
+
+  tcj_csa #(
+      .N_IN        (RowsX),
+      .WIDTH       (VEC_W),
+      .LEVELS      (ProdLevels),
+      .STAGE_LEVELS(ProdStage)
+  ) u_hi_tree_x (
+      .clk    (clk),
+      .rows   (hi_rows_x),
+      .reduced(hi_tree_x)
+  );
+
+  tcj_csa #(
+      .N_IN        (RowsY),
+      .WIDTH       (VEC_W),
+      .LEVELS      (ProdLevels),
+      .STAGE_LEVELS(ProdStage)
+  ) u_hi_tree_y (
+      .clk    (clk),
+      .rows   (hi_rows_y),
+      .reduced(hi_tree_y)
+  );
+
+  // Follow the closing slices down the trees. The low slices close a cycle
+  // ahead of the high ones, so their tree output waits one cycle.
+  logic [TreeLat:0] prod_valid;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      prod_lo_valid <= 1'b0;
-      prod_hi_valid <= 1'b0;
+      prod_valid <= '0;
     end else begin
-      prod_lo_valid <= lo_valid && lo_last;
-      prod_hi_valid <= prod_lo_valid;
+      prod_valid <= {prod_valid[TreeLat-1:0], lo_valid && lo_last};
     end
   end
+
+  logic [OutX-1:0][VEC_W-1:0] part_x;
+  logic [OutY-1:0][VEC_W-1:0] part_y;
 
   always_ff @(posedge clk) begin
-    if (lo_valid && lo_last) begin
-      part_sum_x   <= lo_sum_x;
-      part_carry_x <= lo_carry_x;
-      part_sum_y   <= lo_sum_y;
-      part_carry_y <= lo_carry_y;
+    if (prod_valid[TreeLat-1]) begin
+      part_x <= lo_tree_x;
+      part_y <= lo_tree_y;
     end
   end
 
-  // Add the products of the high slices
-  logic [RowsX+1:0][VEC_W-1:0] hi_rows_x;
-  logic [RowsY+1:0][VEC_W-1:0] hi_rows_y;
-  logic [VEC_W-1:0] hi_sum_x;
-  logic [VEC_W-1:0] hi_carry_x;
-  logic [VEC_W-1:0] hi_sum_y;
-  logic [VEC_W-1:0] hi_carry_y;
+  // Add both slices
+  logic [2*OutX-1:0][VEC_W-1:0] vec_rows_x;
+  logic [2*OutY-1:0][VEC_W-1:0] vec_rows_y;
+  logic [VEC_W-1:0] vec_sum_next_x;
+  logic [VEC_W-1:0] vec_carry_next_x;
+  logic [VEC_W-1:0] vec_sum_next_y;
+  logic [VEC_W-1:0] vec_carry_next_y;
+  logic vec_valid;
   logic [VEC_W-1:0] vec_sum_x;
   logic [VEC_W-1:0] vec_carry_x;
   logic [VEC_W-1:0] vec_sum_y;
   logic [VEC_W-1:0] vec_carry_y;
 
-  for (genvar r = 0; r < RowsX; r++) begin : g_hi_row_x
-    localparam int Column = row_column(1'b0, r);
-    localparam int Shift = 16 + row_shift(1'b0, r);
-    assign hi_rows_x[r] = VEC_W'(signed'(hi_x[Column])) << Shift;
-  end
-  for (genvar r = 0; r < RowsY; r++) begin : g_hi_row_y
-    localparam int Column = row_column(1'b1, r);
-    localparam int Shift = 16 + row_shift(1'b1, r);
-    assign hi_rows_y[r] = VEC_W'(signed'(hi_y[Column])) << Shift;
-  end
-  assign hi_rows_x[RowsX]   = part_sum_x;
-  assign hi_rows_x[RowsX+1] = part_carry_x;
-  assign hi_rows_y[RowsY]   = part_sum_y;
-  assign hi_rows_y[RowsY+1] = part_carry_y;
+  assign vec_rows_x = {hi_tree_x, part_x};
+  assign vec_rows_y = {hi_tree_y, part_y};
 
   tcj_csa #(
-      .N_IN (RowsX + 2),
+      .N_IN (2 * OutX),
       .WIDTH(VEC_W)
-  ) u_hi_tree_x (
-      .rows(hi_rows_x),
-      .reduced({hi_carry_x, hi_sum_x})
+  ) u_vec_x (
+      .rows(vec_rows_x),
+      .reduced({vec_carry_next_x, vec_sum_next_x})
   );
 
   tcj_csa #(
-      .N_IN (RowsY + 2),
+      .N_IN (2 * OutY),
       .WIDTH(VEC_W)
-  ) u_hi_tree_y (
-      .rows(hi_rows_y),
-      .reduced({hi_carry_y, hi_sum_y})
+  ) u_vec_y (
+      .rows(vec_rows_y),
+      .reduced({vec_carry_next_y, vec_sum_next_y})
   );
 
   always_ff @(posedge clk) begin
-    if (prod_lo_valid) begin
-      vec_sum_x   <= hi_sum_x;
-      vec_carry_x <= hi_carry_x;
-      vec_sum_y   <= hi_sum_y;
-      vec_carry_y <= hi_carry_y;
+    if (clear) begin
+      vec_valid <= 1'b0;
+    end else begin
+      vec_valid <= prod_valid[TreeLat];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_valid[TreeLat]) begin
+      vec_sum_x   <= vec_sum_next_x;
+      vec_carry_x <= vec_carry_next_x;
+      vec_sum_y   <= vec_sum_next_y;
+      vec_carry_y <= vec_carry_next_y;
     end
   end
 
   // Resolve the vectors and the total ET
   logic x_valid;
   logic y_valid;
-  logic [VEC_W-1:0] x_value;
-  logic [VEC_W-1:0] x_negated;
-  logic [VEC_W-1:0] y_value;
-  logic [VEC_W-1:0] y_negated;
-  logic et_done;
+  logic et_valid;
+  logic [VEC_W-1:0] x_magnitude;
+  logic [VEC_W-1:0] y_magnitude;
+  logic x_negative;
+  logic y_negative;
+  logic x_zero;
+  logic y_zero;
   logic [EtW-1:0] et_value;
-  logic [EtW-1:0] et_unused;
+  logic et_negative;
+  logic et_zero;
 
   tcj_sum_cpa #(
       .W(VEC_W)
   ) u_x_cpa (
       .clk      (clk),
       .clear    (clear),
-      .in_valid (prod_hi_valid),
+      .in_valid (vec_valid),
       .in_sum   (vec_sum_x),
       .in_carry (vec_carry_x),
       .out_valid(x_valid),
-      .value    (x_value),
-      .negated  (x_negated)
+      .magnitude(x_magnitude),
+      .negative (x_negative),
+      .zero     (x_zero)
   );
 
   tcj_sum_cpa #(
@@ -433,49 +550,35 @@ module tcj_sum_met
   ) u_y_cpa (
       .clk      (clk),
       .clear    (clear),
-      .in_valid (prod_hi_valid),
+      .in_valid (vec_valid),
       .in_sum   (vec_sum_y),
       .in_carry (vec_carry_y),
       .out_valid(y_valid),
-      .value    (y_value),
-      .negated  (y_negated)
+      .magnitude(y_magnitude),
+      .negative (y_negative),
+      .zero     (y_zero)
   );
 
   tcj_sum_cpa #(
-      .W(EtW)
+      .W     (EtW),
+      .SIGNED(1'b0)
   ) u_et_cpa (
       .clk      (clk),
       .clear    (clear),
-      .in_valid (close),
-      .in_sum   (et_sum_next),
-      .in_carry (et_carry_next),
-      .out_valid(et_done),
-      .value    (et_value),
-      .negated  (et_unused)
+      .in_valid (et_closed),
+      .in_sum   (et_sum),
+      .in_carry (et_carry),
+      .out_valid(et_valid),
+      .magnitude(et_value),
+      .negative (et_negative),
+      .zero     (et_zero)
   );
-
-  // Hold the event tag and saturation until the vectors resolve
-  logic [TAG_W-1:0] close_tag;
-  logic close_sat;
-
-  always_ff @(posedge clk) begin
-    if (close) begin
-      close_tag <= in_tag;
-      close_sat <= (!in_first && sat_seen) || (|in_sat);
-    end
-  end
 
   // Only the x adder's valid and the positive ET sum are needed
   logic unused;
-  assign unused = &{1'b0, y_valid, et_done, et_unused};
+  assign unused = &{1'b0, y_valid, et_valid, et_negative, et_zero};
 
   // Magnitudes and signs, with the sums negated: X = -sum(c cos)
-  logic x_zero;
-  logic y_zero;
-
-  assign x_zero = (x_value == '0);
-  assign y_zero = (y_value == '0);
-
   always_ff @(posedge clk) begin
     if (clear) begin
       req_valid <= 1'b0;
@@ -487,10 +590,10 @@ module tcj_sum_met
   always_ff @(posedge clk) begin
     if (x_valid) begin
       req_tag  <= close_tag;
-      req_ax   <= x_value[VEC_W-1] ? x_negated : x_value;
-      req_ay   <= y_value[VEC_W-1] ? y_negated : y_value;
-      req_xneg <= !x_value[VEC_W-1] && !x_zero;
-      req_yneg <= !y_value[VEC_W-1] && !y_zero;
+      req_ax   <= x_magnitude;
+      req_ay   <= y_magnitude;
+      req_xneg <= !x_negative && !x_zero;
+      req_yneg <= !y_negative && !y_zero;
       et_total <= (et_value[EtW-1:SUM_ET_W] != '0) ? '1 : et_value[SUM_ET_W-1:0];
       et_sat   <= close_sat || (et_value[EtW-1:SUM_ET_W] != '0);
     end

@@ -111,156 +111,109 @@ module tcj_sum_mht
     end
   end
 
-  // Partial products of every slot, reduced per slot
-  logic prod_valid;
-  logic prod_first;
-  logic prod_last;
-  logic prod_sat;
-  logic [Slots-1:0][VEC_W-1:0] prod_sum_x;
-  logic [Slots-1:0][VEC_W-1:0] prod_carry_x;
-  logic [Slots-1:0][VEC_W-1:0] prod_sum_y;
-  logic [Slots-1:0][VEC_W-1:0] prod_carry_y;
-  logic [HtW-1:0] prod_ht_sum;
-  logic [HtW-1:0] prod_ht_carry;
-  logic [Slots-1:0][HtW-1:0] ht_rows;
-  logic [HtW-1:0] ht_sum_next;
-  logic [HtW-1:0] ht_carry_next;
+  // Pipelined tree over the partial products of every slot, registered every
+  // SUM_CSA_STAGE levels and ending at two or three rows
+  localparam int Rows = Slots * OBJ_ET_W;
+  localparam int TreeLat = SUM_MHT_TREE_LAT;
+  localparam int TreeLevels = SUM_CSA_STAGE * TreeLat;
+  localparam int TreeOut = rows_left(Rows, TreeLevels);
+
+  function automatic int rows_left(input int count, input int levels);
+    int left;
+    left = count;
+    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
+    return left;
+  endfunction
+
+  if (TreeOut > 3 || TreeLat < 2) begin : g_check_tree
+    $error("tcj_sum_mht product tree of %0d stages ends at %0d rows", TreeLat, TreeOut);
+  end
+
+  logic [Rows-1:0][VEC_W-1:0] rows_x;
+  logic [Rows-1:0][VEC_W-1:0] rows_y;
+  logic [Slots-1:0][HtW-1:0] rows_ht;
+  logic [TreeOut-1:0][VEC_W-1:0] tree_x;
+  logic [TreeOut-1:0][VEC_W-1:0] tree_y;
+  logic [1:0][HtW-1:0] tree_ht;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
-    logic [OBJ_ET_W-1:0][VEC_W-1:0] rows_x;
-    logic [OBJ_ET_W-1:0][VEC_W-1:0] rows_y;
-    logic [VEC_W-1:0] sum_x;
-    logic [VEC_W-1:0] carry_x;
-    logic [VEC_W-1:0] sum_y;
-    logic [VEC_W-1:0] carry_y;
-
     for (genvar k = 0; k < OBJ_ET_W; k++) begin : g_row
-      assign rows_x[k] = sel_et[s][k] ? VEC_W'(signed'(sel_cos[s])) << k : '0;
-      assign rows_y[k] = sel_et[s][k] ? VEC_W'(signed'(sel_sin[s])) << k : '0;
+      assign rows_x[s*OBJ_ET_W+k] = sel_et[s][k] ? VEC_W'(signed'(sel_cos[s])) << k : '0;
+      assign rows_y[s*OBJ_ET_W+k] = sel_et[s][k] ? VEC_W'(signed'(sel_sin[s])) << k : '0;
     end
 
-    tcj_csa #(
-        .N_IN (OBJ_ET_W),
-        .WIDTH(VEC_W)
-    ) u_tree_x (
-        .rows(rows_x),
-        .reduced({carry_x, sum_x})
-    );
-
-    tcj_csa #(
-        .N_IN (OBJ_ET_W),
-        .WIDTH(VEC_W)
-    ) u_tree_y (
-        .rows(rows_y),
-        .reduced({carry_y, sum_y})
-    );
-
-    always_ff @(posedge clk) begin
-      if (take) begin
-        prod_sum_x[s]   <= sum_x;
-        prod_carry_x[s] <= carry_x;
-        prod_sum_y[s]   <= sum_y;
-        prod_carry_y[s] <= carry_y;
-      end
-    end
-
-    assign ht_rows[s] = HtW'(sel_et[s]);
+    assign rows_ht[s] = HtW'(sel_et[s]);
   end
 
   tcj_csa #(
-      .N_IN (Slots),
-      .WIDTH(HtW)
-  ) u_ht_tree (
-      .rows(ht_rows),
-      .reduced({ht_carry_next, ht_sum_next})
+      .N_IN        (Rows),
+      .WIDTH       (VEC_W),
+      .LEVELS      (TreeLevels),
+      .STAGE_LEVELS(SUM_CSA_STAGE)
+  ) u_tree_x (
+      .clk    (clk),
+      .rows   (rows_x),
+      .reduced(tree_x)
   );
 
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      prod_valid <= 1'b0;
-    end else begin
-      prod_valid <= take;
-    end
-  end
+  tcj_csa #(
+      .N_IN        (Rows),
+      .WIDTH       (VEC_W),
+      .LEVELS      (TreeLevels),
+      .STAGE_LEVELS(SUM_CSA_STAGE)
+  ) u_tree_y (
+      .clk    (clk),
+      .rows   (rows_y),
+      .reduced(tree_y)
+  );
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      prod_first <= sel_first;
-      prod_last <= sel_last;
-      prod_sat <= sel_sat;
-      prod_ht_sum <= ht_sum_next;
-      prod_ht_carry <= ht_carry_next;
-    end
-  end
+  tcj_csa #(
+      .N_IN        (Slots),
+      .WIDTH       (HtW),
+      .LEVELS      (TreeLevels),
+      .STAGE_LEVELS(SUM_CSA_STAGE)
+  ) u_tree_ht (
+      .clk    (clk),
+      .rows   (rows_ht),
+      .reduced(tree_ht)
+  );
 
-  // Slot tree
-  logic tree_valid;
+  // Carry the centre markers along the tree
+  logic [TreeLat-1:0] pipe_take;
+  logic [TreeLat-1:0] pipe_first;
+  logic [TreeLat-1:0] pipe_last;
+  logic [TreeLat-1:0] pipe_sat;
+  logic [TreeLat-1:0][TAG_W-1:0] pipe_tag;
+  logic tree_take;
   logic tree_first;
   logic tree_last;
   logic tree_sat;
-  logic [2*Slots-1:0][VEC_W-1:0] slot_rows_x;
-  logic [2*Slots-1:0][VEC_W-1:0] slot_rows_y;
-  logic [VEC_W-1:0] slot_sum_x;
-  logic [VEC_W-1:0] slot_carry_x;
-  logic [VEC_W-1:0] slot_sum_y;
-  logic [VEC_W-1:0] slot_carry_y;
-  logic [VEC_W-1:0] tree_sum_x;
-  logic [VEC_W-1:0] tree_carry_x;
-  logic [VEC_W-1:0] tree_sum_y;
-  logic [VEC_W-1:0] tree_carry_y;
-  logic [HtW-1:0] tree_ht_sum;
-  logic [HtW-1:0] tree_ht_carry;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot_rows_x[2*s]   = prod_sum_x[s];
-      slot_rows_x[2*s+1] = prod_carry_x[s];
-      slot_rows_y[2*s]   = prod_sum_y[s];
-      slot_rows_y[2*s+1] = prod_carry_y[s];
-    end
-  end
-
-  tcj_csa #(
-      .N_IN (2 * Slots),
-      .WIDTH(VEC_W)
-  ) u_slot_tree_x (
-      .rows(slot_rows_x),
-      .reduced({slot_carry_x, slot_sum_x})
-  );
-
-  tcj_csa #(
-      .N_IN (2 * Slots),
-      .WIDTH(VEC_W)
-  ) u_slot_tree_y (
-      .rows(slot_rows_y),
-      .reduced({slot_carry_y, slot_sum_y})
-  );
+  logic [TAG_W-1:0] tree_tag;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      tree_valid <= 1'b0;
+      pipe_take <= '0;
     end else begin
-      tree_valid <= prod_valid;
+      pipe_take <= {pipe_take[TreeLat-2:0], take};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (prod_valid) begin
-      tree_first <= prod_first;
-      tree_last <= prod_last;
-      tree_sat <= prod_sat;
-      tree_sum_x <= slot_sum_x;
-      tree_carry_x <= slot_carry_x;
-      tree_sum_y <= slot_sum_y;
-      tree_carry_y <= slot_carry_y;
-      tree_ht_sum <= prod_ht_sum;
-      tree_ht_carry <= prod_ht_carry;
-    end
+    pipe_first <= {pipe_first[TreeLat-2:0], sel_first};
+    pipe_last  <= {pipe_last[TreeLat-2:0], sel_last};
+    pipe_sat   <= {pipe_sat[TreeLat-2:0], sel_sat};
+    pipe_tag   <= {pipe_tag[TreeLat-2:0], sel_tag};
   end
 
+  assign tree_take  = pipe_take[TreeLat-1];
+  assign tree_first = pipe_first[TreeLat-1];
+  assign tree_last  = pipe_last[TreeLat-1];
+  assign tree_sat   = pipe_sat[TreeLat-1];
+  assign tree_tag   = pipe_tag[TreeLat-1];
+
   // Accumulate over the centres of the event in carry-save form
-  logic [3:0][VEC_W-1:0] acc_rows_x;
-  logic [3:0][VEC_W-1:0] acc_rows_y;
+  logic [TreeOut+1:0][VEC_W-1:0] acc_rows_x;
+  logic [TreeOut+1:0][VEC_W-1:0] acc_rows_y;
   logic [3:0][HtW-1:0] acc_rows_ht;
   logic [VEC_W-1:0] acc_sum_x;
   logic [VEC_W-1:0] acc_carry_x;
@@ -277,21 +230,18 @@ module tcj_sum_mht
   logic acc_sat;
   logic total_valid;
 
-  assign acc_rows_x[0]  = tree_sum_x;
-  assign acc_rows_x[1]  = tree_carry_x;
-  assign acc_rows_x[2]  = tree_first ? '0 : acc_sum_x;
-  assign acc_rows_x[3]  = tree_first ? '0 : acc_carry_x;
-  assign acc_rows_y[0]  = tree_sum_y;
-  assign acc_rows_y[1]  = tree_carry_y;
-  assign acc_rows_y[2]  = tree_first ? '0 : acc_sum_y;
-  assign acc_rows_y[3]  = tree_first ? '0 : acc_carry_y;
-  assign acc_rows_ht[0] = tree_ht_sum;
-  assign acc_rows_ht[1] = tree_ht_carry;
+  assign acc_rows_x[TreeOut-1:0] = tree_x;
+  assign acc_rows_x[TreeOut] = tree_first ? '0 : acc_sum_x;
+  assign acc_rows_x[TreeOut+1] = tree_first ? '0 : acc_carry_x;
+  assign acc_rows_y[TreeOut-1:0] = tree_y;
+  assign acc_rows_y[TreeOut] = tree_first ? '0 : acc_sum_y;
+  assign acc_rows_y[TreeOut+1] = tree_first ? '0 : acc_carry_y;
+  assign acc_rows_ht[1:0] = tree_ht;
   assign acc_rows_ht[2] = tree_first ? '0 : acc_ht_sum;
   assign acc_rows_ht[3] = tree_first ? '0 : acc_ht_carry;
 
   tcj_csa #(
-      .N_IN (4),
+      .N_IN (TreeOut + 2),
       .WIDTH(VEC_W)
   ) u_acc_x (
       .rows(acc_rows_x),
@@ -299,7 +249,7 @@ module tcj_sum_mht
   );
 
   tcj_csa #(
-      .N_IN (4),
+      .N_IN (TreeOut + 2),
       .WIDTH(VEC_W)
   ) u_acc_y (
       .rows(acc_rows_y),
@@ -315,7 +265,7 @@ module tcj_sum_mht
   );
 
   always_ff @(posedge clk) begin
-    if (tree_valid) begin
+    if (tree_take) begin
       acc_sum_x <= next_sum_x;
       acc_carry_x <= next_carry_x;
       acc_sum_y <= next_sum_y;
@@ -330,20 +280,28 @@ module tcj_sum_mht
     if (clear) begin
       total_valid <= 1'b0;
     end else begin
-      total_valid <= tree_valid && tree_last;
+      total_valid <= tree_take && tree_last;
     end
   end
 
-  // Resolve the event totals
-  logic x_valid;
+  // Hold the tag and the saturated-jet flag of the closed event
+  logic [TAG_W-1:0] close_tag;
+  logic close_sat;
+  logic hold_sat;
+
+  always_ff @(posedge clk) begin
+    if (tree_take && tree_last) close_tag <= tree_tag;
+    if (total_valid) close_sat <= acc_sat;
+  end
+
+  // Resolve the event totals into the CORDIC request
   logic y_valid;
   logic ht_valid;
-  logic [VEC_W-1:0] x_value;
-  logic [VEC_W-1:0] x_negated;
-  logic [VEC_W-1:0] y_value;
-  logic [VEC_W-1:0] y_negated;
+  logic x_zero;
+  logic y_zero;
+  logic ht_negative;
+  logic ht_zero;
   logic [HtW-1:0] ht_value;
-  logic [HtW-1:0] ht_unused;
 
   tcj_sum_cpa #(
       .W(VEC_W)
@@ -353,9 +311,10 @@ module tcj_sum_mht
       .in_valid (total_valid),
       .in_sum   (acc_sum_x),
       .in_carry (acc_carry_x),
-      .out_valid(x_valid),
-      .value    (x_value),
-      .negated  (x_negated)
+      .out_valid(req_valid),
+      .magnitude(req_ax),
+      .negative (req_xneg),
+      .zero     (x_zero)
   );
 
   tcj_sum_cpa #(
@@ -367,12 +326,14 @@ module tcj_sum_mht
       .in_sum   (acc_sum_y),
       .in_carry (acc_carry_y),
       .out_valid(y_valid),
-      .value    (y_value),
-      .negated  (y_negated)
+      .magnitude(req_ay),
+      .negative (req_yneg),
+      .zero     (y_zero)
   );
 
   tcj_sum_cpa #(
-      .W(HtW)
+      .W     (HtW),
+      .SIGNED(1'b0)
   ) u_ht_cpa (
       .clk      (clk),
       .clear    (clear),
@@ -380,55 +341,22 @@ module tcj_sum_mht
       .in_sum   (acc_ht_sum),
       .in_carry (acc_ht_carry),
       .out_valid(ht_valid),
-      .value    (ht_value),
-      .negated  (ht_unused)
+      .magnitude(ht_value),
+      .negative (ht_negative),
+      .zero     (ht_zero)
   );
 
-  // Carry the tag of the closing centre to the accumulator stage
-  logic [TAG_W-1:0] prod_tag;
-  logic [TAG_W-1:0] tree_tag;
-  logic [TAG_W-1:0] tag_pipe;
-
+  // Keep the saturation flag with the held sums, clear of the next event
   always_ff @(posedge clk) begin
-    if (take) prod_tag <= sel_tag;
-    if (prod_valid) tree_tag <= prod_tag;
-    if (tree_valid) tag_pipe <= tree_tag;
+    if (ht_valid) hold_sat <= close_sat;
   end
 
-  // Hold the tag and the saturated-jet flag of the closed event
-  logic [TAG_W-1:0] close_tag;
-  logic close_sat;
-
-  always_ff @(posedge clk) begin
-    if (total_valid) begin
-      close_tag <= tag_pipe;
-      close_sat <= acc_sat;
-    end
-  end
-
-  // Only the x adder's valid and the HT sum are needed
+  // Only the x adder's valid and the positive HT sum are needed
   logic unused;
-  assign unused = &{1'b0, y_valid, ht_valid, ht_unused};
+  assign unused = &{1'b0, y_valid, x_zero, y_zero, ht_negative, ht_zero};
 
-  // Magnitudes and signs for the CORDIC
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      req_valid <= 1'b0;
-    end else begin
-      req_valid <= x_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (x_valid) begin
-      req_tag  <= close_tag;
-      req_ax   <= x_value[VEC_W-1] ? x_negated : x_value;
-      req_ay   <= y_value[VEC_W-1] ? y_negated : y_value;
-      req_xneg <= x_value[VEC_W-1];
-      req_yneg <= y_value[VEC_W-1];
-      ht       <= (ht_value[HtW-1:SUM_HT_W] != '0) ? '1 : ht_value[SUM_HT_W-1:0];
-      ht_sat   <= close_sat || (ht_value[HtW-1:SUM_HT_W] != '0);
-    end
-  end
+  assign req_tag = close_tag;
+  assign ht = (ht_value[HtW-1:SUM_HT_W] != '0) ? '1 : ht_value[SUM_HT_W-1:0];
+  assign ht_sat = hold_sat || (ht_value[HtW-1:SUM_HT_W] != '0);
 
 endmodule
