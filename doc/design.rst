@@ -54,7 +54,7 @@ Units
    * - tcj_sum
      - total ET, HT, per-phi column sums and sine and cosine tables, one
        pipelined vectoring CORDIC for MET and MHT
-     - MHT 21 after the last jet centre
+     - MHT 20 after the last jet centre (21 with 128 phi bins)
    * - tcj_sort
      - per-centre bitonic network with two compare-exchange levels per stage,
        a rank stage and a one-cycle merge into the running top-N list
@@ -274,6 +274,53 @@ stages of at most four carry-save levels, and the 20-row isolation margin over
 two more. The sign of the margin is a compare in the stage that rounds the
 cluster ET. The extra stage takes the place of one of the two output registers
 of the unit, so the latency stays at 10.
+
+Energy sums
+-----------
+
+The sums unit keeps the arithmetic of the specification exactly and splits it
+into stages of at most four carry-save levels or one 16-bit carry-select add.
+Every product is formed as partial-product rows, one row per set ET bit for
+MHT and one row per set table bit for MET, and the rows of all jets or columns
+are reduced together by one pipelined carry-save tree (``tcj_csa`` with
+``STAGE_LEVELS`` at ``SUM_CSA_STAGE``). Each tree ends at two or three rows, so
+the accumulator loop over the centres or strips of an event holds three
+carry-save levels and a select. The carry-propagate adds use 16-bit slices
+that add with a carry in of zero and of one in the first stage, and the second
+stage resolves the slice carries and picks the magnitude and the sign for the
+CORDIC.
+
+The path from the last jet centre to the MHT output group is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Logic
+   * - Selection
+     - 1
+     - HT threshold compare, table lookup by phi
+   * - Product tree
+     - ``SUM_MHT_TREE_LAT`` (3, or 4 with 128 phi bins)
+     - four carry-save levels per stage over the ``N_JET_SLOTS`` × 16 rows
+   * - Accumulator
+     - 1
+     - tree rows and the running carry-save pair
+   * - Carry-select add
+     - 2
+     - slice adds, then carry resolution and magnitude
+   * - CORDIC
+     - 12
+     - normalisation, ten iterations, last iteration with rounding
+   * - Output
+     - 1
+     - scaling shift and saturation into the output group
+
+MET takes three tree stages for the ET sum and for the constant products, one
+extra request register, and enters the shared CORDIC at least one cycle ahead
+of the MHT request of the same event. Elaboration stops when the two requests
+could meet or when a held sum would be overwritten before its result leaves.
 
 Assertions
 ----------

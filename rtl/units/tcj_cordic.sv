@@ -52,27 +52,45 @@ module tcj_cordic
     end
   end
 
-  // Normalise by the leading bit of both magnitudes
+  // Find the leading one of both magnitudes as a one-hot position
   logic [IN_W-1:0] both;
-  logic [ShiftW-1:0] bit_length;
-  logic [ShiftW-1:0] norm_shift;
-  logic [NormBits-1:0] ax_norm;
-  logic [NormBits-1:0] ay_norm;
+  logic [IN_W-1:0] lead;
+  logic narrow;
 
   assign both = in_ax | in_ay;
 
-  always_comb begin
-    bit_length = '0;
-    for (int b = 0; b < IN_W; b++) begin
-      if (both[b]) bit_length = ShiftW'(b + 1);
+  for (genvar b = 0; b < IN_W; b++) begin : g_lead
+    if (b == IN_W - 1) begin : g_top
+      assign lead[b] = both[b];
+    end else begin : g_below
+      assign lead[b] = both[b] && !(|both[IN_W-1:b+1]);
     end
   end
 
-  assign norm_shift = (bit_length > ShiftW'(NormBits)) ? bit_length - ShiftW'(NormBits) : '0;
-  assign ax_norm = NormBits'(in_ax >> norm_shift);
-  assign ay_norm = NormBits'(in_ay >> norm_shift);
+  assign narrow = !(|both[IN_W-1:NormBits]);
 
-  // Stage i holds the vector before iteration i
+  // Pick the NormBits-wide window under the leading one. This equals the
+  // right shift by bit length - NormBits, without an adder ahead of the shifter.
+  logic [  ShiftW-1:0] norm_shift;
+  logic [NormBits-1:0] ax_norm;
+  logic [NormBits-1:0] ay_norm;
+
+  always_comb begin
+    norm_shift = '0;
+    ax_norm = narrow ? in_ax[NormBits-1:0] : '0;
+    ay_norm = narrow ? in_ay[NormBits-1:0] : '0;
+    for (int b = NormBits; b < IN_W; b++) begin
+      if (lead[b]) begin
+        norm_shift = norm_shift | ShiftW'(b + 1 - NormBits);
+        ax_norm = ax_norm | in_ax[b-:NormBits];
+        ay_norm = ay_norm | in_ay[b-:NormBits];
+      end
+    end
+  end
+
+  // Stage i holds the vector before iteration i. The stage registers load on
+  // every edge, because a valid enable would put a multiplexer and a wide
+  // fanout into each one-add stage. The valid bits travel beside them.
   for (genvar i = 0; i <= Last; i++) begin : g_stage
     logic kind;
     logic [TAG_W-1:0] tag;
@@ -88,18 +106,16 @@ module tcj_cordic
       logic [4:0] shift;
 
       always_ff @(posedge clk) begin
-        if (in_valid) begin
-          kind  <= in_kind;
-          tag   <= in_tag;
-          xneg  <= in_xneg;
-          yneg  <= in_yneg;
-          zero  <= (both == '0);
-          x     <= data_t'(ax_norm);
-          y     <= data_t'(ay_norm);
-          z     <= '0;
-          norm  <= norm_shift;
-          shift <= in_shift;
-        end
+        kind  <= in_kind;
+        tag   <= in_tag;
+        xneg  <= in_xneg;
+        yneg  <= in_yneg;
+        zero  <= (both == '0);
+        x     <= data_t'(ax_norm);
+        y     <= data_t'(ay_norm);
+        z     <= '0;
+        norm  <= norm_shift;
+        shift <= in_shift;
       end
     end else begin : g_rotate
       localparam data_t Atan = data_t'(ATAN_T[i-1]);
@@ -116,16 +132,14 @@ module tcj_cordic
       assign y_step = g_stage[i-1].y >>> (i - 1);
 
       always_ff @(posedge clk) begin
-        if (valid[i-1]) begin
-          kind <= g_stage[i-1].kind;
-          tag  <= g_stage[i-1].tag;
-          xneg <= g_stage[i-1].xneg;
-          yneg <= g_stage[i-1].yneg;
-          zero <= g_stage[i-1].zero;
-          x    <= up ? g_stage[i-1].x + y_step : g_stage[i-1].x - y_step;
-          y    <= up ? g_stage[i-1].y - x_step : g_stage[i-1].y + x_step;
-          z    <= up ? g_stage[i-1].z + Atan : g_stage[i-1].z - Atan;
-        end
+        kind <= g_stage[i-1].kind;
+        tag  <= g_stage[i-1].tag;
+        xneg <= g_stage[i-1].xneg;
+        yneg <= g_stage[i-1].yneg;
+        zero <= g_stage[i-1].zero;
+        x    <= g_stage[i-1].x + (y_step ^ {DataW{!up}}) + data_t'(!up);
+        y    <= g_stage[i-1].y + (x_step ^ {DataW{up}}) + data_t'(up);
+        z    <= up ? g_stage[i-1].z + Atan : g_stage[i-1].z - Atan;
       end
 
       // Magnitude rounding from the normalising shift: right shift by
@@ -138,25 +152,21 @@ module tcj_cordic
         assign norm = g_stage[0].g_norm.norm;
 
         always_ff @(posedge clk) begin
-          if (valid[0]) begin
-            right_mode  <= norm < out_shift;
-            right_shift <= 5'(out_shift - norm);
-            left_shift  <= 5'(norm - out_shift);
-            if (norm < out_shift && out_shift - norm <= ShiftW'(DataW - 1)) begin
-              round_bit <= DataW'(1) << (out_shift - norm - 1'b1);
-            end else begin
-              round_bit <= '0;
-            end
+          right_mode  <= norm < out_shift;
+          right_shift <= 5'(out_shift - norm);
+          left_shift  <= 5'(norm - out_shift);
+          if (norm < out_shift && out_shift - norm <= ShiftW'(DataW - 1)) begin
+            round_bit <= DataW'(1) << (out_shift - norm - 1'b1);
+          end else begin
+            round_bit <= '0;
           end
         end
       end else begin : g_round_carry
         always_ff @(posedge clk) begin
-          if (valid[i-1]) begin
-            right_mode  <= g_stage[i-1].g_rotate.right_mode;
-            right_shift <= g_stage[i-1].g_rotate.right_shift;
-            left_shift  <= g_stage[i-1].g_rotate.left_shift;
-            round_bit   <= g_stage[i-1].g_rotate.round_bit;
-          end
+          right_mode  <= g_stage[i-1].g_rotate.right_mode;
+          right_shift <= g_stage[i-1].g_rotate.right_shift;
+          left_shift  <= g_stage[i-1].g_rotate.left_shift;
+          round_bit   <= g_stage[i-1].g_rotate.round_bit;
         end
       end
     end
@@ -217,16 +227,14 @@ module tcj_cordic
   logic [ANGLE_W-1:0] angle;
 
   always_ff @(posedge clk) begin
-    if (valid[Last]) begin
-      out_kind <= g_stage[Last].kind;
-      out_tag <= g_stage[Last].tag;
-      out_zero <= g_stage[Last].zero;
-      out_right_mode <= g_stage[Last].g_rotate.right_mode;
-      out_right_shift <= g_stage[Last].g_rotate.right_shift;
-      out_left_shift <= g_stage[Last].g_rotate.left_shift;
-      rounded <= round_sum + round_carry + DataW'(!last_up);
-      angle <= ANGLE_W'(angle_full >> (DataW - ANGLE_W));
-    end
+    out_kind <= g_stage[Last].kind;
+    out_tag <= g_stage[Last].tag;
+    out_zero <= g_stage[Last].zero;
+    out_right_mode <= g_stage[Last].g_rotate.right_mode;
+    out_right_shift <= g_stage[Last].g_rotate.right_shift;
+    out_left_shift <= g_stage[Last].g_rotate.left_shift;
+    rounded <= round_sum + round_carry + DataW'(!last_up);
+    angle <= ANGLE_W'(angle_full >> (DataW - ANGLE_W));
   end
 
   // Scale the magnitude back, saturating the left shift
