@@ -54,7 +54,7 @@ Units
    * - tcj_sum
      - total ET, HT, per-phi column sums and sine and cosine tables, one
        pipelined vectoring CORDIC for MET and MHT
-     - MHT 20 after the last jet centre (21 with 128 phi bins)
+     - MHT 21 after the last jet centre
    * - tcj_sort
      - per-centre bitonic network with two compare-exchange levels per stage,
        a rank stage and a one-cycle merge into the running top-N list
@@ -279,11 +279,13 @@ Energy sums
 -----------
 
 The sums unit keeps the arithmetic of the specification exactly and splits it
-into stages of at most four carry-save levels or one 16-bit carry-select add.
+into stages of a few carry-save levels or one 16-bit carry-select add.
 Every product is formed as partial-product rows, one row per set ET bit for
 MHT and one row per set table bit for MET, and the rows of all jets or columns
 are reduced together by one pipelined carry-save tree (``tcj_csa`` with
-``STAGE_LEVELS`` at ``SUM_CSA_STAGE``). Each tree ends at two or three rows, so
+``STAGE_LEVELS`` set). Every tree takes ``SUM_TREE_LAT`` stages of equal depth,
+four carry-save levels in the default build and at most ``SUM_CSA_MAX`` (five,
+the MHT tree with 128 phi bins). Each tree ends at two or three rows, so
 the accumulator loop over the centres or strips of an event holds three
 carry-save levels and a select. The carry-propagate adds use 16-bit slices
 that add with a carry in of zero and of one in the first stage, and the second
@@ -302,8 +304,8 @@ The path from the last jet centre to the MHT output group is as follows.
      - 1
      - HT threshold compare, table lookup by phi
    * - Product tree
-     - ``SUM_MHT_TREE_LAT`` (3, or 4 with 128 phi bins)
-     - four carry-save levels per stage over the ``N_JET_SLOTS`` × 16 rows
+     - 3
+     - carry-save levels over the ``N_JET_SLOTS`` × 16 rows
    * - Accumulator
      - 1
      - tree rows and the running carry-save pair
@@ -311,8 +313,9 @@ The path from the last jet centre to the MHT output group is as follows.
      - 2
      - slice adds, then carry resolution and magnitude
    * - CORDIC
-     - 12
-     - normalisation, ten iterations, last iteration with rounding
+     - 13
+     - one-hot leading one, normalising window, ten iterations, last
+       iteration with rounding
    * - Output
      - 1
      - scaling shift and saturation into the output group

@@ -269,15 +269,13 @@ package tcj_pkg;
     return (bitonic_stages(n_slots) + 1) / 2 + 3;
   endfunction
 
-  // Energy sums: carry-save levels per stage, carry-select adds, product trees
-  localparam int SUM_CSA_STAGE = 4;
+  // Energy sums: product tree stages, carry-select adds, feeds to the CORDIC
+  localparam int SUM_CSA_MAX = 5;
+  localparam int SUM_TREE_LAT = 3;
   localparam int SUM_CPA_LAT = 2;
-  localparam int SUM_MET_TREE_LAT = 3;
-  localparam int SUM_MHT_TREE_LAT = (csa_levels(N_JET_SLOTS * OBJ_ET_W) + SUM_CSA_STAGE - 2) /
-      SUM_CSA_STAGE;
-  localparam int SUM_MET_FEED = 6 + SUM_MET_TREE_LAT + SUM_CPA_LAT + 1;
-  localparam int SUM_MHT_FEED = 1 + SUM_MHT_TREE_LAT + 1 + SUM_CPA_LAT;
-  localparam int CORDIC_LAT = 12;
+  localparam int SUM_MET_FEED = 6 + SUM_TREE_LAT + SUM_CPA_LAT + 1;
+  localparam int SUM_MHT_FEED = 1 + SUM_TREE_LAT + 1 + SUM_CPA_LAT;
+  localparam int CORDIC_LAT = 13;
   localparam int CORDIC_ITER = 11;
   localparam int CORDIC_IN_BITS = 13;
   localparam int MHT_LAT = SUM_MHT_FEED + CORDIC_LAT + 1;

@@ -33,7 +33,7 @@ module tcj_cordic
   localparam int Iter = CORDIC_ITER;
   localparam int ShiftW = $clog2(IN_W + 1);
   localparam int DataW = 16;
-  localparam int Stages = Iter + 1;
+  localparam int Stages = Iter + 2;
   localparam int Last = Iter - 1;
 
   if (Stages != CORDIC_LAT) begin : g_check_lat
@@ -55,7 +55,6 @@ module tcj_cordic
   // Find the leading one of both magnitudes as a one-hot position
   logic [IN_W-1:0] both;
   logic [IN_W-1:0] lead;
-  logic narrow;
 
   assign both = in_ax | in_ay;
 
@@ -67,7 +66,30 @@ module tcj_cordic
     end
   end
 
-  assign narrow = !(|both[IN_W-1:NormBits]);
+  // Register the request with its leading one
+  logic lead_kind;
+  logic [TAG_W-1:0] lead_tag;
+  logic lead_xneg;
+  logic lead_yneg;
+  logic lead_zero;
+  logic lead_narrow;
+  logic [4:0] lead_shift;
+  logic [IN_W-1:0] lead_ax;
+  logic [IN_W-1:0] lead_ay;
+  logic [IN_W-1:0] lead_one;
+
+  always_ff @(posedge clk) begin
+    lead_kind   <= in_kind;
+    lead_tag    <= in_tag;
+    lead_xneg   <= in_xneg;
+    lead_yneg   <= in_yneg;
+    lead_zero   <= (both == '0);
+    lead_narrow <= !(|both[IN_W-1:NormBits]);
+    lead_shift  <= in_shift;
+    lead_ax     <= in_ax;
+    lead_ay     <= in_ay;
+    lead_one    <= lead;
+  end
 
   // Pick the NormBits-wide window under the leading one. This equals the
   // right shift by bit length - NormBits, without an adder ahead of the shifter.
@@ -77,13 +99,13 @@ module tcj_cordic
 
   always_comb begin
     norm_shift = '0;
-    ax_norm = narrow ? in_ax[NormBits-1:0] : '0;
-    ay_norm = narrow ? in_ay[NormBits-1:0] : '0;
+    ax_norm = lead_narrow ? lead_ax[NormBits-1:0] : '0;
+    ay_norm = lead_narrow ? lead_ay[NormBits-1:0] : '0;
     for (int b = NormBits; b < IN_W; b++) begin
-      if (lead[b]) begin
+      if (lead_one[b]) begin
         norm_shift = norm_shift | ShiftW'(b + 1 - NormBits);
-        ax_norm = ax_norm | in_ax[b-:NormBits];
-        ay_norm = ay_norm | in_ay[b-:NormBits];
+        ax_norm = ax_norm | lead_ax[b-:NormBits];
+        ay_norm = ay_norm | lead_ay[b-:NormBits];
       end
     end
   end
@@ -106,16 +128,16 @@ module tcj_cordic
       logic [4:0] shift;
 
       always_ff @(posedge clk) begin
-        kind  <= in_kind;
-        tag   <= in_tag;
-        xneg  <= in_xneg;
-        yneg  <= in_yneg;
-        zero  <= (both == '0);
+        kind  <= lead_kind;
+        tag   <= lead_tag;
+        xneg  <= lead_xneg;
+        yneg  <= lead_yneg;
+        zero  <= lead_zero;
         x     <= data_t'(ax_norm);
         y     <= data_t'(ay_norm);
         z     <= '0;
         norm  <= norm_shift;
-        shift <= in_shift;
+        shift <= lead_shift;
       end
     end else begin : g_rotate
       localparam data_t Atan = data_t'(ATAN_T[i-1]);

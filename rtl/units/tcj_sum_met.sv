@@ -169,12 +169,12 @@ module tcj_sum_met
   end
 
   // Pipelined tree over the towers of a strip, ending at two or three rows
-  localparam int TreeLat = SUM_MET_TREE_LAT;
+  localparam int TreeLat = SUM_TREE_LAT;
   localparam int EtStage = (csa_levels(N_PHI) + TreeLat - 2) / TreeLat;
   localparam int EtLevels = EtStage * TreeLat;
   localparam int EtOut = rows_left(N_PHI, EtLevels);
 
-  if (EtStage > SUM_CSA_STAGE || EtOut > 3 || TreeLat < 2) begin : g_check_et_tree
+  if (EtStage > SUM_CSA_MAX || EtOut > 3 || TreeLat < 2) begin : g_check_et_tree
     $error("tcj_sum_met ET tree needs %0d levels per stage", EtStage);
   end
 
@@ -376,7 +376,7 @@ module tcj_sum_met
   localparam int OutX = rows_left(RowsX, ProdLevels);
   localparam int OutY = rows_left(RowsY, ProdLevels);
 
-  if (ProdStage > SUM_CSA_STAGE || OutX > 3 || OutY > 3) begin : g_check_prod_tree
+  if (ProdStage > SUM_CSA_MAX || OutX > 3 || OutY > 3) begin : g_check_prod_tree
     $error("tcj_sum_met product trees need %0d levels per stage", ProdStage);
   end
 

@@ -111,11 +111,12 @@ module tcj_sum_mht
     end
   end
 
-  // Pipelined tree over the partial products of every slot, registered every
-  // SUM_CSA_STAGE levels and ending at two or three rows
+  // Pipelined tree over the partial products of every slot, in SUM_TREE_LAT
+  // stages of equal depth and ending at two or three rows
   localparam int Rows = Slots * OBJ_ET_W;
-  localparam int TreeLat = SUM_MHT_TREE_LAT;
-  localparam int TreeLevels = SUM_CSA_STAGE * TreeLat;
+  localparam int TreeLat = SUM_TREE_LAT;
+  localparam int TreeStage = (csa_levels(Rows) + TreeLat - 2) / TreeLat;
+  localparam int TreeLevels = TreeStage * TreeLat;
   localparam int TreeOut = rows_left(Rows, TreeLevels);
 
   function automatic int rows_left(input int count, input int levels);
@@ -125,8 +126,8 @@ module tcj_sum_mht
     return left;
   endfunction
 
-  if (TreeOut > 3 || TreeLat < 2) begin : g_check_tree
-    $error("tcj_sum_mht product tree of %0d stages ends at %0d rows", TreeLat, TreeOut);
+  if (TreeStage > SUM_CSA_MAX || TreeOut > 3 || TreeLat < 2) begin : g_check_tree
+    $error("tcj_sum_mht product tree needs %0d levels per stage", TreeStage);
   end
 
   logic [Rows-1:0][VEC_W-1:0] rows_x;
@@ -149,7 +150,7 @@ module tcj_sum_mht
       .N_IN        (Rows),
       .WIDTH       (VEC_W),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(SUM_CSA_STAGE)
+      .STAGE_LEVELS(TreeStage)
   ) u_tree_x (
       .clk    (clk),
       .rows   (rows_x),
@@ -160,7 +161,7 @@ module tcj_sum_mht
       .N_IN        (Rows),
       .WIDTH       (VEC_W),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(SUM_CSA_STAGE)
+      .STAGE_LEVELS(TreeStage)
   ) u_tree_y (
       .clk    (clk),
       .rows   (rows_y),
@@ -171,7 +172,7 @@ module tcj_sum_mht
       .N_IN        (Slots),
       .WIDTH       (HtW),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(SUM_CSA_STAGE)
+      .STAGE_LEVELS(TreeStage)
   ) u_tree_ht (
       .clk    (clk),
       .rows   (rows_ht),
