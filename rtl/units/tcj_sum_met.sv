@@ -168,7 +168,7 @@ module tcj_sum_met
     end
   end
 
-  // Pipelined tree over the towers of a strip, ending at two or three rows
+  // Reduce the towers of a strip over a pipelined tree to two or three rows
   localparam int TreeLat = SUM_TREE_LAT;
   localparam int EtStage = (csa_levels(N_PHI) + TreeLat - 2) / TreeLat;
   localparam int EtLevels = EtStage * TreeLat;
@@ -370,7 +370,7 @@ module tcj_sum_met
     end
   end
 
-  // Constant products of both slices, each over a pipelined tree
+  // Multiply both slices by the constants over pipelined trees
   localparam int ProdStage = (csa_levels(RowsX > RowsY ? RowsX : RowsY) + TreeLat - 2) / TreeLat;
   localparam int ProdLevels = ProdStage * TreeLat;
   localparam int OutX = rows_left(RowsX, ProdLevels);

@@ -111,8 +111,8 @@ module tcj_sum_mht
     end
   end
 
-  // Pipelined tree over the partial products of every slot, in SUM_TREE_LAT
-  // stages of equal depth and ending at two or three rows
+  // Reduce the partial products of every slot over a pipelined tree of
+  // SUM_TREE_LAT equal stages, down to two or three rows
   localparam int Rows = Slots * OBJ_ET_W;
   localparam int TreeLat = SUM_TREE_LAT;
   localparam int TreeStage = (csa_levels(Rows) + TreeLat - 2) / TreeLat;
