@@ -23,12 +23,13 @@ export SDC_FILE = $(SRC)/syn/tcj_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Keep every module of the design, so that ABC maps one module at a time.
-# Flattened units need too much memory: ABC was killed on the egc unit with
-# Yosys at 13 GB. read_slang names every module after its instance path, so
-# SYNTH_KEEP_MODULES cannot list the triplicated registers and the script
-# marks them, and the units, whatever the hierarchy setting.
-export SYNTH_HIERARCHICAL = 1
+# Keep every unit and sub-unit as a module of its own, so that ABC maps one
+# module at a time, and flatten only the small arithmetic helpers. With every
+# module kept, ABC ran about 500 times at 25 s each. With the units flattened,
+# ABC was killed on the e/gamma unit with Yosys at 13 GB. read_slang names every
+# module after its instance path, so SYNTH_KEEP_MODULES cannot list them and
+# the script marks them.
+export SYNTH_HIERARCHICAL = 0
 export SYNTH_CANONICALIZE_TCL = $(SRC)/syn/keep.tcl
 
 # Map with ABC's area script. The speed script repeats its mapping five times

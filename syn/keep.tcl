@@ -1,11 +1,12 @@
 # Hierarchy kept through synthesis
 
-set top $::env(DESIGN_NAME)
 set modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
 
-# Keep each unit below the top level as its own module
+# Keep every module but the small arithmetic helpers, which flatten into their parents
+set flattened {tcj_csa tcj_egc_margin tcj_csr_cnt tcj_sum_cpa tcj_ram_sp}
 foreach module $modules {
-  if {[regexp "^\[^\$\]+\\\$[string map {. \\.} $top]\\.\[^.\]+\$" $module]} {
+  set base [lindex [split $module "\$"] 0]
+  if {[string match tcj_* $base] && [lsearch -exact $flattened $base] < 0} {
     setattr -mod -set keep_hierarchy 1 =$module
   }
 }
