@@ -62,7 +62,7 @@ def mutate(code):
 
 
 # Units whose files are tested by another unit's bench or at the top
-TEST_OF = {"lut": "test-cal", "cordic": "test-sum", "tx": "test-top"}
+TEST_OF = {"lut": "test-cal", "cordic": "test-sum", "tx": "test-top", "tmr": "test-csr"}
 
 
 def unit_of(path):
@@ -133,7 +133,8 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
-    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+    pool = [c for c in candidates() if (c[0], c[1]) not in taken
+            and (not args.unit or unit_of(c[0]) in args.unit)]
     want = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     print(f"draw: {len(pool)} candidate lines in {len(unit_files())} files")
@@ -284,6 +285,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw", help="add drawn lines to the table")
     p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--unit", action="append", default=[], help="draw only from this unit's files")
     p_draw.set_defaults(func=draw)
     p_run = sub.add_parser("run", help="run one mutant against its test")
     p_run.add_argument("id")
