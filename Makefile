@@ -20,6 +20,7 @@ TOP_TESTS :=
 FORMAL_TARGETS :=
 # Known issues: targets that run in CI but whose failure is listed, not counted
 KNOWN_ISSUES :=
+KNOWN_STEPS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/model/model.mk
 -include dv/tb/tb.mk
@@ -55,7 +56,7 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step in parallel, keep going, and print the totals
-CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) coverage formal mutants
+CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 

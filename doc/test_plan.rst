@@ -43,7 +43,14 @@ Unit testbenches
      - tcj_csr
      - default
      - register map, every PSLVERR case, arming, cancel, lock and unlock,
-       interrupt, resets
+       interrupt, resets, spy-page forwarding, copy upsets with correction
+       and count, the same bit in two copies, the bank pointer at the swap
+   * - ``test-spy``
+     - tcj_spy
+     - N_ETA 32, 16, 64 (N_PHI 32 and 128 by hand)
+     - registers and refusals, captured rows, frames and records after
+       software, flag and bunch freezes, soft resets at an event start,
+       played words and the start and end edges of playback
    * - ``test-jet``
      - tcj_jet
      - W 7, 9, 11 and N_PHI 32, 128

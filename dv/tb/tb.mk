@@ -68,7 +68,7 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 
 # Known issues: tests of a listed fault, run in CI as a step of their own that is not counted
 TB_KNOWN_TESTS := plateau_u
-TOP_TESTS += test-top-known
+KNOWN_STEPS += test-top-known
 KNOWN_ISSUES += test-top-known
 .PHONY: test-top-known
 ci-step-test-top-known: ci-step-test-top
