@@ -105,6 +105,13 @@ package tcj_pkg;
     return levels;
   endfunction
 
+  function automatic int csa_rows_after(input int count, input int levels);
+    int left;
+    left = count;
+    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
+    return left;
+  endfunction
+
   function automatic int csa_latency(input int levels, input int stage_levels);
     return (stage_levels > 0) ? levels / stage_levels : 0;
   endfunction

@@ -2,27 +2,19 @@
 
 module tcj_csa
   import tcj_pkg::csa_levels;
+  import tcj_pkg::csa_rows_after;
 #(
     parameter  int N_IN         = 3,
     parameter  int WIDTH        = 16,
     parameter  int LEVELS       = csa_levels(N_IN),
     parameter  int STAGE_LEVELS = 0,
-    localparam int N_OUT        = rows_after(N_IN, LEVELS)
+    localparam int N_OUT        = csa_rows_after(N_IN, LEVELS)
 ) (
     input logic clk = 1'b0,
     input logic en = 1'b1,
     input logic [N_IN-1:0][WIDTH-1:0] rows,
     output logic [N_OUT-1:0][WIDTH-1:0] reduced
 );
-
-  // Rows left after a number of 3:2 levels. This repeats csa_rows_after in the jet package,
-  // so the sums and clusterer units build without that package. Keep the two alike.
-  function automatic int rows_after(input int count, input int levels);
-    int left;
-    left = count;
-    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
-    return left;
-  endfunction
 
   if (STAGE_LEVELS < 0) begin : g_check_stage
     $error("tcj_csa STAGE_LEVELS %0d is negative", STAGE_LEVELS);
@@ -35,13 +27,13 @@ module tcj_csa
   end
 
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
-    localparam int Count = rows_after(N_IN, l);
+    localparam int Count = csa_rows_after(N_IN, l);
     logic [Count-1:0][WIDTH-1:0] row;
 
     if (l == 0) begin : g_input
       assign row = rows;
     end else begin : g_compress
-      localparam int Prev = rows_after(N_IN, l - 1);
+      localparam int Prev = csa_rows_after(N_IN, l - 1);
       localparam int Groups = Prev / 3;
       logic [Count-1:0][WIDTH-1:0] level_out;
 

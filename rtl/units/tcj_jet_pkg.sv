@@ -98,14 +98,6 @@ package tcj_jet_pkg;
     return (phi + 2 * N_PHI) % N_PHI;
   endfunction
 
-  // Rows left after a number of 3:2 carry-save levels
-  function automatic int csa_rows_after(input int count, input int levels);
-    int left;
-    left = count;
-    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
-    return left;
-  endfunction
-
   // Bin of a whole-GeV jet ET, clamped to the raw tower range
   function automatic logic [BIN_W-1:0] jet_bin(input logic [BIN_IN_W-1:0] whole);
     logic [RAW_ET_W-1:0] clamped;

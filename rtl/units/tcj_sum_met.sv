@@ -119,13 +119,6 @@ module tcj_sum_met
   localparam int RowsX = row_count(1'b0);
   localparam int RowsY = row_count(1'b1);
 
-  function automatic int rows_left(input int count, input int levels);
-    int left;
-    left = count;
-    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
-    return left;
-  endfunction
-
   // Input strip
   logic in_valid;
   logic in_first;
@@ -172,7 +165,7 @@ module tcj_sum_met
   localparam int TreeLat = SUM_TREE_LAT;
   localparam int EtStage = (csa_levels(N_PHI) + TreeLat - 2) / TreeLat;
   localparam int EtLevels = EtStage * TreeLat;
-  localparam int EtOut = rows_left(N_PHI, EtLevels);
+  localparam int EtOut = csa_rows_after(N_PHI, EtLevels);
 
   if (EtStage > SUM_CSA_MAX || EtOut > 3 || TreeLat < 2) begin : g_check_et_tree
     $error("tcj_sum_met ET tree needs %0d levels per stage", EtStage);
@@ -373,8 +366,8 @@ module tcj_sum_met
   // Multiply both slices by the constants over pipelined trees
   localparam int ProdStage = (csa_levels(RowsX > RowsY ? RowsX : RowsY) + TreeLat - 2) / TreeLat;
   localparam int ProdLevels = ProdStage * TreeLat;
-  localparam int OutX = rows_left(RowsX, ProdLevels);
-  localparam int OutY = rows_left(RowsY, ProdLevels);
+  localparam int OutX = csa_rows_after(RowsX, ProdLevels);
+  localparam int OutY = csa_rows_after(RowsY, ProdLevels);
 
   if (ProdStage > SUM_CSA_MAX || OutX > 3 || OutY > 3) begin : g_check_prod_tree
     $error("tcj_sum_met product trees need %0d levels per stage", ProdStage);

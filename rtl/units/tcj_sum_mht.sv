@@ -117,14 +117,7 @@ module tcj_sum_mht
   localparam int TreeLat = SUM_TREE_LAT;
   localparam int TreeStage = (csa_levels(Rows) + TreeLat - 2) / TreeLat;
   localparam int TreeLevels = TreeStage * TreeLat;
-  localparam int TreeOut = rows_left(Rows, TreeLevels);
-
-  function automatic int rows_left(input int count, input int levels);
-    int left;
-    left = count;
-    for (int l = 0; l < levels; l++) left = 2 * (left / 3) + left % 3;
-    return left;
-  endfunction
+  localparam int TreeOut = csa_rows_after(Rows, TreeLevels);
 
   if (TreeStage > SUM_CSA_MAX || TreeOut > 3 || TreeLat < 2) begin : g_check_tree
     $error("tcj_sum_mht product tree needs %0d levels per stage", TreeStage);
