@@ -77,6 +77,18 @@ package tcj_pkg;
   localparam int N_BINS = 16;
   localparam int BIN_W = 4;
 
+  // Expand APB byte strobes, and merge written bytes into a register
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] mask,
+                                              input logic [31:0] data);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
   // Piecewise-logarithmic bin: leading-one position and the bit below it
   function automatic logic [BIN_W-1:0] et_bin(input logic [RAW_ET_W-1:0] et);
     logic [BIN_W-1:0] bin;
@@ -126,9 +138,9 @@ package tcj_pkg;
 
   typedef struct packed {
     logic [OBJ_QUAL_W-1:0] quality;
-    logic [OBJ_PHI_W-1:0] phi;
-    logic [OBJ_ETA_W-1:0] eta;
-    logic [OBJ_ET_W-1:0] et;
+    logic [OBJ_PHI_W-1:0]  phi;
+    logic [OBJ_ETA_W-1:0]  eta;
+    logic [OBJ_ET_W-1:0]   et;
   } obj_t;
 
   typedef struct packed {

@@ -103,16 +103,8 @@ module tcj_csr
   logic [31:0] byte_mask;
   logic [31:0] set_bits;
 
-  for (genvar b = 0; b < 4; b++) begin : g_byte_mask
-    assign byte_mask[8*b+:8] = {8{pstrb[b]}};
-  end
-
-  assign set_bits = pwdata & byte_mask;
-
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] mask,
-                                        input logic [31:0] data);
-    return (old & ~mask) | (data & mask);
-  endfunction
+  assign byte_mask = strobe_mask(pstrb);
+  assign set_bits  = pwdata & byte_mask;
 
   // ARM: the lower slices settle in the setup phase, the upper ones in the
   // access phase. arm_ahead_low holds ARM - O for the orbit after the setup
@@ -129,7 +121,7 @@ module tcj_csr
   logic arm_in_future;
 
   assign setup = psel && !penable;
-  assign arm_merged = merge(arm_orbit, byte_mask, pwdata);
+  assign arm_merged = merge_bytes(arm_orbit, byte_mask, pwdata);
   assign arm_merged_low = arm_merged[HalfW-1:0];
   assign arm_merged_high = arm_merged[ORBIT_W-1:HalfW];
 
@@ -199,7 +191,7 @@ module tcj_csr
       reg_rdata = lane_counter[lane_index];
     end else if (is_thr_idle) begin
       reg_rdata = thr_read(thr[!live_bank], thr_index);
-      merged = merge(reg_rdata, byte_mask, pwdata);
+      merged = merge_bytes(reg_rdata, byte_mask, pwdata);
       writable = 1'b1;
       reg_error = pwrite && idle_locked;
     end else if (is_thr_live) begin
@@ -212,7 +204,7 @@ module tcj_csr
         10'(WORD_BUILD): reg_rdata = BuildValue;
         10'(WORD_CTRL): begin
           reg_rdata[CTRL_PARITY_TEST] = parity_test;
-          merged = merge(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
           writable = 1'b1;
         end
         10'(WORD_STATUS): begin
@@ -223,13 +215,13 @@ module tcj_csr
         end
         10'(WORD_ORBIT_LENGTH): begin
           reg_rdata[BUNCH_W-1:0] = orbit_length;
-          merged = merge(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
           writable = 1'b1;
           reg_error = pwrite && merged[BUNCH_W-1:0] < BUNCH_W'(ORBIT_LENGTH_MIN);
         end
         10'(WORD_SLOT): begin
           reg_rdata[ROT_BITS-1:0] = slot;
-          merged = merge(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
           writable = 1'b1;
           reg_error = pwrite && merged >= 32'(N_ROT);
         end
@@ -237,7 +229,7 @@ module tcj_csr
         10'(WORD_ORBIT): reg_rdata = status.orbit;
         10'(WORD_ARM): begin
           reg_rdata = arm_orbit;
-          merged = merge(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
           writable = 1'b1;
           reg_error = pwrite && (idle_locked || !arm_in_future);
         end
@@ -248,7 +240,7 @@ module tcj_csr
         end
         10'(WORD_IRQ_ENABLE): begin
           reg_rdata[IRQ_W-1:0] = irq_enable;
-          merged = merge(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
           writable = 1'b1;
         end
         10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = status.lane_locked;

@@ -85,16 +85,8 @@ module tcj_spy
   logic [31:0] byte_mask;
   logic [31:0] set_bits;
 
-  for (genvar b = 0; b < 4; b++) begin : g_byte_mask
-    assign byte_mask[8*b+:8] = {8{req_strb[b]}};
-  end
-
-  assign set_bits = req_wdata & byte_mask;
-
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] mask,
-                                        input logic [31:0] data);
-    return (old & ~mask) | (data & mask);
-  endfunction
+  assign byte_mask = strobe_mask(req_strb);
+  assign set_bits  = req_wdata & byte_mask;
 
   // Status word
   logic [31:0] status_value;
@@ -141,7 +133,7 @@ module tcj_spy
         10'(WORD_SPY_STATUS): reg_rdata = status_value;
         10'(WORD_SPY_LANE): begin
           reg_rdata[LANE_BITS-1:0] = lane_select;
-          merged = merge(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
           error = req_we && (merged >= 32'(N_LANES));
         end
@@ -149,17 +141,17 @@ module tcj_spy
           reg_rdata[BUNCH_W-1:0] = cond.bunch;
           reg_rdata[COND_BUNCH_EN] = cond.bunch_en;
           reg_rdata[COND_ORBIT_EN] = cond.orbit_en;
-          merged = merge(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_SPY_COND_ORBIT): begin
           reg_rdata = cond_orbit;
-          merged = merge(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_SPY_FLAG_MASK): begin
           reg_rdata[FLAG_W-1:0] = flag_mask;
-          merged = merge(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_PLAY_CTRL): begin
@@ -171,7 +163,7 @@ module tcj_spy
           reg_rdata[SPY_ROW_W-1:0] = play_cfg.first_row;
           reg_rdata[PLAY_CFG_EVENTS+:PLAY_EVENTS_W] = play_cfg.events;
           reg_rdata[PLAY_CFG_PASSES+:PLAY_PASSES_W] = play_cfg.passes;
-          merged = merge(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
           error = req_we && (playing || (merged_events == '0)
               || (int'(merged_events) > SPY_EVENTS));
@@ -263,11 +255,7 @@ module tcj_spy
       .clk(clk),
       .rst_n(rst_n),
       .load(reg_write && (word == 10'(WORD_PLAY_CFG))),
-      .load_value({
-        merged[PLAY_CFG_PASSES+:PLAY_PASSES_W],
-        merged_events,
-        merged[SPY_ROW_W-1:0]
-      }),
+      .load_value({merged[PLAY_CFG_PASSES+:PLAY_PASSES_W], merged_events, merged[SPY_ROW_W-1:0]}),
       .value(play_cfg),
       .mismatch(mismatch[4])
   );
