@@ -135,6 +135,10 @@ module tcj_csr_chk (
   a_soft_reset_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |=> !soft_rst);
 
+  // Cover a counted copy disagreement
+  c_tmr_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) tmr_seen && !cnt_clear);
+
 endmodule
 
 bind tcj_csr tcj_csr_chk u_csr_chk (
@@ -165,7 +169,7 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .ctl_swap(cfg.swap),
     .unlock(unlock),
     .own_mismatch(cfg_mismatch || soft_rst_mismatch),
-    .copy_mismatch(cfg_mismatch || soft_rst_mismatch || spy.tmr_mismatch),
+    .copy_mismatch(tmr_mismatch),
     .tmr_seen(u_status.tmr_mismatch_q),
     .cnt_clear(cnt_clear),
     .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),

@@ -23,7 +23,14 @@ module tcj_spy_chk
     input logic frame_store,
     input logic frame_access,
     input logic frame_done,
-    input logic play_done
+    input logic play_done,
+    input logic freeze_request,
+    input logic bunch_hit,
+    input logic orbit_en,
+    input logic flag_hit,
+    input logic play_endless,
+    input logic play_stopping,
+    input logic play_pass_end
 );
 
   default clocking cb @(posedge clk);
@@ -81,10 +88,41 @@ module tcj_spy_chk
   assert property (disable iff (!rst_n || soft_rst) play |-> lane_valid);
 
   a_play_holds_in_event :
-  assert property (disable iff (!rst_n || soft_rst) lane_valid && !lane_last |=> play == $past(play));
+  assert property (disable iff (!rst_n || soft_rst) lane_valid && !lane_last |=> play == $past(
+      play
+  ));
 
   a_play_done_ends :
   assert property (play_done |-> !playing);
+
+  // Cover each freeze condition
+  c_freeze_bunch :
+  cover property (freeze && bunch_hit && !orbit_en);
+
+  c_freeze_bunch_orbit :
+  cover property (freeze && bunch_hit && orbit_en);
+
+  c_freeze_flag :
+  cover property (freeze && flag_hit);
+
+  c_freeze_software :
+  cover property (freeze && freeze_request);
+
+  // Cover each playback mode and each way it ends
+  c_play_passes :
+  cover property (play_read && play_pass_end && !play_endless);
+
+  c_play_until_stopped :
+  cover property (play_read && play_pass_end && play_endless);
+
+  c_play_end_count :
+  cover property (disable iff (!rst_n || soft_rst) playing && !play_stopping ##1 !playing);
+
+  c_play_end_stop :
+  cover property (disable iff (!rst_n || soft_rst) playing && play_stopping ##1 !playing);
+
+  c_play_end_soft_reset :
+  cover property (playing && soft_rst);
 
 endmodule
 
@@ -109,5 +147,12 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .frame_store(u_frame.store),
     .frame_access(frame_access),
     .frame_done(frame_done),
-    .play_done(bus.play_done_event)
+    .play_done(bus.play_done_event),
+    .freeze_request(freeze_request),
+    .bunch_hit(frame_done && bunch_match && orbit_match),
+    .orbit_en(cond.orbit_en),
+    .flag_hit(frame_done && |(done_flags & flag_mask)),
+    .play_endless(u_play.endless),
+    .play_stopping(u_play.stop_req || u_play.stopping),
+    .play_pass_end(u_play.pass_end)
 );
