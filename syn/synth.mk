@@ -1,7 +1,6 @@
 # Full-size synthesis and static timing
 
-FLOW_HOME ?= /opt/orfs/flow
-PDK_ROOT ?= /opt/pdk
+# FLOW_HOME (OpenROAD-flow-scripts' flow folder) and PDK_ROOT come from the environment
 STA ?= sta
 SYNTH_CORES ?= 2
 SYNTH_DIR := $(abspath $(BUILD))/synth
@@ -18,10 +17,14 @@ SYNTH_LIBS_fast := $(SYNTH_LIB_DIR)/sg13g2_stdcell_fast_1p32V_m40C.lib \
   $(foreach m,$(SYNTH_SRAMS),$(SYNTH_SRAM_DIR)/$(m)_fast_1p32V_m55C.lib)
 SYNTH_RESULT = results/ihp-sg13g2/$(1)/base/$(2)
 
-.PHONY: synth synth-ref synth-top
+.PHONY: synth synth-check-env synth-ref synth-top
+
+synth-check-env:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "synth: FLOW_HOME does not name the flow folder"; exit 1; }
+	@[ -n "$(PDK_ROOT)" ] && [ -d "$(PDK_ROOT)/ihp-sg13g2" ] || { echo "synth: PDK_ROOT holds no ihp-sg13g2"; exit 1; }
 
 # Synthesize the reference stage and the default build, time both, report
-synth: synth-ref synth-top
+synth: synth-check-env synth-ref synth-top
 	@echo "synth: timing the reference stage at the slow corner"
 	@$(call synth_sta,ref,tcj_stage_ref,slow,)
 	@echo "synth: timing the default build at the slow and fast corners"
