@@ -95,7 +95,8 @@ from `nproc`, so a 2-core machine takes longer.
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
 and SciPy, and a C++17 compiler. `make synth` also needs OpenROAD-flow-scripts
-with the ihp-sg13g2 platform, OpenSTA and the IHP SG13G2 PDK.
+with the ihp-sg13g2 platform (its flow folder in `FLOW_HOME`), OpenSTA and the
+IHP SG13G2 PDK (in `PDK_ROOT`).
 
 ## Measured results
 
