@@ -3,7 +3,7 @@
 set modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
 
 # Keep every module but the small arithmetic helpers, which flatten into their parents
-set flattened {tcj_csa tcj_egc_margin tcj_csr_cnt tcj_sum_cpa tcj_ram_sp}
+set flattened {tcj_csa tcj_egc_margin tcj_csr_cnt tcj_sum_cpa tcj_sum_marks tcj_ram_sp}
 foreach module $modules {
   set base [lindex [split $module "\$"] 0]
   if {[string match tcj_* $base] && [lsearch -exact $flattened $base] < 0} {

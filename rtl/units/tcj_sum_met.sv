@@ -190,33 +190,28 @@ module tcj_sum_met
   );
 
   // Carry the strip markers along the tree
-  logic [TreeLat-1:0] pipe_take;
-  logic [TreeLat-1:0] pipe_first;
-  logic [TreeLat-1:0] pipe_last;
-  logic [TreeLat-1:0] pipe_sat;
-  logic [TreeLat-1:0][TAG_W-1:0] pipe_tag;
   logic et_take;
   logic et_first;
   logic et_last;
+  logic tree_sat;
+  logic [TAG_W-1:0] tree_tag;
 
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      pipe_take <= '0;
-    end else begin
-      pipe_take <= {pipe_take[TreeLat-2:0], take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_first <= {pipe_first[TreeLat-2:0], in_first};
-    pipe_last  <= {pipe_last[TreeLat-2:0], in_last};
-    pipe_sat   <= {pipe_sat[TreeLat-2:0], |in_sat};
-    pipe_tag   <= {pipe_tag[TreeLat-2:0], in_tag};
-  end
-
-  assign et_take  = pipe_take[TreeLat-1];
-  assign et_first = pipe_first[TreeLat-1];
-  assign et_last  = pipe_last[TreeLat-1];
+  tcj_sum_marks #(
+      .DEPTH(TreeLat)
+  ) u_et_marks (
+      .clk      (clk),
+      .clear    (clear),
+      .take     (take),
+      .first    (in_first),
+      .last     (in_last),
+      .sat      (|in_sat),
+      .tag      (in_tag),
+      .take_out (et_take),
+      .first_out(et_first),
+      .last_out (et_last),
+      .sat_out  (tree_sat),
+      .tag_out  (tree_tag)
+  );
 
   // Accumulate the total ET in carry-save form
   logic [EtOut+1:0][EtW-1:0] et_acc_rows;
@@ -243,7 +238,7 @@ module tcj_sum_met
     if (et_take) begin
       et_sum   <= et_sum_next;
       et_carry <= et_carry_next;
-      sat_seen <= (!et_first && sat_seen) || pipe_sat[TreeLat-1];
+      sat_seen <= (!et_first && sat_seen) || tree_sat;
     end
   end
 
@@ -260,7 +255,7 @@ module tcj_sum_met
   logic close_sat;
 
   always_ff @(posedge clk) begin
-    if (et_take && et_last) close_tag <= pipe_tag[TreeLat-1];
+    if (et_take && et_last) close_tag <= tree_tag;
     if (et_closed) close_sat <= sat_seen;
   end
 

@@ -173,37 +173,28 @@ module tcj_sum_mht
   );
 
   // Carry the centre markers along the tree
-  logic [TreeLat-1:0] pipe_take;
-  logic [TreeLat-1:0] pipe_first;
-  logic [TreeLat-1:0] pipe_last;
-  logic [TreeLat-1:0] pipe_sat;
-  logic [TreeLat-1:0][TAG_W-1:0] pipe_tag;
   logic tree_take;
   logic tree_first;
   logic tree_last;
   logic tree_sat;
   logic [TAG_W-1:0] tree_tag;
 
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      pipe_take <= '0;
-    end else begin
-      pipe_take <= {pipe_take[TreeLat-2:0], take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_first <= {pipe_first[TreeLat-2:0], sel_first};
-    pipe_last  <= {pipe_last[TreeLat-2:0], sel_last};
-    pipe_sat   <= {pipe_sat[TreeLat-2:0], sel_sat};
-    pipe_tag   <= {pipe_tag[TreeLat-2:0], sel_tag};
-  end
-
-  assign tree_take  = pipe_take[TreeLat-1];
-  assign tree_first = pipe_first[TreeLat-1];
-  assign tree_last  = pipe_last[TreeLat-1];
-  assign tree_sat   = pipe_sat[TreeLat-1];
-  assign tree_tag   = pipe_tag[TreeLat-1];
+  tcj_sum_marks #(
+      .DEPTH(TreeLat)
+  ) u_tree_marks (
+      .clk      (clk),
+      .clear    (clear),
+      .take     (take),
+      .first    (sel_first),
+      .last     (sel_last),
+      .sat      (sel_sat),
+      .tag      (sel_tag),
+      .take_out (tree_take),
+      .first_out(tree_first),
+      .last_out (tree_last),
+      .sat_out  (tree_sat),
+      .tag_out  (tree_tag)
+  );
 
   // Accumulate over the centres of the event in carry-save form
   logic [TreeOut+1:0][VEC_W-1:0] acc_rows_x;
