@@ -639,6 +639,15 @@ void random_traffic(Bench& b) {
   b.gen.saturate_all = false;
 }
 
+// Switch the source to generated events with random generator settings
+void use_random_events(Bench& b) {
+  ++b.source_epoch;
+  b.source = [&b](const Event&) {
+    random_traffic(b);
+    return tcjm::generate_event(b.build, b.gen, b.rng);
+  };
+}
+
 // Load events into the input spy through SPY_IN, lane by lane
 std::vector<std::vector<uint64_t>> load_rows(Bench& b, SpyModel& spy, int first_row,
                                              const std::vector<Towers>& events) {
@@ -675,11 +684,7 @@ void test_spy_freeze_bunch(Bench& b) {
   b.load_both_banks(b.random_image(b.rng, true));
   b.clear_status();
   SpyModel spy(b);
-  ++b.source_epoch;
-  b.source = [&b](const Event&) {
-    random_traffic(b);
-    return tcjm::generate_event(b.build, b.gen, b.rng);
-  };
+  use_random_events(b);
   b.run_events(4);
 
   // Bunch only, then bunch and orbit two orbits ahead
@@ -946,11 +951,7 @@ void test_play_live_lanes(Bench& b) {
   b.run_events(2);
   b.clear_status();
   SpyModel spy(b);
-  ++b.source_epoch;
-  b.source = [&b](const Event&) {
-    random_traffic(b);
-    return tcjm::generate_event(b.build, b.gen, b.rng);
-  };
+  use_random_events(b);
   b.run_events(2);
   b.check(b.lane_state(late) == LaneState::Locked && b.lane_lead(late) == 1 &&
               b.lane_state(early) == LaneState::Locked && b.lane_lead(early) == -1,
@@ -1147,11 +1148,7 @@ void test_spy_resets(Bench& b) {
   standard_spy_start(b, 400, false);
   const uint32_t length = static_cast<uint32_t>(b.orbit_length());
   SpyModel spy(b);
-  ++b.source_epoch;
-  b.source = [&b](const Event&) {
-    random_traffic(b);
-    return tcjm::generate_event(b.build, b.gen, b.rng);
-  };
+  use_random_events(b);
   FrameLog log;
   log.install(b);
   const int n = b.build.n_eta;
@@ -1507,11 +1504,7 @@ void test_play_dead_time(Bench& b) {
   long total = b.options.events > 0 ? b.options.events : 10000;
 
   // Keep the lanes live with other events, so a frame of lane data cannot pass
-  ++b.source_epoch;
-  b.source = [&b](const Event&) {
-    random_traffic(b);
-    return tcjm::generate_event(b.build, b.gen, b.rng);
-  };
+  use_random_events(b);
   const int count = spy.held_events;
   std::vector<Towers> events;
   tcjm::GenConfig saturated;
