@@ -200,29 +200,46 @@ def expand_bits(expression, widths):
 
 
 def is_voter(name):
-    return re.fullmatch(r"tcj_tmr(\$.*)?", name) is not None
+    return re.fullmatch(r"tcj_tmr(_\d+)?", name) is not None
 
 
 def is_copy(name):
-    return re.fullmatch(r"tcj_tmr_copy(\$.*)?", name) is not None
+    return re.fullmatch(r"tcj_tmr_copy(_\d+)?", name) is not None
 
 
-# Check every triplicated register against the elaborated design
-def check_triplication(modules, library, elaborated, cache):
+# Count the instances of every module type below a top, with multiplicity
+def instance_counts(top, children):
+    counts = defaultdict(int)
+
+    def walk(name, factor):
+        for kind in children.get(name, []):
+            counts[kind] += factor
+            if kind in children:
+                walk(kind, factor)
+
+    walk(top, 1)
+    return counts
+
+
+# Check every triplicated register against the elaborated design. Identical
+# registers share one module, so the voters are counted as instances.
+def check_triplication(modules, library, elaborated, top, cache):
     lines = []
-    voters_expected = sorted(m for m in elaborated if is_voter(m))
-    if not voters_expected:
-        lines.append("No triplicated register (tcj_tmr) is in the elaborated design.")
-        return lines, True
-    passed = True
-    voters_found = [m for m in voters_expected if m in modules]
-    lines.append(f"{len(voters_expected)} triplicated registers in the elaborated design, "
-                 f"{len(voters_found)} kept as voter instances.")
-    if len(voters_found) != len(voters_expected):
-        passed = False
-        missing = sorted(set(voters_expected) - set(voters_found))
-        lines.append(f"FAIL: voters flattened or removed: {', '.join(missing[:10])}")
-    for voter in voters_found:
+    expected = instance_counts(top, elaborated)
+    voters_expected = sum(n for kind, n in expected.items() if is_voter(kind))
+    if voters_expected == 0:
+        lines.append("FAIL: no triplicated register (tcj_tmr) is in the elaborated design.")
+        return lines, False
+    children = {name: [i["type"] for i in module["instances"]] for name, module in modules.items()}
+    found = instance_counts(top, children)
+    voter_types = sorted(kind for kind in found if is_voter(kind))
+    voters_found = sum(found[kind] for kind in voter_types)
+    lines.append(f"{voters_expected} triplicated registers in the elaborated design, "
+                 f"{voters_found} kept as voter instances of {len(voter_types)} modules.")
+    passed = voters_found == voters_expected
+    if not passed:
+        lines.append("FAIL: voters flattened or removed")
+    for voter in voter_types:
         module = modules[voter]
         copies = [i for i in module["instances"] if is_copy(i["type"])]
         problems = []
@@ -245,10 +262,11 @@ def check_triplication(modules, library, elaborated, cache):
                 problems.append(f"voter reads {len(bits) - len(unread)} of {width} bits of {copy['name']}")
         if problems:
             passed = False
-            lines.append(f"FAIL: {voter}: {'; '.join(problems)}")
+            lines.append(f"FAIL: {voter} ({found[voter]} instances): {'; '.join(problems)}")
         else:
             width = modules[copies[0]["type"]]["ports"]["q"][1]
-            lines.append(f"ok: {voter}: 3 copies of {width} flops, all read by the voter")
+            lines.append(f"ok: {voter} ({found[voter]} instances): 3 copies of {width} flops, "
+                         f"all read by the voter")
     return lines, passed
 
 
@@ -382,7 +400,7 @@ def build_report(args):
     # Triplicated registers
     progress("checking the triplicated registers")
     elaborated = read_netlist_modules(args.elaborated)
-    triplication, passed = check_triplication(modules, library, elaborated, cache)
+    triplication, passed = check_triplication(modules, library, elaborated, top, cache)
     lines.append("Triplicated registers")
     lines += triplication
     lines.append("")
@@ -392,15 +410,24 @@ def build_report(args):
     return lines, passed, len(violators)
 
 
-# List the module names of an elaborated RTLIL file
+# List the instances of every module of an elaborated RTLIL file
 def read_netlist_modules(path):
     path = Path(path)
     if not path.exists():
         raise ReportError(f"missing elaborated design {path}")
-    names = re.findall(r"^module (\S+)$", path.read_text(errors="replace"), re.MULTILINE)
-    if not names:
+    modules = {}
+    current = None
+    for line in path.read_text(errors="replace").split("\n"):
+        match = re.fullmatch(r"module (\S+)", line)
+        if match:
+            current = modules.setdefault(match.group(1).lstrip("\\"), [])
+            continue
+        match = re.fullmatch(r"\s+cell (\S+) \S+", line)
+        if match and current is not None:
+            current.append(match.group(1).lstrip("\\"))
+    if not modules:
         raise ReportError(f"no module found in {path}")
-    return [name.lstrip("\\") for name in names]
+    return modules
 
 
 def main():

@@ -28,6 +28,11 @@ proc write_paths {file_name path_ends period} {
 
 # Read the netlist and constraints
 puts "synth_sta: reading $::env(STA_NETLIST)"
+if {[info exists ::env(STA_LEFS)]} {
+  foreach lef $::env(STA_LEFS) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
@@ -35,6 +40,14 @@ read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 set period [get_property [get_clocks clk] period]
+
+# Buffer the nets that placement would buffer, when run in OpenROAD. Without
+# it a select that drives two thousand flops through one gate shows up as a
+# path of a hundred nanoseconds. No wire load is set, because nothing is placed.
+if {[info exists ::env(STA_REPAIR)] && $::env(STA_REPAIR) eq "1"} {
+  puts "synth_sta: buffering high-fanout nets with repair_design"
+  repair_design
+}
 
 # Summarize setup and hold
 puts "synth_sta: timing the whole design"
