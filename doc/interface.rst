@@ -954,27 +954,39 @@ has 8 · E rows of 256 bits, where E = 256/N_ETA is the number of events the
 buffers hold (16, 8 and 4 for N_ETA 16, 32 and 64). Each held event has a slot
 s < E, with input rows s · N_ETA to s · N_ETA + N_ETA − 1 in every lane's
 buffer, frame rows 8s to 8s + F − 1 and a record. The same buffers supply the
-towers for playback.
+towers for playback, and the frame spy can be armed alone to capture the
+frames of played events, so a self-test needs no receiver outside the chip.
 
 Capture
 ~~~~~~~
 
-Capture runs while the spy is armed (SPY_STATUS.ARMED). Every event whose
-start is registered at edge E_k + 1 while the spy is armed is captured, except
-an event that a soft reset at edge E_k + 1 drops, which takes no slot. It
-takes the next slot in turn, starting from slot 0 after each ARM and wrapping
-after slot E − 1, and its record becomes invalid at edge E_k + 1. Word j of the
-event, as the datapath takes it from lane l after alignment, deskew and lane
-masking, is stored in row s · N_ETA + j of lane l's buffer. A masked word is
-stored as zero, and a delivered word keeps its spare bits.
+Capture runs while the spy is armed (SPY_STATUS.ARMED). A served write of 1
+to SPY_CTRL.ARM arms both buffers, and a served write of 1 to
+SPY_CTRL.ARM_FRAME arms the frame spy alone. Either write is called an arm
+below. Every event whose start is registered at edge E_k + 1 while the spy is
+armed is captured, except an event that a soft reset at edge E_k + 1 drops,
+which takes no slot. It takes the next slot in turn, starting from slot 0
+after each arm and wrapping after slot E − 1, and its record becomes invalid
+at edge E_k + 1. Word j of the event, as the datapath takes it from lane l
+after alignment, deskew and lane masking, is stored in row s · N_ETA + j of
+lane l's buffer. A masked word is stored as zero, and a delivered word keeps
+its spare bits.
 
 The frame of a captured event is stored in frame rows 8s + w, word w in row
 8s + w, with ``tx_data[32v+31:32v]`` in window word v. When the frame's last
 word (at edge t = E_k + L + F − 1) has been stored at edge t + 1, the record
 becomes valid. An event whose frame is not sent completely, because a soft
 reset dropped it or the buffer froze first, keeps an invalid record. Only
-events captured since the last ARM have valid records, and the rows of a slot
+events captured since the last arm have valid records, and the rows of a slot
 with an invalid record are undefined.
+
+After ARM_FRAME, capture is exactly as after ARM, with the same slots, frame
+rows, records and freeze, except that no input spy row is written. The input
+rows of a slot then keep what they held before. An event captured this way
+can be live or played. Its record words 0 and 1 are as after ARM, and words 2
+and 3 read 0 for a played event. SPY_STATUS.FRAME_ONLY gives the kind of the
+last arm. ARM_FRAME sets it, ARM and rst_n clear it, and it stays set through
+a freeze.
 
 .. list-table:: Event record (RECORD[s], word w)
    :header-rows: 1
@@ -990,11 +1002,12 @@ with an invalid record are undefined.
      - orbit number
    * - 2
      - [N_PHI/4−1:0]
-     - lane mask, bit l set when lane l delivered zeroed words in the event
+     - lane mask, bit l set when lane l delivered zeroed words in the event,
+       0 for a played event
    * - 3
      - [N_PHI/4−1:0]
      - CRC error bits, bit l set when lane l's CRC mismatched at the end of
-       the event
+       the event, 0 for a played event
 
 Unused bits read as zero. The fields of an invalid record other than VALID
 are undefined. The event tag is 0 for the first event after rst_n and counts
@@ -1022,12 +1035,12 @@ then the last event whose record became valid at or before the freeze edge,
 and SPY_STATUS.HELD is clear if there is none.
 
 After a freeze the valid records are exactly the selected event and the
-events before it that were captured since the ARM and not overwritten.
+events before it that were captured since the arm and not overwritten.
 Events captured after the selected one have taken the slots of the oldest
 ones and stay invalid. With events every N_ETA cycles, a condition freeze
 finds M = floor((L + F − 1)/N_ETA) events captured after the selected one,
 so the buffers hold the selected event and E − 1 − M events before it. When
-fewer events than that were captured between the ARM and the selected event,
+fewer events than that were captured between the arm and the selected event,
 the buffers hold all of them, and the table gives the most that can be held.
 
 .. list-table:: Events held after a condition freeze, events back to back
@@ -1053,7 +1066,12 @@ the buffers hold all of them, and the table gives the most that can be held.
 SPY_STATUS.FIRST_ROW gives the first input row of the selected event and
 SPY_STATUS.SLOT its slot. Every freeze sets IRQ_STATUS.SPY_FROZEN (bit 9) with
 the timing of the other status bits. The buffers stay frozen until the next
-ARM, which clears every record and restarts capture at slot 0.
+arm, which clears every record and restarts capture at slot 0.
+
+A freeze during playback, by a condition or by FREEZE, freezes the buffers in
+the same way, and playback goes on unchanged. A played frame is tested like a
+live one, so SPY_FLAG_MASK with FLAG_PLAYBACK set freezes the buffers on the
+first played frame that is captured.
 
 Playback
 ~~~~~~~~
@@ -1088,9 +1106,15 @@ as without playback, and the first live event after playback is delivered by
 lanes in the states the pins have led them to. A slot match that a resync
 suppresses is not an event and is not played.
 
-Playback is refused while the spy is armed, so captured rows are never played
-while they are written. Playback does not change the buffers, the records or
-the freeze state.
+START is refused while the spy is armed by ARM, and ARM is refused during
+playback, so input rows are never played while they are written. While the
+frame spy alone is armed (FRAME_ONLY set), START is accepted, and ARM_FRAME is
+accepted during playback. The frames of played events are then captured, and
+each captured played frame equals the reference frame of the stored towers,
+with FLAG_PLAYBACK, as it is sent on the output lanes. When playback ends
+while the frame spy is still armed, the frame spy stays armed and capture goes
+on with the live events. Playback itself never changes the buffers, the
+records or the freeze state.
 
 Spy registers
 ~~~~~~~~~~~~~
@@ -1113,13 +1137,13 @@ a − 1. For registers, pstrb selects the bytes written.
      - SPY_CTRL
      - WO, reads 0
      - 0
-     - [0] ARM (write 1), [1] FREEZE (write 1)
+     - [0] ARM (write 1), [1] FREEZE (write 1), [2] ARM_FRAME (write 1)
    * - 0x3004
      - SPY_STATUS
      - RO
      - 0
-     - [0] ARMED, [1] FROZEN, [2] HELD, [3] PLAYING, [15:8] FIRST_ROW,
-       [19:16] SLOT
+     - [0] ARMED, [1] FROZEN, [2] HELD, [3] PLAYING, [4] FRAME_ONLY,
+       [15:8] FIRST_ROW, [19:16] SLOT
    * - 0x3008
      - SPY_LANE
      - RW
@@ -1168,7 +1192,7 @@ a − 1. For registers, pstrb selects the bytes written.
      - frame row r < 8E with r mod 8 < F, word v = bits [32v+31:32v]
 
 Unused register bits read as zero and are ignored on write. SPY_STATUS.HELD
-is set once an event's record has become valid since the last ARM, and
+is set once an event's record has become valid since the last arm, and
 FIRST_ROW and SLOT then name the last such event, which after a freeze is the
 selected event. They read zero while HELD is clear. The spy settings
 (SPY_LANE, SPY_COND, SPY_COND_ORBIT, SPY_FLAG_MASK and PLAY_CFG) are
@@ -1183,10 +1207,11 @@ PSLVERR answers, with no other effect:
 * any access to RECORD, SPY_IN or SPY_FRAME while ARMED is set,
 * any access to SPY_IN while PLAYING is set,
 * a SPY_IN or SPY_FRAME write with pstrb other than 0xF,
-* a SPY_CTRL write that sets both ARM and FREEZE, an ARM while ARMED or
-  PLAYING is set, and a FREEZE while ARMED is clear,
-* a PLAY_CTRL write that sets both START and STOP, and a START while ARMED or
-  PLAYING is set,
+* a SPY_CTRL write that sets two or more of ARM, FREEZE and ARM_FRAME, an
+  ARM while ARMED or PLAYING is set, an ARM_FRAME while ARMED is set, and a
+  FREEZE while ARMED is clear,
+* a PLAY_CTRL write that sets both START and STOP, a START while PLAYING is
+  set, and a START while ARMED is set and FRAME_ONLY is clear,
 * a PLAY_CFG write while PLAYING is set, or one with EVENTS of 0 or above E,
 * a SPY_LANE write of N_PHI/4 or more.
 
@@ -1208,7 +1233,7 @@ Spy and resets
    * - State
      - rst_n
      - Soft reset
-   * - ARMED, FROZEN
+   * - ARMED, FROZEN, FRAME_ONLY
      - cleared
      - kept, capture goes on with the next event
    * - records
@@ -1284,7 +1309,7 @@ Requests that meet
    * - SPY_COND, SPY_COND_ORBIT or SPY_FLAG_MASK written while armed
      - a frame whose last word is at edge t is tested against the values
        of the writes that complete at edge t + 1 or before
-   * - ARM acted on at edge a − 1 and event starts around it
+   * - ARM or ARM_FRAME acted on at edge a − 1 and event starts around it
      - the first captured event is the first with E_k ≥ a − 1
    * - capture and an APB access to a spy buffer or record
      - cannot happen: the access is refused while armed
@@ -1292,8 +1317,29 @@ Requests that meet
      - cannot happen: the access is refused while PLAYING is set
    * - playback and an APB access to SPY_FRAME or RECORD while frozen
      - the access is served, and playback goes on
-   * - ARM or START while playing, START while armed
+   * - ARM or START while playing, START while armed by ARM
      - PSLVERR, nothing changes
+   * - ARM_FRAME while ARMED is set, or in a write that also sets ARM or
+       FREEZE
+     - PSLVERR, nothing changes
+   * - ARM_FRAME while playing
+     - served: the frame spy is armed alone, and the frames of the played
+       events that it captures are stored with records whose words 2 and 3
+       read 0
+   * - START while the frame spy alone is armed
+     - served: playback starts as usual and capture goes on, so every played
+       event whose start is registered while armed is captured
+   * - a freeze, by a condition or by FREEZE, during playback
+     - the buffers freeze as usual, and playback goes on unchanged
+   * - the end of playback while the frame spy is armed
+     - the frame spy stays armed, and capture goes on with the live events
+   * - rst_n during playback with the frame spy alone armed
+     - ARMED, FROZEN and FRAME_ONLY are cleared, every record is invalid, and
+       playback ends without PLAY_DONE
+   * - soft reset during playback with the frame spy alone armed
+     - playback ends at the soft reset edge with PLAY_DONE, ARMED and
+       FRAME_ONLY stay set, the events that the soft reset drops keep invalid
+       records, and capture goes on with the next event, which is live
    * - STOP and the last event of the count
      - playback ends once, at the last event's end, with one PLAY_DONE
    * - soft reset during playback
