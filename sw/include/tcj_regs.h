@@ -97,11 +97,13 @@
 #define TCJ_SPY_CTRL        0x3000u
 #define TCJ_SPY_CTRL_ARM     (1u << 0)
 #define TCJ_SPY_CTRL_FREEZE  (1u << 1)
+#define TCJ_SPY_CTRL_ARM_FRAME (1u << 2)
 #define TCJ_SPY_STATUS      0x3004u
 #define TCJ_SPY_STATUS_ARMED   (1u << 0)
 #define TCJ_SPY_STATUS_FROZEN  (1u << 1)
 #define TCJ_SPY_STATUS_HELD    (1u << 2)
 #define TCJ_SPY_STATUS_PLAYING (1u << 3)
+#define TCJ_SPY_STATUS_FRAME_ONLY (1u << 4)
 #define TCJ_SPY_STATUS_FIRST_ROW(v) (((v) >> 8) & 0xFFu)
 #define TCJ_SPY_STATUS_SLOT(v)      (((v) >> 16) & 0xFu)
 #define TCJ_SPY_LANE        0x3008u
