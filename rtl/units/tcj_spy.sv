@@ -46,6 +46,7 @@ module tcj_spy
   // Spy state and settings
   logic armed;
   logic frozen;
+  logic frame_only;
   logic playing;
   logic held;
   logic [SPY_SLOT_W-1:0] held_slot;
@@ -97,6 +98,7 @@ module tcj_spy
     status_value[SPY_STATUS_FROZEN] = frozen;
     status_value[SPY_STATUS_HELD] = held;
     status_value[SPY_STATUS_PLAYING] = playing;
+    status_value[SPY_STATUS_FRAME_ONLY] = frame_only;
     if (held) begin
       status_value[SPY_STATUS_FIRST_ROW+:SPY_ROW_W] = {held_slot, {ETA_BITS{1'b0}}};
       status_value[SPY_STATUS_SLOT+:SPY_SLOT_W] = held_slot;
@@ -109,8 +111,12 @@ module tcj_spy
   logic writable;
   logic error;
   logic [PLAY_EVENTS_W-1:0] merged_events;
+  logic [2:0] ctrl_bits;
 
   assign merged_events = merged[PLAY_CFG_EVENTS+:PLAY_EVENTS_W];
+  assign ctrl_bits = {
+    set_bits[SPY_CTRL_ARM_FRAME], set_bits[SPY_CTRL_FREEZE], set_bits[SPY_CTRL_ARM]
+  };
 
   always_comb begin
     reg_rdata = '0;
@@ -126,9 +132,9 @@ module tcj_spy
       case (word)
         10'(WORD_SPY_CTRL): begin
           writable = 1'b1;
-          error = req_we && ((set_bits[SPY_CTRL_ARM] && set_bits[SPY_CTRL_FREEZE])
-              || (set_bits[SPY_CTRL_ARM] && (armed || playing))
-              || (set_bits[SPY_CTRL_FREEZE] && !armed));
+          error = req_we &&
+              (!$onehot0(ctrl_bits) || (set_bits[SPY_CTRL_ARM] && (armed || playing)) ||
+               (set_bits[SPY_CTRL_ARM_FRAME] && armed) || (set_bits[SPY_CTRL_FREEZE] && !armed));
         end
         10'(WORD_SPY_STATUS): reg_rdata = status_value;
         10'(WORD_SPY_LANE): begin
@@ -157,7 +163,7 @@ module tcj_spy
         10'(WORD_PLAY_CTRL): begin
           writable = 1'b1;
           error = req_we && ((set_bits[PLAY_CTRL_START] && set_bits[PLAY_CTRL_STOP])
-              || (set_bits[PLAY_CTRL_START] && (armed || playing)));
+              || (set_bits[PLAY_CTRL_START] && ((armed && !frame_only) || playing)));
         end
         10'(WORD_PLAY_CFG): begin
           reg_rdata[SPY_ROW_W-1:0] = play_cfg.first_row;
@@ -186,6 +192,8 @@ module tcj_spy
   logic served;
   logic reg_write;
   logic arm;
+  logic arm_frame;
+  logic arming;
   logic freeze_request;
   logic play_start;
   logic play_stop;
@@ -195,6 +203,8 @@ module tcj_spy
   assign served = pending && !error;
   assign reg_write = served && req_we && reg_page && !record_hit;
   assign arm = reg_write && (word == 10'(WORD_SPY_CTRL)) && set_bits[SPY_CTRL_ARM];
+  assign arm_frame = reg_write && (word == 10'(WORD_SPY_CTRL)) && set_bits[SPY_CTRL_ARM_FRAME];
+  assign arming = arm || arm_frame;
   assign freeze_request = reg_write && (word == 10'(WORD_SPY_CTRL)) && set_bits[SPY_CTRL_FREEZE];
   assign play_start = reg_write && (word == 10'(WORD_PLAY_CTRL)) && set_bits[PLAY_CTRL_START];
   assign play_stop = reg_write && (word == 10'(WORD_PLAY_CTRL)) && set_bits[PLAY_CTRL_STOP];
@@ -276,12 +286,13 @@ module tcj_spy
       .rst_n(rst_n),
       .soft_rst(cfg.soft_rst),
       .armed(armed),
-      .arm(arm),
+      .arm(arming),
       .ev_start(timing.ev_start),
       .ev_tag(timing.ev_tag),
       .ev_bank(timing.ev_bank),
       .lane_valid(lane.valid),
       .lane_last(lane.last),
+      .lane_play(lane.play),
       .lane_masked(lane.masked),
       .lane_crc_error(lane.crc_error),
       .capturing(capturing),
@@ -316,11 +327,13 @@ module tcj_spy
     if (!rst_n) begin
       armed <= 1'b0;
       frozen <= 1'b0;
+      frame_only <= 1'b0;
       bus.frozen_event <= 1'b0;
     end else begin
-      if (arm) begin
-        armed  <= 1'b1;
+      if (arming) begin
+        armed <= 1'b1;
         frozen <= 1'b0;
+        frame_only <= arm_frame;
       end else if (freeze) begin
         armed  <= 1'b0;
         frozen <= 1'b1;
@@ -350,13 +363,17 @@ module tcj_spy
   );
 
   // Buffers
+  logic in_capture;
   logic [31:0] in_rdata;
   logic [31:0] frame_rdata;
+
+  // Write input rows only after ARM, so the rows can play under a frame-only capture
+  assign in_capture = armed && !frame_only && capturing && lane.valid;
 
   tcj_spy_in u_in (
       .clk(clk),
       .rst_n(rst_n),
-      .capture(armed && capturing && lane.valid),
+      .capture(in_capture),
       .capture_row({capture_slot, lane.index}),
       .capture_word(lane.word),
       .play_read(play_read),

@@ -11,6 +11,10 @@ module tcj_spy_chk
     input logic ack,
     input logic armed,
     input logic frozen,
+    input logic frame_only,
+    input logic arm,
+    input logic arm_frame,
+    input logic play_start,
     input logic freeze,
     input logic frozen_event,
     input logic playing,
@@ -60,9 +64,27 @@ module tcj_spy_chk
   a_record_only_armed :
   assert property (frame_done |-> armed);
 
-  // Capture and playback never overlap
-  a_play_not_armed :
-  assert property (playing |-> !armed);
+  a_frame_only_by_arm :
+  assert property ($changed(frame_only) |-> $past(arm || arm_frame || !rst_n));
+
+  a_arm_frame_not_armed :
+  assert property (arm_frame |-> !armed && !arm && !freeze_request);
+
+  // Keep the input rows out of capture while they play
+  a_play_armed_frame_only :
+  assert property (playing |-> !armed || frame_only);
+
+  a_arm_not_playing :
+  assert property (arm |-> !playing);
+
+  a_start_armed_frame_only :
+  assert property (play_start |-> !playing && (!armed || frame_only));
+
+  a_no_input_capture_frame_only :
+  assert property (frame_only |-> !capture);
+
+  a_no_input_write_playing :
+  assert property (playing |-> !capture);
 
   a_play_within_playing :
   assert property (play |-> playing);
@@ -124,6 +146,19 @@ module tcj_spy_chk
   c_play_end_soft_reset :
   cover property (playing && soft_rst);
 
+  // Cover the frame spy armed alone around playback
+  c_arm_frame_while_playing :
+  cover property (arm_frame && playing);
+
+  c_start_while_frame_armed :
+  cover property (play_start && armed && frame_only);
+
+  c_freeze_during_playback :
+  cover property (freeze && playing);
+
+  c_play_end_frame_armed :
+  cover property (play_done && armed && frame_only);
+
 endmodule
 
 bind tcj_spy tcj_spy_chk u_spy_chk (
@@ -135,13 +170,17 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .ack(bus.ack),
     .armed(armed),
     .frozen(frozen),
+    .frame_only(frame_only),
+    .arm(arm),
+    .arm_frame(arm_frame),
+    .play_start(play_start),
     .freeze(freeze),
     .frozen_event(bus.frozen_event),
     .playing(playing),
     .play(lane.play),
     .lane_valid(lane.valid),
     .lane_last(lane.last),
-    .capture(armed && capturing && lane.valid),
+    .capture(u_in.capture),
     .play_read(play_read),
     .in_access(in_access),
     .frame_store(u_frame.store),

@@ -63,12 +63,14 @@ package tcj_spy_pkg;
   // Register fields
   localparam int SPY_CTRL_ARM = 0;
   localparam int SPY_CTRL_FREEZE = 1;
+  localparam int SPY_CTRL_ARM_FRAME = 2;
   localparam int PLAY_CTRL_START = 0;
   localparam int PLAY_CTRL_STOP = 1;
   localparam int SPY_STATUS_ARMED = 0;
   localparam int SPY_STATUS_FROZEN = 1;
   localparam int SPY_STATUS_HELD = 2;
   localparam int SPY_STATUS_PLAYING = 3;
+  localparam int SPY_STATUS_FRAME_ONLY = 4;
   localparam int SPY_STATUS_FIRST_ROW = 8;
   localparam int SPY_STATUS_SLOT = 16;
   localparam int COND_BUNCH_EN = 16;

@@ -16,6 +16,7 @@ module tcj_spy_record
     input logic ev_bank,
     input logic lane_valid,
     input logic lane_last,
+    input logic lane_play,
     input logic [N_LANES-1:0] lane_masked,
     input logic [N_LANES-1:0] lane_crc_error,
     output logic capturing,
@@ -91,7 +92,8 @@ module tcj_spy_record
     end
   end
 
-  // Fill the record fields as they become known
+  // Fill the record fields as they become known. A played event keeps zero
+  // lane bits, because its words never came from the lanes.
   logic masks_now;
 
   assign masks_now = armed && capturing && lane_valid && lane_last;
@@ -102,8 +104,8 @@ module tcj_spy_record
       record[next_slot].bank <= ev_bank;
     end
     if (masks_now) begin
-      record[capture_slot].masked <= lane_masked;
-      record[capture_slot].crc_error <= lane_crc_error;
+      record[capture_slot].masked <= lane_play ? '0 : lane_masked;
+      record[capture_slot].crc_error <= lane_play ? '0 : lane_crc_error;
     end
     if (frame_done) begin
       record[done_slot].bunch <= done_bunch;
