@@ -50,7 +50,9 @@ Unit testbenches
      - N_ETA 32, 16, 64 (N_PHI 32 and 128 by hand)
      - registers and refusals, captured rows, frames and records after
        software, flag and bunch freezes, soft resets at an event start,
-       played words and the start and end edges of playback
+       played words and the start and end edges of playback, frame-only
+       capture of played and live events with a freeze, a soft reset and
+       rst_n during playback
    * - ``test-jet``
      - tcj_jet
      - W 7, 9, 11 and N_PHI 32, 128
@@ -160,7 +162,11 @@ event flag and a clean frame, a bank swap, the end of a frame, a soft reset
 during a frame, each error report (marker, slot drop, lane failure, CRC,
 calibration and jet parity), full jet, e/γ and tau lists, saturated total ET
 and HT, a refused APB access and the interrupt. The jet checker covers a
-centre with every slot filled and the end of a refill.
+centre with every slot filled and the end of a refill. The spy checker covers
+each freeze condition, each playback mode and each way playback ends, and
+four cases of the frame spy armed alone: ARM_FRAME while playing, START while
+the frame spy alone is armed, a freeze during playback, and the end of
+playback with the frame spy still armed.
 
 Formal proofs and planted faults
 --------------------------------

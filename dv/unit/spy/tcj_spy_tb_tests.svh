@@ -1,8 +1,13 @@
 // Spy unit tests, included in the testbench module
 
-  // Capture model: the events started at or after the ARM edge, up to the freeze edge
+  // Capture model: the events started at or after the arm edge, up to the freeze edge
   longint arm_a;
   longint freeze_edge;
+  bit frame_only;
+
+  // Rows written through SPY_IN, and which events played
+  lane_word_t rows[N_LANES][256];
+  bit played[int];
 
   function automatic bit started(input int k);
     return k >= 0 && !(soft_edge >= 0 && (ek(k) == soft_edge || ek(k) + 1 == soft_edge));
@@ -49,6 +54,10 @@
   endfunction
 
   // Read every slot back and compare it with the capture model
+  function automatic bit was_played(input int k);
+    return played.exists(k) && played[k];
+  endfunction
+
   task automatic check_held(input int k_selected, input int want_held);
     logic [31:0] value;
     int k_of_slot[int];
@@ -67,8 +76,8 @@
     if (want_held >= 0) expect_eq("events held", held, want_held);
     read(SpyStatus, value);
     expect_eq("SPY_STATUS after the freeze", value,
-              (k_selected < 0) ? 32'h2 : (32'h6 | (slot_of(k_selected) * N_ETA) << 8
-                                          | slot_of(k_selected) << 16));
+              (frame_only ? 32'h10 : 32'h0) | ((k_selected < 0) ? 32'h2 : (32'h6
+                  | (slot_of(k_selected) * N_ETA) << 8 | slot_of(k_selected) << 16)));
     for (int s = 0; s < E; s++) begin
       read(record_addr(s, 0), value);
       expect_eq($sformatf("slot %0d VALID", s), value[16], k_of_slot.exists(s));
@@ -80,14 +89,14 @@
         read(record_addr(s, 1), value);
         expect_eq("record orbit", value, orbit_of(k));
         read(record_addr(s, 2), value);
-        expect_eq("record lane mask", value, masked_of(k));
+        expect_eq("record lane mask", value, was_played(k) ? 0 : masked_of(k));
         read(record_addr(s, 3), value);
-        expect_eq("record CRC bits", value, crc_of(k));
+        expect_eq("record CRC bits", value, was_played(k) ? 0 : crc_of(k));
         for (int l = 0; l < N_LANES; l += (l == 0) ? N_LANES - 1 : 1) begin
           write_ok(SpyLane, l);
           for (int j = 0; j < N_ETA; j++) begin
             lane_word_t w;
-            w = word_of(k, l, j);
+            w = frame_only ? rows[l][s*N_ETA+j] : word_of(k, l, j);
             read(in_addr(s * N_ETA + j, 0), value);
             expect_eq($sformatf("event %0d lane %0d word %0d low", k, l, j), value, w[31:0]);
             read(in_addr(s * N_ETA + j, 1), value);
@@ -114,8 +123,19 @@
   task automatic arm_capture(input int lead);
     write_ok(SpyCtrl, 1);
     arm_a = bus_a;
+    frame_only = 1'b0;
+    played.delete();
     freeze_edge = 64'h7fffffffffffffff;
     base = arm_a - 1 + lead;
+  endtask
+
+  // Arm the frame spy alone, keeping the event schedule if one runs
+  task automatic arm_frame_capture(input int lead);
+    write_ok(SpyCtrl, 4);
+    arm_a = bus_a;
+    frame_only = 1'b1;
+    freeze_edge = 64'h7fffffffffffffff;
+    if (base < 0) base = arm_a - 1 + lead;
   endtask
 
   task automatic test_registers();
@@ -239,8 +259,6 @@
   endtask
 
   // Playback monitor: played flag per event, checked word by word against the rows written
-  lane_word_t rows[N_LANES][256];
-  bit played[int];
   int play_order[int];
   int played_count;
   int play_first_row;
@@ -371,6 +389,165 @@
     expect_eq("soft reset end edge", done_edge, soft_edge);
   endtask
 
+  // Frame-only arming
+  task automatic expect_status(input string what, input logic [4:0] want);
+    logic [31:0] value;
+    read(SpyStatus, value);
+    expect_eq(what, value[4:0], want);
+  endtask
+
+  task automatic wait_play_end();
+    while (done_edge < 0) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic test_arm_frame_registers();
+    logic [31:0] value;
+    $display("test arm_frame_registers: ARM_FRAME refusals, START while frame-armed, FRAME_ONLY");
+    restart();
+    write_refused(SpyCtrl, 5);
+    write_refused(SpyCtrl, 6);
+    write_refused(SpyCtrl, 7);
+    expect_status("SPY_STATUS after refused arms", 5'h00);
+    write_ok(SpyCtrl, 4);
+    expect_status("SPY_STATUS frame-armed", 5'h11);
+    write_refused(SpyCtrl, 4);
+    write_refused(SpyCtrl, 1);
+    read_refused(record_addr(0, 0));
+    read_refused(frame_addr(0, 0));
+    read_refused(in_addr(0, 0));
+
+    // Start and freeze while the frame spy alone is armed
+    done_edge = -1;
+    write_ok(PlayCtrl, 1);
+    expect_status("SPY_STATUS frame-armed and playing", 5'h19);
+    write_refused(PlayCtrl, 1);
+    write_refused(SpyCtrl, 1);
+    write_refused(SpyCtrl, 4);
+    write_ok(SpyCtrl, 2);
+    expect_status("SPY_STATUS frozen while playing", 5'h1A);
+    write_refused(SpyCtrl, 1);
+    read_refused(in_addr(0, 0));
+    read(frame_addr(0, 0), value);
+    read(record_addr(0, 0), value);
+    expect_eq("record invalid after the freeze", value[16], 0);
+    write_ok(SpyCtrl, 4);
+    expect_status("SPY_STATUS frame-armed again while playing", 5'h19);
+    write_ok(SpyCtrl, 2);
+    write_ok(PlayCtrl, 2);
+    wait_play_end();
+    expect_status("SPY_STATUS frozen after STOP", 5'h12);
+
+    // ARM clears FRAME_ONLY and refuses START again
+    write_ok(SpyCtrl, 1);
+    expect_status("SPY_STATUS armed by ARM", 5'h01);
+    write_refused(SpyCtrl, 4);
+    write_refused(PlayCtrl, 1);
+    write_ok(SpyCtrl, 2);
+    expect_status("SPY_STATUS frozen after ARM", 5'h02);
+    write_ok(SpyCtrl, 4);
+    write_ok(SpyCtrl, 2);
+    expect_status("SPY_STATUS frozen after ARM_FRAME", 5'h12);
+  endtask
+
+  task automatic test_frame_only_play();
+    int k_first;
+    logic [31:0] value;
+    $display("test frame_only_play: START while frame-armed, played and live frames captured");
+    restart();
+    load_rows();
+    write_ok(SpyFlagMask, 0);
+    arm_frame_capture(6);
+    start_play(40, 3, 2);
+    k_first = 0;
+    while (ek(k_first) < bus_a) k_first++;
+    expect_status("SPY_STATUS frame-armed and playing", 5'h19);
+    write_refused(SpyCtrl, 4);
+    write_refused(PlayCtrl, 1);
+    wait_play_end();
+    expect_eq("playback end edge", done_edge, ek(k_first + 5) + N_ETA + 1);
+    read(SpyStatus, value);
+    expect_eq("ARMED and FRAME_ONLY after playback", value[4:0] & 5'h1B, 5'h11);
+
+    // Capture goes on with live events
+    wait_edge(ek(k_first + 7) + L + F + 2);
+    write_ok(SpyCtrl, 2);
+    @(negedge clk);
+    check_played(0, k_first + 7, k_first, 6);
+    check_held(last_completed(), -1);
+  endtask
+
+  task automatic test_frame_only_freeze_in_play();
+    logic [31:0] value;
+    $display("test frame_only_freeze_in_play: ARM_FRAME while playing, flag freeze on a played frame");
+    restart();
+    load_rows();
+    write_ok(SpyFlagMask, 1 << 5);
+    start_play(100, 2, 8);
+    base = bus_a + 2;
+    wait_edge(ek(1) + 3);
+    arm_frame_capture(0);
+    expect_status("SPY_STATUS frame-armed while playing", 5'h19);
+    flag_of[3] = FLAG_W'(1 << 5);
+    flag_of[4] = FLAG_W'(1 << 5);
+    wait_edge(ek(3) + L + F + 3);
+    expect_eq("flag freeze edge", freeze_edge, ek(3) + L + F);
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS frozen while playing", value[4:0], 5'h1E);
+    read(record_addr(slot_of(3), 3), value);
+    expect_eq("played record CRC bits while playing", value, 0);
+    read_refused(in_addr(0, 0));
+    write_refused(SpyCtrl, 1);
+    wait_play_end();
+    expect_eq("playback end edge after the freeze", done_edge, ek(15) + N_ETA + 1);
+    wait_edge(ek(18));
+    check_played(0, 17, 0, 16);
+    check_held(3, -1);
+  endtask
+
+  task automatic test_frame_only_soft_reset();
+    logic [31:0] value;
+    $display("test frame_only_soft_reset: soft reset in playback under a frame-only capture");
+    restart();
+    load_rows();
+    write_ok(SpyFlagMask, 1 << 4);
+    arm_frame_capture(6);
+    start_play(7, 1, 0);
+    soft_edge = ek(3) + 5;
+    flag_of[7] = FLAG_W'(1 << 4);
+    wait_edge(soft_edge + 3);
+    expect_eq("soft reset end edge", done_edge, soft_edge);
+    read(SpyStatus, value);
+    expect_eq("ARMED and FRAME_ONLY after the soft reset", value[4:0] & 5'h1B, 5'h11);
+    wait_edge(ek(7) + L + F + 3);
+    expect_eq("freeze after the soft reset", freeze_edge, ek(7) + L + F);
+    check_played(0, 2, 1, 2);
+    check_played(4, 7, 1, 0);
+    check_held(7, -1);
+  endtask
+
+  task automatic test_frame_only_hard_reset();
+    logic [31:0] value;
+    $display("test frame_only_hard_reset: rst_n in playback under a frame-only capture");
+    restart();
+    load_rows();
+    arm_frame_capture(6);
+    start_play(7, 1, 0);
+    wait_edge(ek(2) + 9);
+    restart();
+    expect_status("SPY_STATUS at the first access after rst_n", 5'h00);
+    for (int s = 0; s < E; s++) begin
+      read(record_addr(s, 0), value);
+      expect_eq($sformatf("slot %0d VALID after rst_n", s), value[16], 0);
+    end
+    expect_eq("no PLAY_DONE from rst_n", done_edge, -1);
+    write_ok(PlayCtrl, 1);
+    write_ok(PlayCtrl, 2);
+    wait_play_end();
+    write_ok(SpyCtrl, 1);
+    expect_status("SPY_STATUS armed by ARM after rst_n", 5'h01);
+  endtask
+
   task automatic run_tests();
     test_registers();
     test_software_freeze();
@@ -388,4 +565,9 @@
     test_stop(N_ETA);
     test_stop(N_ETA + 1);
     test_soft_reset_play();
+    test_arm_frame_registers();
+    test_frame_only_play();
+    test_frame_only_freeze_in_play();
+    test_frame_only_soft_reset();
+    test_frame_only_hard_reset();
   endtask
