@@ -111,12 +111,13 @@ module tcj_spy
   logic writable;
   logic error;
   logic [PLAY_EVENTS_W-1:0] merged_events;
-  logic [2:0] ctrl_bits;
+  logic ctrl_clash;
 
   assign merged_events = merged[PLAY_CFG_EVENTS+:PLAY_EVENTS_W];
-  assign ctrl_bits = {
-    set_bits[SPY_CTRL_ARM_FRAME], set_bits[SPY_CTRL_FREEZE], set_bits[SPY_CTRL_ARM]
-  };
+
+  // Refuse a SPY_CTRL write that sets two of ARM, FREEZE and ARM_FRAME
+  assign ctrl_clash = (set_bits[SPY_CTRL_ARM] && set_bits[SPY_CTRL_FREEZE])
+      || (set_bits[SPY_CTRL_ARM_FRAME] && (set_bits[SPY_CTRL_ARM] || set_bits[SPY_CTRL_FREEZE]));
 
   always_comb begin
     reg_rdata = '0;
@@ -132,9 +133,8 @@ module tcj_spy
       case (word)
         10'(WORD_SPY_CTRL): begin
           writable = 1'b1;
-          error = req_we &&
-              (!$onehot0(ctrl_bits) || (set_bits[SPY_CTRL_ARM] && (armed || playing)) ||
-               (set_bits[SPY_CTRL_ARM_FRAME] && armed) || (set_bits[SPY_CTRL_FREEZE] && !armed));
+          error = req_we && (ctrl_clash || (set_bits[SPY_CTRL_ARM] && (armed || playing))
+              || (set_bits[SPY_CTRL_ARM_FRAME] && armed) || (set_bits[SPY_CTRL_FREEZE] && !armed));
         end
         10'(WORD_SPY_STATUS): reg_rdata = status_value;
         10'(WORD_SPY_LANE): begin
