@@ -161,8 +161,8 @@ parts:
    * - Module
      - Contents
    * - tcj_spy
-     - request register, address decode and refusal rules, settings, ARMED
-       and FROZEN, freeze compare, answer
+     - request register, address decode and refusal rules, settings, ARMED,
+       FROZEN and FRAME_ONLY, freeze compare, answer
    * - tcj_spy_record
      - slot allocation at each event start, tag-to-slot table for the
        frames, record fields and VALID bits, last completed slot
@@ -198,18 +198,23 @@ before it is taken. The played event's flag post from ``tcj_rx`` carries
 FLAG_PLAYBACK and no lane flags, and reaches the event record in ``tcj_ctl``
 through the existing flag post, so ``tcj_ctl`` needs no change for it.
 
-The single RAM port of each buffer is never contended. Capture writes only
-while armed, playback reads only while not armed, and the windows are refused
-while armed (and SPY_IN also while playing). The bound checker
-``tcj_spy_chk`` asserts this, along with the answer timing, the ARMED and
-FROZEN exclusion and that playback switches only at event boundaries.
+The single RAM port of each buffer is never contended. Capture writes the
+input rows only while armed by ARM, playback reads them only while not armed
+by ARM, and the windows are refused while armed (and SPY_IN also while
+playing). After ARM_FRAME the frame spy captures as after ARM while the input
+rows are left to playback, and a played event's record gets zero lane bits
+from the played flag at its last word. The bound checker ``tcj_spy_chk``
+asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
+the START and ARM_FRAME refusals and that playback switches only at event
+boundaries.
 ``make test-spy`` runs the unit testbench in ``dv/unit/spy`` on the N_ETA 32,
 16 and 64 builds (``SPY_BUILDS=phi32`` or ``phi128`` selects the lane-count
 corners). It checks the registers, the refusals, captured rows, frames and
 records after software, flag and bunch freezes, soft resets at and after an
 event start, and the played words, the first played event and the end edge of
 playback for START, STOP and a soft reset against its own model of the
-specification.
+specification. It also captures played and live frames after ARM_FRAME, with a
+freeze, a soft reset and rst_n during playback.
 
 Pipeline rules
 --------------
