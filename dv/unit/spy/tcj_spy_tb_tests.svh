@@ -396,8 +396,12 @@
     expect_eq(what, value[4:0], want);
   endtask
 
+  // Wait for PLAY_DONE, failing after the longest playback of these tests
   task automatic wait_play_end();
-    while (done_edge < 0) @(posedge clk);
+    longint limit;
+    limit = now + 40 * N_ETA;
+    while (done_edge < 0 && now < limit) @(posedge clk);
+    if (done_edge < 0) fail("playback did not end");
     @(negedge clk);
   endtask
 

@@ -50,7 +50,9 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   per held event. Playback replays 1 to 256/N_ETA stored events from any row,
   for a set number of passes or until stopped. It switches at event
   boundaries after lane alignment, marks its frames with FLAG_PLAYBACK and
-  does not change the latency.
+  does not change the latency. The frame spy can be armed alone, also during
+  playback, so a self-test plays events loaded through APB and reads their
+  frames back with nothing on the pins.
 
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
@@ -158,8 +160,6 @@ test, a probe or by reasoning.
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
-- Capture is off during playback, so the frame spy never holds frames of
-  played events.
 - In CI the spy and triplication tests run on the default build, and only
   `spy_freeze_flags` also runs on the corner builds. The other spy and
   triplication tests were run by hand once, with seed 1, on the N_ETA 16 and
