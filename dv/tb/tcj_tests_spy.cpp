@@ -24,6 +24,13 @@ constexpr uint32_t kFrameBase = 0x5000;
 constexpr uint32_t kCondMask = 0x30FFFu;
 constexpr uint32_t kPlayCfgMask = 0xFFFF1FFFu;
 
+#ifndef TCJ_SPY_CTRL_ARM_FRAME
+#define TCJ_SPY_CTRL_ARM_FRAME (1u << 2)
+#endif
+#ifndef TCJ_SPY_STATUS_FRAME_ONLY
+#define TCJ_SPY_STATUS_FRAME_ONLY (1u << 4)
+#endif
+
 std::string hex32(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
@@ -93,6 +100,7 @@ class SpyModel {
   std::vector<Slot> slots;
   int next_slot = 0;
   bool armed = false, frozen = false, held = false;
+  bool frame_only = false;  // kind of the last arm, set by ARM_FRAME
   int held_slot = 0;
   long selected = -1;
   long first_capture = -1;
@@ -100,6 +108,7 @@ class SpyModel {
   uint64_t freeze_edge = 0;
   long freezes = 0, play_done = 0;
   std::vector<long> played_events;
+  std::map<long, std::pair<int, int>> played_from;  // first row and place in the pass of each played event
   long live_after_play = -1;
 
   // Settings
@@ -110,7 +119,7 @@ class SpyModel {
 
   uint32_t status_now() const {
     uint32_t value = (armed ? TCJ_SPY_STATUS_ARMED : 0u) | (frozen ? TCJ_SPY_STATUS_FROZEN : 0u) |
-                     (session.active ? TCJ_SPY_STATUS_PLAYING : 0u);
+                     (session.active ? TCJ_SPY_STATUS_PLAYING : 0u) | (frame_only ? TCJ_SPY_STATUS_FRAME_ONLY : 0u);
     if (held)
       value |= TCJ_SPY_STATUS_HELD | (static_cast<uint32_t>(held_slot * b.build.n_eta) << 8) |
                (static_cast<uint32_t>(held_slot) << 16);
@@ -128,9 +137,10 @@ class SpyModel {
     return (status_before_act(complete) & TCJ_SPY_STATUS_PLAYING) != 0;
   }
 
+  // The frame spy alone leaves the input rows as they are
   void invalidate_slot(int s) {
     slots[s] = Slot();
-    for (int lane = 0; lane < b.n_lanes; ++lane)
+    for (int lane = 0; lane < b.n_lanes && !frame_only; ++lane)
       for (int j = 0; j < b.build.n_eta; ++j) row_known[lane][s * b.build.n_eta + j] = 0;
     for (int w = 0; w < 8; ++w) frame_known[8 * s + w] = 0;
   }
@@ -224,11 +234,11 @@ class SpyModel {
     slot.word[0] = (e.bunch & 0xFFFu) | (e.tag << 12) |
                    (static_cast<uint32_t>(e.bank & 1) << 15) | TCJ_SPY_RECORD_VALID;
     slot.word[1] = e.orbit;
-    slot.word[2] = e.zeroed_lanes;
-    slot.word[3] = e.crc_lanes;
+    slot.word[2] = e.played ? 0u : e.zeroed_lanes;
+    slot.word[3] = e.played ? 0u : e.crc_lanes;
     // Keep rows and frames only where the event's data is predicted
     bool known = e.data_known && static_cast<int>(e.expected.frame.size()) == b.build.frame_words();
-    for (int lane = 0; lane < b.n_lanes; ++lane)
+    for (int lane = 0; lane < b.n_lanes && !frame_only; ++lane)
       for (int j = 0; j < n; ++j) {
         rows[lane][s * n + j] = known ? e.delivered[lane][j] : 0;
         row_known[lane][s * n + j] = known ? 3 : 0;
@@ -258,6 +268,7 @@ class SpyModel {
       }
     e.played = true;
     if (!known) e.data_known = false;
+    played_from[e.index] = {session.first_row, in_pass};
     ++session.played;
     played_events.push_back(e.index);
     uint64_t end = e.edge + n + 1;
@@ -267,7 +278,7 @@ class SpyModel {
 
   void reset(uint64_t t, bool hard) {
     if (hard) {
-      armed = frozen = held = false;
+      armed = frozen = held = frame_only = false;
       next_slot = 0;
       for (auto& slot : slots) slot = Slot();
       lane_select = cond = cond_orbit = flag_mask = 0;
@@ -287,6 +298,7 @@ class SpyModel {
     const uint32_t before = status_before_act(at);
     const bool was_armed = before & TCJ_SPY_STATUS_ARMED;
     const bool was_playing = before & TCJ_SPY_STATUS_PLAYING;
+    const bool was_frame_only = before & TCJ_SPY_STATUS_FRAME_ONLY;
     const uint32_t addr = r.addr;
     const uint32_t value = r.wdata & strobe_mask(r.strb);
     if ((addr & 3) || addr >= kSpyEnd) {
@@ -320,7 +332,9 @@ class SpyModel {
       case TCJ_SPY_CTRL:
         if (r.write) {
           bool arm = value & TCJ_SPY_CTRL_ARM, freeze = value & TCJ_SPY_CTRL_FREEZE;
+          bool arm_frame = value & TCJ_SPY_CTRL_ARM_FRAME;
           if ((arm && freeze) || (arm && (was_armed || was_playing)) || (freeze && !was_armed)) *error = true;
+          if (arm_frame && (arm || freeze || was_armed)) *error = true;
         }
         *known = true;
         break;
@@ -350,7 +364,7 @@ class SpyModel {
       case TCJ_PLAY_CTRL:
         if (r.write) {
           bool start = value & TCJ_PLAY_CTRL_START, stop = value & TCJ_PLAY_CTRL_STOP;
-          if ((start && stop) || (start && (was_armed || was_playing))) *error = true;
+          if ((start && stop) || (start && ((was_armed && !was_frame_only) || was_playing))) *error = true;
         }
         *known = true;
         break;
@@ -396,7 +410,8 @@ class SpyModel {
 
     switch (addr) {
       case TCJ_SPY_CTRL:
-        if (value & TCJ_SPY_CTRL_ARM) {
+        if (value & (TCJ_SPY_CTRL_ARM | TCJ_SPY_CTRL_ARM_FRAME)) {
+          frame_only = (value & TCJ_SPY_CTRL_ARM_FRAME) != 0;
           armed = true;
           frozen = false;
           held = false;
@@ -563,7 +578,8 @@ void check_frozen(Bench& b, SpyModel& spy, long selected, int expected_held) {
                                        std::to_string(expected_held));
   int s = spy.slot_of(selected);
   uint32_t status = TCJ_SPY_STATUS_FROZEN | TCJ_SPY_STATUS_HELD | (static_cast<uint32_t>(s * b.build.n_eta) << 8) |
-                    (static_cast<uint32_t>(s) << 16);
+                    (static_cast<uint32_t>(s) << 16) | (spy.frame_only ? TCJ_SPY_STATUS_FRAME_ONLY : 0u) |
+                    (spy.session.active ? TCJ_SPY_STATUS_PLAYING : 0u);
   expect_masked(b, TCJ_SPY_STATUS, status, 0xFFFFFFFFu, "SPY_STATUS after the freeze");
   expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN, TCJ_IRQ_SPY_FROZEN, "IRQ_STATUS.SPY_FROZEN");
   b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
@@ -1555,6 +1571,496 @@ void test_play_dead_time(Bench& b) {
   b.check(spy.play_done == 1, "one PLAY_DONE");
 }
 
+// Frame spy armed alone
+
+// Expected record and frame of every event, the played ones from the stored rows through the model
+struct FrameSpyLog {
+  struct Entry {
+    uint64_t edge = 0;
+    bool played = false;
+    uint32_t word[4] = {0, 0, 0, 0};
+    bool frame_known = false;
+    std::vector<std::array<uint64_t, 4>> frame;
+  };
+  std::map<long, Entry> entries;
+  long off_slot = 0;
+
+  void install(Bench& b, SpyModel& spy, const std::vector<std::vector<uint64_t>>& rows) {
+    b.on_frame = [this, &b, &spy, &rows](const Event& e) {
+      if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
+      Entry entry;
+      entry.edge = e.edge;
+      entry.played = e.played;
+      entry.word[0] = (e.bunch & 0xFFFu) | (e.tag << 12) | (static_cast<uint32_t>(e.bank & 1) << 15) |
+                      TCJ_SPY_RECORD_VALID;
+      entry.word[1] = e.orbit;
+      entry.word[2] = e.played ? 0u : e.zeroed_lanes;
+      entry.word[3] = e.played ? 0u : e.crc_lanes;
+      if (e.played) {
+        // Run the stored towers through the model on their own
+        b.check(e.data_known, "played event " + std::to_string(e.index) + " is predicted");
+        if (!e.data_known) return;
+        auto from = spy.played_from.find(e.index);
+        b.check(from != spy.played_from.end(), "played event " + std::to_string(e.index) + " has a stored row");
+        if (from == spy.played_from.end()) return;
+        uint16_t harness = e.flags & (tcjm::FLAG_BUNCH | tcjm::FLAG_RESYNC);
+        tcjm::EventIn in = tcjm::played_event(b.build, rows, from->second.first, from->second.second, e.bunch,
+                                              e.orbit, harness);
+        tcjm::EventOut out = tcjm::run_event(b.build, e.bank_model, in);
+        b.check(out.flags & tcjm::FLAG_PLAYBACK, "played frame carries FLAG_PLAYBACK");
+        b.check(!e.data_known || out.frame == e.expected.frame,
+                "played event " + std::to_string(e.index) + " matches the model of its stored rows");
+        entry.frame = out.frame;
+        entry.frame_known = true;
+      } else if (e.data_known) {
+        entry.frame = e.expected.frame;
+        entry.frame_known = true;
+      }
+      entries[e.index] = entry;
+    };
+  }
+
+  long played_after(uint64_t edge) const {
+    long count = 0;
+    for (auto& item : entries) count += item.second.played && item.second.edge > edge;
+    return count;
+  }
+};
+
+// Read every record and held frame, and the input rows, and compare them with the log and the model
+void read_frame_spy(Bench& b, SpyModel& spy, const FrameSpyLog& log, const char* label, long* played_held,
+                    long* live_held) {
+  const int n = b.build.n_eta;
+  long records = 0, frame_words = 0, rows_checked = 0, mismatches = 0;
+  *played_held = *live_held = 0;
+  auto report = [&](long event, int word, int lane, const std::string& what, uint32_t expected, uint32_t seen,
+                    bool error) {
+    ++mismatches;
+    Mismatch m;
+    m.event = event;
+    m.word = word;
+    m.lane = lane;
+    m.what = std::string(label) + " " + what;
+    m.expected = hex32(expected);
+    m.seen = error ? std::string("PSLVERR") : hex32(seen);
+    b.fail(m);
+  };
+
+  // Compare the records and frames of the held events
+  for (int s = 0; s < spy.held_events; ++s) {
+    const SpyModel::Slot& slot = spy.slots[s];
+    ApbResult word0 = b.apb_read(TCJ_SPY_RECORD(s, 0), false);
+    bool valid = (word0.rdata & TCJ_SPY_RECORD_VALID) != 0;
+    if (word0.error || valid != slot.valid)
+      report(slot.event, 0, -1, "record " + std::to_string(s) + " VALID", slot.valid, valid, word0.error);
+    if (!slot.valid) continue;
+    auto found = log.entries.find(slot.event);
+    b.check(found != log.entries.end(), "held event " + std::to_string(slot.event) + " was seen at the output");
+    if (found == log.entries.end()) continue;
+    const FrameSpyLog::Entry& entry = found->second;
+    ++records;
+    ++(entry.played ? *played_held : *live_held);
+    for (int w = 0; w < 4; ++w) {
+      ApbResult result = w == 0 ? word0 : b.apb_read(TCJ_SPY_RECORD(s, w), false);
+      if (result.error || result.rdata != entry.word[w] || entry.word[w] != slot.word[w])
+        report(slot.event, w, -1, "record " + std::to_string(s) + " word " + std::to_string(w), entry.word[w],
+               result.rdata, result.error);
+    }
+    if (!entry.frame_known) continue;
+    for (int w = 0; w < b.build.frame_words(); ++w)
+      for (int v = 0; v < 8; ++v) {
+        uint32_t expected = static_cast<uint32_t>(entry.frame[w][v / 2] >> (32 * (v % 2)));
+        ApbResult result = b.apb_read(TCJ_SPY_FRAME(8 * s + w, v), false);
+        ++frame_words;
+        if (result.error || result.rdata != expected)
+          report(slot.event, w, v / 2, "frame row " + std::to_string(8 * s + w) + " word " + std::to_string(v),
+                 expected, result.rdata, result.error);
+      }
+  }
+
+  // The input rows keep what was loaded
+  for (int lane = 0; lane < b.n_lanes; ++lane) {
+    spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+    for (int row = 0; row < 256; ++row) {
+      if (spy.row_known[lane][row] != 3) continue;
+      for (int w = 0; w < 2; ++w) {
+        uint32_t expected = static_cast<uint32_t>(spy.rows[lane][row] >> (32 * w));
+        ApbResult result = b.apb_read(TCJ_SPY_IN(row, w), false);
+        if (result.error || result.rdata != expected)
+          report(-1, row % n, lane, "input row " + std::to_string(row) + " half " + std::to_string(w), expected,
+                 result.rdata, result.error);
+      }
+      ++rows_checked;
+    }
+  }
+  b.note("%s: %ld valid records (%ld played, %ld live), %ld frame words and %ld lane rows compared, %ld mismatches",
+         label, records, *played_held, *live_held, frame_words, rows_checked, mismatches);
+  b.check(records > 0, std::string(label) + ": records held");
+}
+
+// Load events into every row of every lane, so the whole input spy is predicted
+std::vector<std::vector<uint64_t>> load_every_row(Bench& b, SpyModel& spy, std::vector<Towers>* events) {
+  events->clear();
+  for (int e = 0; e < spy.held_events; ++e) {
+    random_traffic(b);
+    events->push_back(tcjm::generate_event(b.build, b.gen, b.rng));
+  }
+  return load_rows(b, spy, 0, *events);
+}
+
+uint32_t spy_status(Bench& b) { return b.apb_read(TCJ_SPY_STATUS).rdata; }
+
+void expect_served(Bench& b, uint32_t addr, uint32_t value, const std::string& what) {
+  ApbResult result = b.apb_write(addr, value);
+  b.check(!result.error, what + " is served");
+}
+
+constexpr uint32_t kArmState =
+    TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FROZEN | TCJ_SPY_STATUS_PLAYING | TCJ_SPY_STATUS_FRAME_ONLY;
+
+// Edges from an event's start to the edge that makes its record valid
+uint64_t frame_end(const Bench& b) { return static_cast<uint64_t>(b.build.frame_l() + b.build.frame_words()); }
+
+// Run until the record of an event is valid
+void run_until_record(Bench& b, SpyModel& spy, long index) {
+  for (long guard = 0; guard < 64L * b.build.n_eta; ++guard) {
+    int s = spy.slot_of(index);
+    if (s >= 0 && spy.slots[s].valid) return;
+    b.step();
+  }
+  b.check(false, "record of event " + std::to_string(index) + " became valid");
+}
+
+// Run until the model ends playback
+void run_until_played(Bench& b, SpyModel& spy) {
+  for (long guard = 0; spy.session.active && guard < 600L * b.build.n_eta; ++guard) b.step();
+  b.check(!spy.session.active, "playback ended");
+}
+
+void test_play_frame_spy(Bench& b) {
+  b.read_build();
+  b.set_lanes_silent(true);
+  const int period = b.build.n_eta / 2;
+  const int held = 256 / b.build.n_eta;
+  // Each bunch appears once in every held_events + 6 events
+  const int per_orbit = held + 6 + static_cast<int>(b.rng() % 4);
+  b.start_traffic(period * per_orbit, static_cast<int>(b.rng() % period), false);
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN | TCJ_IRQ_PLAY_DONE);
+  SpyModel spy(b);
+  b.run_events(2);
+  b.expect_read(TCJ_LANE_LOCKED, 0);
+
+  // Load the whole input spy and play the events a condition freeze can hold
+  std::vector<Towers> events;
+  std::vector<std::vector<uint64_t>> rows = load_every_row(b, spy, &events);
+  const int count = held_after_condition(b);
+  FrameSpyLog log;
+  log.install(b, spy, rows);
+  spy_write(b, TCJ_SPY_COND, 0);
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  configure_playback(b, 0, count, 1);
+
+  // Arm the frame spy and start in one gap between events
+  b.note("phase 1: ARM_FRAME, START, %d played events, FREEZE after PLAY_DONE", count);
+  long k = b.next_event_index() + 1;
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_SPY_CTRL;
+  request.wdata = TCJ_SPY_CTRL_ARM_FRAME;
+  ApbResult armed = b.apb_at(request, b.predict_event_edge(k) + 1);
+  b.check(!armed.error, "ARM_FRAME is served");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, 0xFFFFFFFFu,
+                "SPY_STATUS after ARM_FRAME");
+  ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.check(!start.error && start.edge < b.predict_event_edge(k + 1), "START while the frame spy alone is armed");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY | TCJ_SPY_STATUS_PLAYING,
+                0xFFFFFFFFu, "SPY_STATUS while capturing played events");
+  b.expect_error(false, TCJ_SPY_FRAME(0, 0));
+  b.expect_error(false, TCJ_SPY_RECORD(0, 0));
+  b.expect_error(false, TCJ_SPY_IN(0, 0));
+
+  // Let playback end, then freeze one edge after the last played record is valid
+  run_until_played(b, spy);
+  b.check(static_cast<int>(spy.played_events.size()) == count && spy.play_done == 1,
+          "every loaded event played once");
+  b.check(!spy.played_events.empty() && spy.first_capture == k + 1 && spy.played_events.front() == k + 1,
+          "the first played event is the first captured one");
+  long last_played = spy.played_events.empty() ? -1 : spy.played_events.back();
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, kArmState,
+                "still armed after PLAY_DONE");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN, "PLAY_DONE");
+  request.wdata = TCJ_SPY_CTRL_FREEZE;
+  ApbResult frozen = b.apb_at(request, b.predict_event_edge(last_played) + frame_end(b));
+  b.check(!frozen.error, "FREEZE is served");
+  b.run(4);
+  check_frozen(b, spy, last_played, -1);
+  b.drain();
+  long played_held = 0, live_held = 0;
+  read_frame_spy(b, spy, log, "frame spy after playback", &played_held, &live_held);
+  b.check(played_held == count, "every played event held, " + std::to_string(played_held) + " of " +
+                                    std::to_string(count));
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+
+  // Play again in passes, arm during playback and freeze on the bunch of a played event
+  const int passes = (held + 8 + count - 1) / count;
+  configure_playback(b, 0, count, passes);
+  b.note("phase 2: START, ARM_FRAME while playing, %d events in %d passes, freeze on a bunch", count, passes);
+  start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(1);
+  ApbResult frame_arm = b.apb_write(TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME);
+  b.check(!frame_arm.error, "ARM_FRAME while playing is served");
+  long first = b.next_event_index() - 2;
+  while (b.predict_event_edge(first) + 1 < frame_arm.edge) ++first;
+  long target = first + count;
+  const Event* recent = b.event(b.next_event_index() - 1);
+  uint32_t bunch = recent ? static_cast<uint32_t>((recent->bunch + (target - recent->index) * period) %
+                                                  (period * per_orbit))
+                          : 0;
+  spy_write(b, TCJ_SPY_COND, TCJ_SPY_COND_BUNCH(bunch) | TCJ_SPY_COND_BUNCH_EN);
+  b.note("freeze on bunch %u, event %ld", bunch, target);
+  expect_masked(b, TCJ_SPY_STATUS,
+                TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY | TCJ_SPY_STATUS_PLAYING, kArmState,
+                "SPY_STATUS after ARM_FRAME while playing");
+  run_until_frozen(b, spy, 4L * held + 8);
+  const Event* selected = b.event(spy.selected);
+  b.check(selected && selected->bunch == bunch && spy.selected == target && selected->played,
+          "the played event in the bunch freezes the buffers");
+  uint64_t freeze_edge = spy.freeze_edge;
+  check_frozen(b, spy, target, held_after_condition(b));
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_PLAYING, TCJ_SPY_STATUS_PLAYING, "playback goes on after the freeze");
+  run_until_played(b, spy);
+  b.drain();
+  b.check(static_cast<int>(spy.played_events.size()) == passes * count && spy.play_done == 2,
+          "playback ends by its count after the freeze");
+  b.check(log.played_after(freeze_edge) > 0, "events played after the freeze edge");
+  expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, "SPY_STATUS after playback");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "PLAY_DONE");
+  read_frame_spy(b, spy, log, "frame spy frozen on a bunch", &played_held, &live_held);
+  b.check(played_held == held_after_condition(b) && live_held == 0, "the held events are all played events");
+  b.check(log.off_slot == 0, "every frame on its slot");
+  b.set_lanes_silent(false);
+}
+
+// Directed cases of the frame spy armed alone, with live traffic on the lanes
+
+void test_play_frame_spy_cases(Bench& b) {
+  standard_spy_start(b, 400, false);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
+  SpyModel spy(b);
+  use_random_events(b);
+  const int n = b.build.n_eta;
+  const int count = held_after_condition(b);
+  spy_write(b, TCJ_SPY_COND, 0);
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  b.run_events(2);
+
+  // Refused arms change nothing
+  b.note("ARM_FRAME with ARM or FREEZE, while armed, and ARM and START while fully armed");
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME | TCJ_SPY_CTRL_ARM);
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME | TCJ_SPY_CTRL_FREEZE);
+  expect_masked(b, TCJ_SPY_STATUS, 0, 0xFFFFFFFFu, "SPY_STATUS after refused arms");
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME, "ARM_FRAME");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, kArmState,
+                "SPY_STATUS after ARM_FRAME");
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME);
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME | TCJ_SPY_CTRL_FREEZE);
+  b.expect_error(false, TCJ_SPY_IN(5, 0));
+  b.expect_error(true, TCJ_SPY_IN(5, 1), 0);
+  b.expect_error(false, TCJ_SPY_FRAME(0, 0));
+  b.expect_error(false, TCJ_SPY_RECORD(0, 0));
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, kArmState,
+                "SPY_STATUS after refusals while armed");
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE, "FREEZE of the frame spy");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_FROZEN | TCJ_SPY_STATUS_FRAME_ONLY, kArmState,
+                "FRAME_ONLY kept through a freeze");
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM, "ARM");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED, kArmState, "ARM clears FRAME_ONLY");
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME);
+  b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE, "FREEZE");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_FROZEN, kArmState, "SPY_STATUS after the full capture");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
+
+  // Load the whole input spy, after the full capture that writes rows
+  std::vector<Towers> events;
+  std::vector<std::vector<uint64_t>> rows = load_every_row(b, spy, &events);
+  FrameSpyLog log;
+  log.install(b, spy, rows);
+  long played_held = 0, live_held = 0;
+
+  // ARM still refused while playing, ARM_FRAME accepted, FREEZE with playback going on
+  b.note("ARM_FRAME while playing and a FREEZE during playback");
+  const int passes = (spy.held_events + 8 + count - 1) / count;
+  configure_playback(b, 0, count, passes);
+  expect_served(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START, "START");
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+  b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.expect_error(true, TCJ_PLAY_CFG, TCJ_PLAY_CFG_VALUE(0, 1, 1));
+  b.expect_error(false, TCJ_SPY_IN(0, 0));
+  b.run_events(1);
+  ApbResult frame_arm = b.apb_write(TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME);
+  b.check(!frame_arm.error, "ARM_FRAME while playing is served");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY | TCJ_SPY_STATUS_PLAYING,
+                kArmState, "SPY_STATUS after ARM_FRAME while playing");
+  b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.run_events(1);
+  run_until_record(b, spy, spy.first_capture + 1);
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE, "FREEZE during playback");
+  b.run(4);
+  uint64_t freeze_edge = spy.freeze_edge;
+  check_frozen(b, spy, spy.selected, -1);
+  int selected_slot = spy.slot_of(spy.selected);
+  expect_masked(b, TCJ_SPY_RECORD(selected_slot, 0), spy.slots[selected_slot].word[0], 0xFFFFFFFFu,
+                "record read while frozen and playing");
+  expect_masked(b, TCJ_SPY_FRAME(8 * selected_slot, 0), spy.frames[8 * selected_slot][0], 0xFFFFFFFFu,
+                "frame read while frozen and playing");
+  run_until_played(b, spy);
+  b.drain();
+  b.check(static_cast<int>(spy.played_events.size()) == passes * count && spy.play_done == 1,
+          "playback goes on through the freeze and ends by its count");
+  b.check(log.played_after(freeze_edge) > 0, "events played after the freeze edge");
+  expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, "SPY_STATUS after playback");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN,
+                "PLAY_DONE and SPY_FROZEN");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN);
+  read_frame_spy(b, spy, log, "freeze during playback", &played_held, &live_held);
+  b.check(played_held >= 2 && live_held == 0, "the held events are played events");
+
+  // Playback ends with the frame spy armed, and the next live event is captured
+  const int short_count = std::min(2, count - 1);
+  b.note("playback of %d events ends with the frame spy armed", short_count);
+  configure_playback(b, 0, short_count, 1);
+  wait_markers_spy(b);
+  long k = b.next_event_index() + 1;
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_SPY_CTRL;
+  request.wdata = TCJ_SPY_CTRL_ARM_FRAME;
+  ApbResult armed = b.apb_at(request, b.predict_event_edge(k) + 1);
+  b.check(!armed.error, "ARM_FRAME is served");
+  ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  b.check(!start.error && start.edge < b.predict_event_edge(k + 1), "START while the frame spy alone is armed");
+  long live = k + 1 + short_count;
+  const int lane = static_cast<int>(b.rng() % b.n_lanes);
+  if (b.quiet_event(live - 1, 3) == live - 1) {
+    b.note("lane %d drops valid in event %ld, the first live one", lane, live);
+    b.drop_valid(live, lane, n / 2);
+  }
+  run_until_played(b, spy);
+  b.check(static_cast<int>(spy.played_events.size()) == short_count && spy.played_events.front() == k + 1,
+          "the events from START played");
+  expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, kArmState,
+                "armed after the end of playback");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "PLAY_DONE with the frame spy armed");
+  request.wdata = TCJ_SPY_CTRL_FREEZE;
+  ApbResult frozen = b.apb_at(request, b.predict_event_edge(live) + frame_end(b));
+  b.check(!frozen.error, "FREEZE is served");
+  b.run(4);
+  check_frozen(b, spy, live, -1);
+  b.drain();
+  read_frame_spy(b, spy, log, "live event after playback", &played_held, &live_held);
+  b.check(played_held == short_count && live_held >= 1, "the played events and the next live event are held");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN);
+  b.apb_write(TCJ_LANE_FAIL, 0xFFFFFFFFu);
+  wait_markers_spy(b);
+  b.run_events(2);
+
+  // Soft reset in mid-playback with the frame spy armed
+  b.note("soft reset in mid-playback with the frame spy armed");
+  auto mid_event = [&](long index) { return b.predict_event_edge(index) + 4 + b.rng() % (n - 8); };
+  ApbRequest soft;
+  soft.write = true;
+  soft.addr = TCJ_CTRL;
+  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  ApbRequest status;
+  status.addr = TCJ_SPY_STATUS;
+  configure_playback(b, 0, count, 0);
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME, "ARM_FRAME");
+  expect_served(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START, "START");
+  b.run_events(3);
+  long done_before = spy.play_done;
+  ApbResult reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
+  ApbResult first = b.apb_at(status, reset.edge + 2);
+  b.check(!first.error && first.edge == reset.edge + 4 &&
+              (first.rdata & kArmState) == (TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY),
+          "spy access set up in the first cycle after the soft reset, armed alone and not playing");
+  b.check(spy.play_done == done_before + 1 && !spy.session.active, "model ended playback at the soft reset");
+  wait_markers_spy(b);
+  long after = b.next_event_index() + 1;
+  run_until_record(b, spy, after);
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE, "FREEZE");
+  b.run(4);
+  b.drain();
+  b.check(log.played_after(reset.edge) == 0, "events after the soft reset are live");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE, TCJ_IRQ_PLAY_DONE, "PLAY_DONE after the soft reset");
+  read_frame_spy(b, spy, log, "capture across a soft reset", &played_held, &live_held);
+  b.check(live_held >= 1, "live events after the soft reset are held");
+
+  // Soft reset while frozen keeps the freeze and FRAME_ONLY
+  uint32_t kept = spy.status_now();
+  reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
+  first = b.apb_at(status, reset.edge + 2);
+  b.check(!first.error && first.rdata == kept && (kept & TCJ_SPY_STATUS_FRAME_ONLY),
+          "soft reset keeps FROZEN, HELD and FRAME_ONLY");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN);
+  wait_markers_spy(b);
+  b.run_events(2);
+
+  // rst_n in mid-capture of played events
+  b.note("rst_n in mid-capture with the frame spy armed and playing");
+  configure_playback(b, 0, count, 0);
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME, "ARM_FRAME");
+  expect_served(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START, "START");
+  b.run_events(3);
+  b.run_until_edge(mid_event(b.next_event_index() + 1));
+  done_before = spy.play_done;
+  b.hold_apb_during_reset(true);
+  b.set_rst_n(false);
+  b.run(4 + static_cast<int>(b.rng() % 4));
+  b.hold_apb_during_reset(false);
+  b.set_rst_n(true);
+  uint64_t release = b.queued_edge();
+  first = b.apb_at(status, release + 1);
+  b.check(!first.error && first.edge == release + 3 && first.rdata == 0,
+          "SPY_STATUS zero in an access set up at the first edge after rst_n");
+  b.check(spy.play_done == done_before, "no PLAY_DONE from rst_n");
+  expect_masked(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_RESET, 0xFFFFFFFFu, "PLAY_CFG reset value");
+  for (int s = 0; s < spy.held_events; ++s)
+    expect_masked(b, TCJ_SPY_RECORD(s, 0), 0, TCJ_SPY_RECORD_VALID, "records invalid after rst_n");
+  expect_masked(b, TCJ_IRQ_STATUS, 0, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN, "no spy status after rst_n");
+
+  // Restore the orbit and the banks
+  b.apb_write(TCJ_ORBIT_LENGTH, length);
+  b.run(2);
+  b.schedule_resync(b.queued_edge() + 1);
+  b.run(4);
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+  wait_markers_spy(b);
+  b.run_events(2);
+
+  // The rows survive rst_n, so a played event is captured from them again
+  b.note("rows played and captured again after rst_n");
+  configure_playback(b, 0, count, 1);
+  spy_write(b, TCJ_SPY_FLAG_MASK, tcjm::FLAG_PLAYBACK);
+  expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME, "ARM_FRAME after rst_n");
+  expect_served(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START, "START after rst_n");
+  run_until_frozen(b, spy, 4L + count);
+  b.check(spy.selected >= 0 && !spy.played_events.empty() && spy.selected == spy.played_events.front(),
+          "the first played event freezes on FLAG_PLAYBACK");
+  run_until_played(b, spy);
+  b.drain();
+  read_frame_spy(b, spy, log, "played after rst_n", &played_held, &live_held);
+  b.check(played_held >= 1, "a played event is held after rst_n");
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  b.check(log.off_slot == 0, "every frame on its slot");
+  b.run_events(3);
+  b.drain();
+}
+
 }  // namespace
 
 const std::map<std::string, TestFunction>& spy_test_table() {
@@ -1568,6 +2074,8 @@ const std::map<std::string, TestFunction>& spy_test_table() {
       {"spy_registers", test_spy_registers},
       {"spy_random", test_spy_random},
       {"play_dead_time", test_play_dead_time},
+      {"play_frame_spy", test_play_frame_spy},
+      {"play_frame_spy_cases", test_play_frame_spy_cases},
   };
   return table;
 }
