@@ -211,9 +211,21 @@ checks each played frame on its slot against the model of the stored towers.
      - ``spy_random``
    * - 10,000 played saturated events with zero dead time
      - ``play_dead_time``
+   * - frame spy armed alone with no lane traffic: events loaded through
+       SPY_IN and played, frozen by FREEZE after PLAY_DONE and by a bunch
+       during playback, every record and held frame compared with the model
+       of the stored rows, input rows unchanged
+     - ``play_frame_spy``
+   * - ARM_FRAME refused while armed and with ARM or FREEZE, ARM refused
+       while playing, START refused while armed by ARM, ARM_FRAME while
+       playing, a FREEZE with playback going on, live events captured after
+       playback ends, soft reset and rst_n with the frame spy armed alone,
+       each with a spy access at the first edge after it
+     - ``play_frame_spy_cases``
 
-The spy freeze on error flags also runs on the N_ETA 16 and N_ETA 64 builds
-of ``make test-corners``, so their held counts are checked there.
+The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
+of ``make test-corners``, because the spy's geometry and held counts follow
+N_ETA.
 
 Planned tests
 -------------
