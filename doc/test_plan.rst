@@ -220,7 +220,7 @@ checks each played frame on its slot against the model of the stored towers.
    * - frame spy armed alone with no lane traffic: events loaded through
        SPY_IN and played, frozen by FREEZE after PLAY_DONE and by a bunch
        during playback, every record and held frame compared with the model
-       of the stored rows, input rows unchanged
+       of the stored rows, the input rows of two lanes unchanged
      - ``play_frame_spy``
    * - ARM_FRAME refused while armed and with ARM or FREEZE, ARM refused
        while playing, START refused while armed by ARM, ARM_FRAME while

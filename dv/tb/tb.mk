@@ -34,8 +34,10 @@ TB_SRCS += $(TB_DIR)/tcj_tests_jet.cpp $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj
 TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 
-TOP_TESTS += test-top test-corners
-.PHONY: test-top test-corners
+# The N_ETA corners carry the spy tests, so CI runs them as a step of their own
+TB_SPY_CORNERS := eta16 eta64
+TOP_TESTS += test-top test-corners-other test-corners-eta
+.PHONY: test-top test-corners test-corners-other test-corners-eta
 
 # Rebuild a top when any design or testbench source changes
 TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv) \
@@ -62,9 +64,15 @@ test-top: $(BUILD)/top-default/Vtcj_tb
 	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS)) \
 	  play_dead_time:1
 
-# Corner builds: a short regression and the latency on each, built in parallel
-test-corners: $(addprefix test-corner-,$(TB_CORNERS))
+# Corner builds: a short regression and the latency on each
+test-corners: test-corners-other test-corners-eta
 	@echo "every corner passed"
+
+test-corners-other: $(addprefix test-corner-,$(filter-out $(TB_SPY_CORNERS),$(TB_CORNERS)))
+	@echo "every corner other than N_ETA passed"
+
+test-corners-eta: $(addprefix test-corner-,$(TB_SPY_CORNERS))
+	@echo "the N_ETA corners passed"
 
 test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*"

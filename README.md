@@ -85,7 +85,7 @@ from `nproc`, so a 2-core machine takes longer.
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
-| `make test-corners` | a short random regression, back-to-back events, the latency and a spy freeze on each corner build |
+| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and `test-corners-other` for the rest |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
@@ -160,10 +160,6 @@ test, a probe or by reasoning.
   and the tie rule").
 - Capture is off during playback, so the frame spy never holds frames of
   played events.
-- In CI the spy and triplication tests run on the default build, and only
-  `spy_freeze_flags` also runs on the corner builds. The other spy and
-  triplication tests were run by hand once, with seed 1, on the N_ETA 16 and
-  64 builds (`build/top-eta16/Vtcj_tb +test=<name> +seed=1`), and passed.
 - The e/γ cluster trees were split over one more stage, which by a count of
   the RTL adds about 750 flip-flops per slot (about 24,000 in the default
   build). This is not measured.
