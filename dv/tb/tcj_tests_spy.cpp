@@ -1853,6 +1853,7 @@ void test_play_frame_spy_cases(Bench& b) {
   b.note("ARM_FRAME with ARM or FREEZE, while armed, and ARM and START while fully armed");
   b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME | TCJ_SPY_CTRL_ARM);
   b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME | TCJ_SPY_CTRL_FREEZE);
+  b.expect_error(true, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME | TCJ_SPY_CTRL_ARM | TCJ_SPY_CTRL_FREEZE);
   expect_masked(b, TCJ_SPY_STATUS, 0, 0xFFFFFFFFu, "SPY_STATUS after refused arms");
   expect_served(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM_FRAME, "ARM_FRAME");
   expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, kArmState,
