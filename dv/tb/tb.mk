@@ -12,10 +12,15 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
 TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
 	spy_registers spy_random
+TB_TESTS += play_frame_spy play_frame_spy_cases
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
-TB_CORNER_CASES_eta16 := spy_freeze_flags:1
-TB_CORNER_CASES_eta64 := spy_freeze_flags:1
+# The spy's buffers and held counts follow N_ETA
+TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 play_live_lanes:1 play_mid_event:1 \
+	spy_resets:1 spy_registers:1 spy_random:1 play_frame_spy:1 play_frame_spy_cases:1 \
+	tmr_upset:1 tmr_two_copies:1 tmr_double_upset:1 tmr_swap_edge:1
+TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
+TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
 TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtcj_top \
@@ -29,8 +34,10 @@ TB_SRCS += $(TB_DIR)/tcj_tests_jet.cpp $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj
 TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 
-TOP_TESTS += test-top test-corners
-.PHONY: test-top test-corners
+# The N_ETA corners carry the spy tests, so CI runs them as a step of their own
+TB_SPY_CORNERS := eta16 eta64
+TOP_TESTS += test-top test-corners-other test-corners-eta
+.PHONY: test-top test-corners test-corners-other test-corners-eta
 
 # Rebuild a top when any design or testbench source changes
 TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv) \
@@ -57,9 +64,15 @@ test-top: $(BUILD)/top-default/Vtcj_tb
 	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS)) \
 	  play_dead_time:1
 
-# Corner builds: a short regression and the latency on each, built in parallel
-test-corners: $(addprefix test-corner-,$(TB_CORNERS))
+# Corner builds: a short regression and the latency on each
+test-corners: test-corners-other test-corners-eta
 	@echo "every corner passed"
+
+test-corners-other: $(addprefix test-corner-,$(filter-out $(TB_SPY_CORNERS),$(TB_CORNERS)))
+	@echo "every corner other than N_ETA passed"
+
+test-corners-eta: $(addprefix test-corner-,$(TB_SPY_CORNERS))
+	@echo "the N_ETA corners passed"
 
 test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*"
