@@ -288,11 +288,17 @@ package tcj_pkg;
     return (bitonic_stages(n_slots) + 1) / 2 + 3;
   endfunction
 
-  // Energy sums: product tree stages, carry-select adds, feeds to the CORDIC
+  // Energy sums: product tree stages, carry-select adds, feeds to the CORDIC.
+  // The MET constants multiply the event's column sums over SUM_MET_STEPS
+  // cycles, SUM_STEP_BITS table bits at a time.
   localparam int SUM_CSA_MAX = 5;
   localparam int SUM_TREE_LAT = 3;
   localparam int SUM_CPA_LAT = 2;
-  localparam int SUM_MET_FEED = 6 + SUM_TREE_LAT + SUM_CPA_LAT + 1;
+  localparam int SUM_TABLE_BITS = 15;
+  localparam int SUM_STEP_BITS = 2;
+  localparam int SUM_MET_STEPS = (SUM_TABLE_BITS + SUM_STEP_BITS - 1) / SUM_STEP_BITS;
+  localparam int SUM_MET_FEED = 6 + SUM_MET_STEPS + SUM_CPA_LAT + 1;
+  localparam int SUM_FANOUT = 64;
   localparam int SUM_MHT_FEED = 1 + SUM_TREE_LAT + 1 + SUM_CPA_LAT;
   localparam int CORDIC_LAT = 13;
   localparam int CORDIC_ITER = 11;

@@ -60,16 +60,15 @@ module tcj_sum_cpa #(
     assign pos_add = {1'b0, in_sum[Hi:Lo]} + {1'b0, in_carry[Hi:Lo]};
     assign neg_add = {1'b0, neg_sum[Hi:Lo]} + {1'b0, neg_carry[Hi:Lo]};
 
-    // A slice with a carry in of one is zero when it adds to all ones
+    // A slice with a carry in of one is zero when it adds to all ones. The
+    // slices load on every edge, because only the next stage reads them.
     always_ff @(posedge clk) begin
-      if (in_valid) begin
-        pos_0 <= pos_add;
-        pos_1 <= {1'b0, in_sum[Hi:Lo]} + {1'b0, in_carry[Hi:Lo]} + (Width + 1)'(1);
-        neg_0 <= neg_add;
-        neg_1 <= {1'b0, neg_sum[Hi:Lo]} + {1'b0, neg_carry[Hi:Lo]} + (Width + 1)'(1);
-        pos_zero_0 <= pos_add[Width-1:0] == '0;
-        pos_zero_1 <= pos_add[Width-1:0] == '1;
-      end
+      pos_0 <= pos_add;
+      pos_1 <= {1'b0, in_sum[Hi:Lo]} + {1'b0, in_carry[Hi:Lo]} + (Width + 1)'(1);
+      neg_0 <= neg_add;
+      neg_1 <= {1'b0, neg_sum[Hi:Lo]} + {1'b0, neg_carry[Hi:Lo]} + (Width + 1)'(1);
+      pos_zero_0 <= pos_add[Width-1:0] == '0;
+      pos_zero_1 <= pos_add[Width-1:0] == '1;
     end
   end
 

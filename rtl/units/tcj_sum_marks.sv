@@ -3,7 +3,8 @@
 module tcj_sum_marks
   import tcj_pkg::*;
 #(
-    parameter int DEPTH = 2
+    parameter int DEPTH  = 2,
+    parameter int COPIES = 1
 ) (
     input logic clk,
     input logic clear,
@@ -12,14 +13,14 @@ module tcj_sum_marks
     input logic last,
     input logic sat,
     input logic [TAG_W-1:0] tag,
-    output logic take_out,
+    output logic [COPIES-1:0] take_out,
     output logic first_out,
     output logic last_out,
     output logic sat_out,
     output logic [TAG_W-1:0] tag_out
 );
 
-  logic [DEPTH-1:0] pipe_take;
+  logic [DEPTH-2:0] pipe_take;
   logic [DEPTH-1:0] pipe_first;
   logic [DEPTH-1:0] pipe_last;
   logic [DEPTH-1:0] pipe_sat;
@@ -30,9 +31,19 @@ module tcj_sum_marks
     if (clear) begin
       pipe_take <= '0;
     end else begin
-      pipe_take <= {pipe_take[DEPTH-2:0], take};
+      pipe_take <= (DEPTH - 1)'({pipe_take, take});
     end
   end
+
+  // Give the last take mark one copy per group of accumulator flops
+  tcj_sum_enable #(
+      .COPIES(COPIES)
+  ) u_take (
+      .clk  (clk),
+      .clear(clear),
+      .d    (pipe_take[DEPTH-2]),
+      .q    (take_out)
+  );
 
   always_ff @(posedge clk) begin
     pipe_first <= {pipe_first[DEPTH-2:0], first};
@@ -41,7 +52,6 @@ module tcj_sum_marks
     pipe_tag   <= {pipe_tag[DEPTH-2:0], tag};
   end
 
-  assign take_out  = pipe_take[DEPTH-1];
   assign first_out = pipe_first[DEPTH-1];
   assign last_out  = pipe_last[DEPTH-1];
   assign sat_out   = pipe_sat[DEPTH-1];

@@ -37,6 +37,9 @@ module tcj_sum_met
   localparam int EtFull = CET_W + PHI_BITS + ETA_BITS;
   localparam int EtW = (EtFull > SUM_ET_W) ? EtFull : SUM_ET_W + 1;
   localparam int TableW = 16;
+  localparam int StepBits = SUM_STEP_BITS;
+  localparam int Steps = SUM_MET_STEPS;
+  localparam int StepW = $clog2(Steps);
 
   // First-quadrant table entries by phi
   function automatic logic [TableW-1:0] cos_entry(input int p);
@@ -60,7 +63,9 @@ module tcj_sum_met
       if (sin_entry(Half - 1 - p) != sin_entry(p)) return 1'b0;
       if (sin_entry(Half + p) != -sin_entry(p)) return 1'b0;
       if (sin_entry(N_PHI - 1 - p) != -sin_entry(p)) return 1'b0;
-      if (cos_entry(p) [TableW-1] || sin_entry(p) [TableW-1]) return 1'b0;
+      if ((cos_entry(p) >> SUM_TABLE_BITS) != '0 || (sin_entry(p) >> SUM_TABLE_BITS) != '0) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -71,53 +76,6 @@ module tcj_sum_met
   if (!tables_fold()) begin : g_check_fold
     $error("phi tables are not quadrant symmetric");
   end
-
-  // Product rows: one per set table bit of each folded column
-  function automatic int row_count(input bit use_sin);
-    int count;
-    logic [TableW-1:0] entry;
-    count = 0;
-    for (int p = 0; p < Quarter; p++) begin
-      entry = use_sin ? sin_entry(p) : cos_entry(p);
-      for (int k = 0; k < TableW; k++) count += int'(entry[k]);
-    end
-    return count;
-  endfunction
-
-  function automatic int row_column(input bit use_sin, input int row);
-    int count;
-    logic [TableW-1:0] entry;
-    count = 0;
-    for (int p = 0; p < Quarter; p++) begin
-      entry = use_sin ? sin_entry(p) : cos_entry(p);
-      for (int k = 0; k < TableW; k++) begin
-        if (entry[k]) begin
-          if (count == row) return p;
-          count++;
-        end
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int row_shift(input bit use_sin, input int row);
-    int count;
-    logic [TableW-1:0] entry;
-    count = 0;
-    for (int p = 0; p < Quarter; p++) begin
-      entry = use_sin ? sin_entry(p) : cos_entry(p);
-      for (int k = 0; k < TableW; k++) begin
-        if (entry[k]) begin
-          if (count == row) return k;
-          count++;
-        end
-      end
-    end
-    return 0;
-  endfunction
-
-  localparam int RowsX = row_count(1'b0);
-  localparam int RowsY = row_count(1'b1);
 
   // Input strip
   logic in_valid;
@@ -135,15 +93,14 @@ module tcj_sum_met
     end
   end
 
+  // The strip registers load on every edge, qualified by the valid bit
   always_ff @(posedge clk) begin
-    if (strip_valid) begin
-      in_first <= strip_first;
-      in_last  <= strip_last;
-      in_tag   <= strip_tag;
-      for (int p = 0; p < N_PHI; p++) begin
-        in_et[p]  <= strip_tower[p].et;
-        in_sat[p] <= strip_tower[p].sat;
-      end
+    in_first <= strip_first;
+    in_last  <= strip_last;
+    in_tag   <= strip_tag;
+    for (int p = 0; p < N_PHI; p++) begin
+      in_et[p]  <= strip_tower[p].et;
+      in_sat[p] <= strip_tower[p].sat;
     end
   end
 
@@ -277,15 +234,13 @@ module tcj_sum_met
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      fold_first <= in_first;
-      fold_last  <= in_last;
-      for (int p = 0; p < Quarter; p++) begin
-        fold_ad[p]  <= {1'b0, in_et[p]} + {1'b0, in_et[N_PHI-1-p]};
-        fold_bc[p]  <= {1'b0, in_et[Half-1-p]} + {1'b0, in_et[Half+p]};
-        fold_amd[p] <= {1'b0, in_et[p]} - {1'b0, in_et[N_PHI-1-p]};
-        fold_bmc[p] <= {1'b0, in_et[Half-1-p]} - {1'b0, in_et[Half+p]};
-      end
+    fold_first <= in_first;
+    fold_last  <= in_last;
+    for (int p = 0; p < Quarter; p++) begin
+      fold_ad[p]  <= {1'b0, in_et[p]} + {1'b0, in_et[N_PHI-1-p]};
+      fold_bc[p]  <= {1'b0, in_et[Half-1-p]} + {1'b0, in_et[Half+p]};
+      fold_amd[p] <= {1'b0, in_et[p]} - {1'b0, in_et[N_PHI-1-p]};
+      fold_bmc[p] <= {1'b0, in_et[Half-1-p]} - {1'b0, in_et[Half+p]};
     end
   end
 
@@ -305,17 +260,55 @@ module tcj_sum_met
   end
 
   always_ff @(posedge clk) begin
-    if (fold_valid) begin
-      col_first <= fold_first;
-      col_last  <= fold_last;
-      for (int p = 0; p < Quarter; p++) begin
-        col_x[p] <= {1'b0, fold_ad[p]} - {1'b0, fold_bc[p]};
-        col_y[p] <= {fold_amd[p][CET_W], fold_amd[p]} + {fold_bmc[p][CET_W], fold_bmc[p]};
-      end
+    col_first <= fold_first;
+    col_last  <= fold_last;
+    for (int p = 0; p < Quarter; p++) begin
+      col_x[p] <= {1'b0, fold_ad[p]} - {1'b0, fold_bc[p]};
+      col_y[p] <= {fold_amd[p][CET_W], fold_amd[p]} + {fold_bmc[p][CET_W], fold_bmc[p]};
     end
   end
 
-  // Accumulate over the event, low slice first and high slice a cycle later
+  // Accumulate over the event, low slice first and high slice a cycle later.
+  // Each group of columns takes its own copy of the enables.
+  localparam int LoLoads = 2 * (16 + 2);
+  localparam int LoGroup = (SUM_FANOUT / LoLoads > 0) ? SUM_FANOUT / LoLoads : 1;
+  localparam int HiGroup = (SUM_FANOUT / (2 * HiW) > 0) ? SUM_FANOUT / (2 * HiW) : 1;
+  localparam int HoldGroup = (SUM_FANOUT / (2 * AccW) > 0) ? SUM_FANOUT / (2 * AccW) : 1;
+  localparam int LoCopies = (Quarter + LoGroup - 1) / LoGroup;
+  localparam int HiCopies = (Quarter + HiGroup - 1) / HiGroup;
+  localparam int HoldCopies = (Quarter + HoldGroup - 1) / HoldGroup;
+
+  logic [  LoCopies-1:0] lo_enable;
+  logic [  HiCopies-1:0] hi_enable;
+  logic [HoldCopies-1:0] hold_enable;
+
+  tcj_sum_enable #(
+      .COPIES(LoCopies)
+  ) u_lo_enable (
+      .clk  (clk),
+      .clear(clear),
+      .d    (fold_valid),
+      .q    (lo_enable)
+  );
+
+  tcj_sum_enable #(
+      .COPIES(HiCopies)
+  ) u_hi_enable (
+      .clk  (clk),
+      .clear(clear),
+      .d    (col_valid),
+      .q    (hi_enable)
+  );
+
+  tcj_sum_enable #(
+      .COPIES(HoldCopies)
+  ) u_hold_enable (
+      .clk  (clk),
+      .clear(clear),
+      .d    (col_valid && col_last),
+      .q    (hold_enable)
+  );
+
   logic lo_valid;
   logic lo_first;
   logic lo_last;
@@ -327,6 +320,8 @@ module tcj_sum_met
   logic [Quarter-1:0] lo_y_sign;
   logic [Quarter-1:0][HiW-1:0] hi_x;
   logic [Quarter-1:0][HiW-1:0] hi_y;
+  logic [Quarter-1:0][HiW-1:0] hi_x_next;
+  logic [Quarter-1:0][HiW-1:0] hi_y_next;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -337,128 +332,160 @@ module tcj_sum_met
   end
 
   always_ff @(posedge clk) begin
-    if (col_valid) begin
-      lo_first <= col_first;
-      lo_last  <= col_last;
-      for (int p = 0; p < Quarter; p++) begin
+    lo_first <= col_first;
+    lo_last  <= col_last;
+  end
+
+  for (genvar p = 0; p < Quarter; p++) begin : g_column
+    always_ff @(posedge clk) begin
+      if (lo_enable[p/LoGroup]) begin
         {lo_x_carry[p], lo_x[p]} <= 17'(col_first ? 16'b0 : lo_x[p]) + 17'(col_x[p][15:0]);
         {lo_y_carry[p], lo_y[p]} <= 17'(col_first ? 16'b0 : lo_y[p]) + 17'(col_y[p][15:0]);
         lo_x_sign[p] <= col_x[p][FoldW-1];
         lo_y_sign[p] <= col_y[p][FoldW-1];
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (lo_valid) begin
-      for (int p = 0; p < Quarter; p++) begin
-        hi_x[p] <= (lo_first ? '0 : hi_x[p]) + {HiW{lo_x_sign[p]}} + HiW'(lo_x_carry[p]);
-        hi_y[p] <= (lo_first ? '0 : hi_y[p]) + {HiW{lo_y_sign[p]}} + HiW'(lo_y_carry[p]);
+    assign hi_x_next[p] = (lo_first ? '0 : hi_x[p]) + {HiW{lo_x_sign[p]}} + HiW'(lo_x_carry[p]);
+    assign hi_y_next[p] = (lo_first ? '0 : hi_y[p]) + {HiW{lo_y_sign[p]}} + HiW'(lo_y_carry[p]);
+
+    always_ff @(posedge clk) begin
+      if (hi_enable[p/HiGroup]) begin
+        hi_x[p] <= hi_x_next[p];
+        hi_y[p] <= hi_y_next[p];
       end
     end
   end
 
-  // Multiply both slices by the constants over pipelined trees
-  localparam int ProdStage = (csa_levels(RowsX > RowsY ? RowsX : RowsY) + TreeLat - 2) / TreeLat;
-  localparam int ProdLevels = ProdStage * TreeLat;
-  localparam int OutX = csa_rows_after(RowsX, ProdLevels);
-  localparam int OutY = csa_rows_after(RowsY, ProdLevels);
+  // Hold the column sums of the closed event for the multiplier, which the
+  // next event's strips can no longer reach
+  logic capture;
+  logic [Quarter-1:0][AccW-1:0] hold_x;
+  logic [Quarter-1:0][AccW-1:0] hold_y;
 
-  if (ProdStage > SUM_CSA_MAX || OutX > 3 || OutY > 3) begin : g_check_prod_tree
-    $error("tcj_sum_met product trees need %0d levels per stage", ProdStage);
+  assign capture = lo_valid && lo_last;
+
+  for (genvar p = 0; p < Quarter; p++) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (hold_enable[p/HoldGroup]) begin
+        hold_x[p] <= {hi_x_next[p], lo_x[p]};
+        hold_y[p] <= {hi_y_next[p], lo_y[p]};
+      end
+    end
   end
 
-  logic [RowsX-1:0][VEC_W-1:0] lo_rows_x;
-  logic [RowsY-1:0][VEC_W-1:0] lo_rows_y;
-  logic [RowsX-1:0][VEC_W-1:0] hi_rows_x;
-  logic [RowsY-1:0][VEC_W-1:0] hi_rows_y;
-  logic [ OutX-1:0][VEC_W-1:0] lo_tree_x;
-  logic [ OutY-1:0][VEC_W-1:0] lo_tree_y;
-  logic [ OutX-1:0][VEC_W-1:0] hi_tree_x;
-  logic [ OutY-1:0][VEC_W-1:0] hi_tree_y;
+  // Table bits of one multiplier step, by column
+  function automatic logic [Quarter-1:0][StepBits-1:0] step_mask(input bit use_sin, input int step);
+    logic [TableW-1:0] entry;
+    for (int p = 0; p < Quarter; p++) begin
+      entry = use_sin ? sin_entry(p) : cos_entry(p);
+      for (int j = 0; j < StepBits; j++) begin
+        step_mask[p][j] = (StepBits * step + j < TableW) ? entry[StepBits*step+j] : 1'b0;
+      end
+    end
+  endfunction
 
-  for (genvar r = 0; r < RowsX; r++) begin : g_row_x
-    localparam int Column = row_column(1'b0, r);
-    localparam int Shift = row_shift(1'b0, r);
-    assign lo_rows_x[r] = VEC_W'(lo_x[Column]) << Shift;
-    assign hi_rows_x[r] = VEC_W'(signed'(hi_x[Column])) << (16 + Shift);
+  function automatic logic [Steps-1:0][Quarter-1:0][StepBits-1:0] mask_table(input bit use_sin);
+    for (int t = 0; t < Steps; t++) mask_table[t] = step_mask(use_sin, t);
+  endfunction
+
+  localparam logic [Steps-1:0][Quarter-1:0][StepBits-1:0] MaskX = mask_table(1'b0);
+  localparam logic [Steps-1:0][Quarter-1:0][StepBits-1:0] MaskY = mask_table(1'b1);
+
+  if (StepBits * Steps < SUM_TABLE_BITS || Steps + 2 >= N_ETA) begin : g_check_steps
+    $error("tcj_sum_met multiplier takes %0d steps", Steps);
   end
-  for (genvar r = 0; r < RowsY; r++) begin : g_row_y
-    localparam int Column = row_column(1'b1, r);
-    localparam int Shift = row_shift(1'b1, r);
-    assign lo_rows_y[r] = VEC_W'(lo_y[Column]) << Shift;
-    assign hi_rows_y[r] = VEC_W'(signed'(hi_y[Column])) << (16 + Shift);
-  end
 
-  tcj_csa #(
-      .N_IN        (RowsX),
-      .WIDTH       (VEC_W),
-      .LEVELS      (ProdLevels),
-      .STAGE_LEVELS(ProdStage)
-  ) u_lo_tree_x (
-      .clk    (clk),
-      .rows   (lo_rows_x),
-      .reduced(lo_tree_x)
-  );
+  // Step through the table bits, top bits first
+  logic mul_valid;
+  logic mul_first;
+  logic [StepW-1:0] step;
+  logic [StepW-1:0] step_next;
+  logic [Quarter-1:0][StepBits-1:0] mask_x;
+  logic [Quarter-1:0][StepBits-1:0] mask_y;
 
-  tcj_csa #(
-      .N_IN        (RowsY),
-      .WIDTH       (VEC_W),
-      .LEVELS      (ProdLevels),
-      .STAGE_LEVELS(ProdStage)
-  ) u_lo_tree_y (
-      .clk    (clk),
-      .rows   (lo_rows_y),
-      .reduced(lo_tree_y)
-  );
-
-  tcj_csa #(
-      .N_IN        (RowsX),
-      .WIDTH       (VEC_W),
-      .LEVELS      (ProdLevels),
-      .STAGE_LEVELS(ProdStage)
-  ) u_hi_tree_x (
-      .clk    (clk),
-      .rows   (hi_rows_x),
-      .reduced(hi_tree_x)
-  );
-
-  tcj_csa #(
-      .N_IN        (RowsY),
-      .WIDTH       (VEC_W),
-      .LEVELS      (ProdLevels),
-      .STAGE_LEVELS(ProdStage)
-  ) u_hi_tree_y (
-      .clk    (clk),
-      .rows   (hi_rows_y),
-      .reduced(hi_tree_y)
-  );
-
-  // Follow the closing slices down the trees. The low slices close a cycle
-  // ahead of the high ones, so their tree output waits one cycle.
-  logic [TreeLat:0] prod_valid;
+  assign step_next = capture ? StepW'(Steps - 1) : (step == '0) ? '0 : step - 1'b1;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      prod_valid <= '0;
-    end else begin
-      prod_valid <= {prod_valid[TreeLat-1:0], lo_valid && lo_last};
+      mul_valid <= 1'b0;
+    end else if (capture) begin
+      mul_valid <= 1'b1;
+    end else if (step == '0) begin
+      mul_valid <= 1'b0;
     end
   end
-
-  logic [OutX-1:0][VEC_W-1:0] part_x;
-  logic [OutY-1:0][VEC_W-1:0] part_y;
 
   always_ff @(posedge clk) begin
-    if (prod_valid[TreeLat-1]) begin
-      part_x <= lo_tree_x;
-      part_y <= lo_tree_y;
+    mul_first <= capture;
+    step <= step_next;
+    mask_x <= MaskX[step_next];
+    mask_y <= MaskY[step_next];
+  end
+
+  // Form the rows of the held columns that this step's table bits select
+  localparam int MulRows = Quarter * StepBits;
+  localparam int MulLevels = (csa_levels(MulRows) + 1) / 2;
+  localparam int MulOut = csa_rows_after(MulRows, MulLevels);
+
+  if (MulLevels > SUM_CSA_MAX || csa_levels(MulOut + 2) > SUM_CSA_MAX) begin : g_check_mul_tree
+    $error("tcj_sum_met multiplier tree needs %0d levels per stage", MulLevels);
+  end
+
+  logic [MulRows-1:0][VEC_W-1:0] mul_rows_x;
+  logic [MulRows-1:0][VEC_W-1:0] mul_rows_y;
+  logic [ MulOut-1:0][VEC_W-1:0] part_x;
+  logic [ MulOut-1:0][VEC_W-1:0] part_y;
+
+  for (genvar p = 0; p < Quarter; p++) begin : g_mul_row
+    for (genvar j = 0; j < StepBits; j++) begin : g_bit
+      assign mul_rows_x[p*StepBits+j] = mask_x[p][j] ? VEC_W'(signed'(hold_x[p])) << j : '0;
+      assign mul_rows_y[p*StepBits+j] = mask_y[p][j] ? VEC_W'(signed'(hold_y[p])) << j : '0;
     end
   end
 
-  // Add both slices
-  logic [2*OutX-1:0][VEC_W-1:0] vec_rows_x;
-  logic [2*OutY-1:0][VEC_W-1:0] vec_rows_y;
+  tcj_csa #(
+      .N_IN        (MulRows),
+      .WIDTH       (VEC_W),
+      .LEVELS      (MulLevels),
+      .STAGE_LEVELS(MulLevels)
+  ) u_mul_x (
+      .clk    (clk),
+      .rows   (mul_rows_x),
+      .reduced(part_x)
+  );
+
+  tcj_csa #(
+      .N_IN        (MulRows),
+      .WIDTH       (VEC_W),
+      .LEVELS      (MulLevels),
+      .STAGE_LEVELS(MulLevels)
+  ) u_mul_y (
+      .clk    (clk),
+      .rows   (mul_rows_y),
+      .reduced(part_y)
+  );
+
+  logic part_valid;
+  logic part_first;
+  logic part_last;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      part_valid <= 1'b0;
+    end else begin
+      part_valid <= mul_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    part_first <= mul_first;
+    part_last  <= (step == '0);
+  end
+
+  // Shift the running vectors up by one step and add the step's rows
+  logic [MulOut+1:0][VEC_W-1:0] vec_rows_x;
+  logic [MulOut+1:0][VEC_W-1:0] vec_rows_y;
   logic [VEC_W-1:0] vec_sum_next_x;
   logic [VEC_W-1:0] vec_carry_next_x;
   logic [VEC_W-1:0] vec_sum_next_y;
@@ -469,11 +496,15 @@ module tcj_sum_met
   logic [VEC_W-1:0] vec_sum_y;
   logic [VEC_W-1:0] vec_carry_y;
 
-  assign vec_rows_x = {hi_tree_x, part_x};
-  assign vec_rows_y = {hi_tree_y, part_y};
+  assign vec_rows_x[MulOut-1:0] = part_x;
+  assign vec_rows_x[MulOut] = part_first ? '0 : vec_sum_x << StepBits;
+  assign vec_rows_x[MulOut+1] = part_first ? '0 : vec_carry_x << StepBits;
+  assign vec_rows_y[MulOut-1:0] = part_y;
+  assign vec_rows_y[MulOut] = part_first ? '0 : vec_sum_y << StepBits;
+  assign vec_rows_y[MulOut+1] = part_first ? '0 : vec_carry_y << StepBits;
 
   tcj_csa #(
-      .N_IN (2 * OutX),
+      .N_IN (MulOut + 2),
       .WIDTH(VEC_W)
   ) u_vec_x (
       .rows(vec_rows_x),
@@ -481,7 +512,7 @@ module tcj_sum_met
   );
 
   tcj_csa #(
-      .N_IN (2 * OutY),
+      .N_IN (MulOut + 2),
       .WIDTH(VEC_W)
   ) u_vec_y (
       .rows(vec_rows_y),
@@ -492,17 +523,16 @@ module tcj_sum_met
     if (clear) begin
       vec_valid <= 1'b0;
     end else begin
-      vec_valid <= prod_valid[TreeLat];
+      vec_valid <= part_valid && part_last;
     end
   end
 
+  // The running vectors load on every edge and are read only after the last step
   always_ff @(posedge clk) begin
-    if (prod_valid[TreeLat]) begin
-      vec_sum_x   <= vec_sum_next_x;
-      vec_carry_x <= vec_carry_next_x;
-      vec_sum_y   <= vec_sum_next_y;
-      vec_carry_y <= vec_carry_next_y;
-    end
+    vec_sum_x   <= vec_sum_next_x;
+    vec_carry_x <= vec_carry_next_x;
+    vec_sum_y   <= vec_sum_next_y;
+    vec_carry_y <= vec_carry_next_y;
   end
 
   // Resolve the vectors and the total ET
@@ -575,11 +605,31 @@ module tcj_sum_met
     end
   end
 
+  logic resolve_valid;
+  logic [2:0] req_enable;
+
   always_ff @(posedge clk) begin
-    if (x_valid) begin
+    if (clear) begin
+      resolve_valid <= 1'b0;
+    end else begin
+      resolve_valid <= vec_valid;
+    end
+  end
+
+  tcj_sum_enable #(
+      .COPIES(3)
+  ) u_req_enable (
+      .clk  (clk),
+      .clear(clear),
+      .d    (resolve_valid),
+      .q    (req_enable)
+  );
+
+  always_ff @(posedge clk) begin
+    if (req_enable[0]) req_ax <= x_magnitude;
+    if (req_enable[1]) req_ay <= y_magnitude;
+    if (req_enable[2]) begin
       req_tag  <= close_tag;
-      req_ax   <= x_magnitude;
-      req_ay   <= y_magnitude;
       req_xneg <= !x_negative && !x_zero;
       req_yneg <= !y_negative && !y_zero;
       et_total <= (et_value[EtW-1:SUM_ET_W] != '0) ? '1 : et_value[SUM_ET_W-1:0];
