@@ -33,36 +33,54 @@ module tcj_sum_mht
 
   localparam int Slots = N_JET_SLOTS;
   localparam int TableW = 16;
+  localparam int Digits = TableW / 2;
+  localparam int Picks = 4;
   localparam int HtFull = OBJ_ET_W + $clog2(Slots) + ETA_BITS;
   localparam int HtW = (HtFull > SUM_HT_W) ? HtFull : SUM_HT_W + 1;
 
-  // Negated tables, so the sums come out as X and Y directly
-  function automatic logic [N_PHI-1:0][TableW-1:0] neg_table(input bit use_sin);
-    logic [N_PHI-1:0][TableW-1:0] table_out;
-    for (int p = 0; p < N_PHI; p++) begin
-      if (N_PHI == 32) table_out[p] = use_sin ? SIN_T_32[p%32] : COS_T_32[p%32];
-      else if (N_PHI == 64) table_out[p] = use_sin ? SIN_T_64[p%64] : COS_T_64[p%64];
-      else table_out[p] = use_sin ? SIN_T_128[p%128] : COS_T_128[p%128];
-      table_out[p] = -table_out[p];
-    end
-    return table_out;
+  // Negated table entry of phi p, so the sums come out as X and Y directly
+  function automatic int neg_entry(input bit use_sin, input int p);
+    logic [TableW-1:0] entry;
+    if (N_PHI == 32) entry = use_sin ? SIN_T_32[p%32] : COS_T_32[p%32];
+    else if (N_PHI == 64) entry = use_sin ? SIN_T_64[p%64] : COS_T_64[p%64];
+    else entry = use_sin ? SIN_T_128[p%128] : COS_T_128[p%128];
+    return -int'(signed'(entry));
   endfunction
 
-  localparam logic [N_PHI-1:0][TableW-1:0] NegCos = neg_table(1'b0);
-  localparam logic [N_PHI-1:0][TableW-1:0] NegSin = neg_table(1'b1);
+  // Radix-4 digit d of a signed table entry, from -2 to 2
+  function automatic int booth_digit(input logic [TableW-1:0] value, input int d);
+    logic [TableW:0] bits;
+    bits = {value, 1'b0};
+    return -2 * int'(bits[2*d+2]) + int'(bits[2*d+1]) + int'(bits[2*d]);
+  endfunction
+
+  // Phi positions within a slot that give digit d one of the magnitudes, or
+  // a negative sign. A slot holds phi 4s to 4s + 3 only.
+  function automatic logic [Picks-1:0] digit_picks(input bit use_sin, input int s, input int d,
+                                                   input int kind);
+    int digit;
+    for (int j = 0; j < Picks; j++) begin
+      digit = booth_digit(TableW'(neg_entry(use_sin, Picks * s + j)), d);
+      case (kind)
+        0: digit_picks[j] = (digit == 1) || (digit == -1);
+        1: digit_picks[j] = (digit == 2) || (digit == -2);
+        default: digit_picks[j] = digit < 0;
+      endcase
+    end
+  endfunction
 
   function automatic logic [Slots-1:0] saturated(input slot_t [Slots-1:0] slots);
     for (int s = 0; s < Slots; s++) saturated[s] = slots[s].obj.quality[QUAL_JET_SAT];
   endfunction
 
-  // Select jets above the HT threshold of the event's bank
+  // Select jets above the HT threshold of the event's bank. The slot
+  // registers load on every edge and the valid bit travels beside them.
   logic sel_valid;
   logic sel_first;
   logic sel_last;
   logic [TAG_W-1:0] sel_tag;
   logic [Slots-1:0][OBJ_ET_W-1:0] sel_et;
-  logic [Slots-1:0][TableW-1:0] sel_cos;
-  logic [Slots-1:0][TableW-1:0] sel_sin;
+  logic [Slots-1:0][Picks-1:0] sel_pick;
   logic sel_sat;
   logic [Slots-1:0] pass;
   logic [OBJ_ET_W-1:0] ht_thr;
@@ -84,16 +102,13 @@ module tcj_sum_mht
   end
 
   always_ff @(posedge clk) begin
-    if (jet_valid) begin
-      sel_first <= jet_first;
-      sel_last  <= jet_last;
-      sel_tag   <= jet_tag;
-      sel_sat   <= |(pass & saturated(jet_slot));
-      for (int s = 0; s < Slots; s++) begin
-        sel_et[s]  <= pass[s] ? jet_slot[s].obj.et : '0;
-        sel_cos[s] <= NegCos[jet_slot[s].obj.phi[PHI_BITS-1:0]];
-        sel_sin[s] <= NegSin[jet_slot[s].obj.phi[PHI_BITS-1:0]];
-      end
+    sel_first <= jet_first;
+    sel_last  <= jet_last;
+    sel_tag   <= jet_tag;
+    sel_sat   <= |(pass & saturated(jet_slot));
+    for (int s = 0; s < Slots; s++) begin
+      sel_et[s]   <= pass[s] ? jet_slot[s].obj.et : '0;
+      sel_pick[s] <= pass[s] ? Picks'(1) << jet_slot[s].obj.phi[1:0] : '0;
     end
   end
 
@@ -112,8 +127,9 @@ module tcj_sum_mht
   end
 
   // Reduce the partial products of every slot over a pipelined tree of
-  // SUM_TREE_LAT equal stages, down to two or three rows
-  localparam int Rows = Slots * OBJ_ET_W;
+  // SUM_TREE_LAT equal stages, down to two or three rows. Each slot gives one
+  // row per radix-4 digit of its table entry and a row of the digit signs.
+  localparam int Rows = Slots * (Digits + 1);
   localparam int TreeLat = SUM_TREE_LAT;
   localparam int TreeStage = (csa_levels(Rows) + TreeLat - 2) / TreeLat;
   localparam int TreeLevels = TreeStage * TreeLat;
@@ -131,9 +147,43 @@ module tcj_sum_mht
   logic [1:0][HtW-1:0] tree_ht;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
-    for (genvar k = 0; k < OBJ_ET_W; k++) begin : g_row
-      assign rows_x[s*OBJ_ET_W+k] = sel_et[s][k] ? VEC_W'(signed'(sel_cos[s])) << k : '0;
-      assign rows_y[s*OBJ_ET_W+k] = sel_et[s][k] ? VEC_W'(signed'(sel_sin[s])) << k : '0;
+    for (genvar a = 0; a < 2; a++) begin : g_axis
+      logic [VEC_W-1:0] signs;
+
+      for (genvar d = 0; d < Digits; d++) begin : g_digit
+        localparam logic [Picks-1:0] OnePicks = digit_picks(a == 1, s, d, 0);
+        localparam logic [Picks-1:0] TwoPicks = digit_picks(a == 1, s, d, 1);
+        localparam logic [Picks-1:0] NegPicks = digit_picks(a == 1, s, d, 2);
+        logic one;
+        logic two;
+        logic negative;
+        logic [OBJ_ET_W:0] magnitude;
+        logic [OBJ_ET_W+1:0] term;
+
+        // Form ET times the digit, inverted for a negative digit
+        assign one = |(sel_pick[s] & OnePicks);
+        assign two = |(sel_pick[s] & TwoPicks);
+        assign negative = |(sel_pick[s] & NegPicks);
+        assign magnitude = (one ? {1'b0, sel_et[s]} : '0) | (two ? {sel_et[s], 1'b0} : '0);
+        assign term = {1'b0, magnitude} ^ {(OBJ_ET_W + 2) {negative}};
+        assign signs[2*d] = negative;
+        assign signs[2*d+1] = 1'b0;
+
+        if (a == 0) begin : g_x
+          assign rows_x[s*(Digits+1)+d] = VEC_W'(signed'(term)) << (2 * d);
+        end else begin : g_y
+          assign rows_y[s*(Digits+1)+d] = VEC_W'(signed'(term)) << (2 * d);
+        end
+      end
+
+      // Add one at the foot of every inverted row
+      assign signs[VEC_W-1:2*Digits] = '0;
+
+      if (a == 0) begin : g_x
+        assign rows_x[s*(Digits+1)+Digits] = signs;
+      end else begin : g_y
+        assign rows_y[s*(Digits+1)+Digits] = signs;
+      end
     end
 
     assign rows_ht[s] = HtW'(sel_et[s]);
@@ -172,15 +222,17 @@ module tcj_sum_mht
       .reduced(tree_ht)
   );
 
-  // Carry the centre markers along the tree
-  logic tree_take;
+  // Carry the centre markers along the tree, with one take copy for each
+  // accumulator register
+  logic [4:0] tree_take;
   logic tree_first;
   logic tree_last;
   logic tree_sat;
   logic [TAG_W-1:0] tree_tag;
 
   tcj_sum_marks #(
-      .DEPTH(TreeLat)
+      .DEPTH (TreeLat),
+      .COPIES(5)
   ) u_tree_marks (
       .clk      (clk),
       .clear    (clear),
@@ -250,11 +302,11 @@ module tcj_sum_mht
   );
 
   always_ff @(posedge clk) begin
-    if (tree_take) begin
-      acc_sum_x <= next_sum_x;
-      acc_carry_x <= next_carry_x;
-      acc_sum_y <= next_sum_y;
-      acc_carry_y <= next_carry_y;
+    if (tree_take[0]) acc_sum_x <= next_sum_x;
+    if (tree_take[1]) acc_carry_x <= next_carry_x;
+    if (tree_take[2]) acc_sum_y <= next_sum_y;
+    if (tree_take[3]) acc_carry_y <= next_carry_y;
+    if (tree_take[4]) begin
       acc_ht_sum <= next_ht_sum;
       acc_ht_carry <= next_ht_carry;
       acc_sat <= (!tree_first && acc_sat) || tree_sat;
@@ -265,7 +317,7 @@ module tcj_sum_mht
     if (clear) begin
       total_valid <= 1'b0;
     end else begin
-      total_valid <= tree_take && tree_last;
+      total_valid <= tree_take[0] && tree_last;
     end
   end
 
@@ -275,7 +327,7 @@ module tcj_sum_mht
   logic hold_sat;
 
   always_ff @(posedge clk) begin
-    if (tree_take && tree_last) close_tag <= tree_tag;
+    if (tree_take[0] && tree_last) close_tag <= tree_tag;
     if (total_valid) close_sat <= acc_sat;
   end
 
