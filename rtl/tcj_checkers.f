@@ -9,6 +9,7 @@ rtl/units/tcj_perm_chk.sv
 rtl/units/tcj_rx_chk.sv
 rtl/units/tcj_sort_chk.sv
 rtl/units/tcj_sum_chk.sv
+rtl/units/tcj_cordic_chk.sv
 rtl/units/tcj_tx_bind.sv
 rtl/units/tcj_tx_chk.sv
 rtl/units/tcj_top_cov.sv

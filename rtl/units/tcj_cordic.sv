@@ -122,6 +122,9 @@ module tcj_cordic
     data_t x;
     data_t y;
     data_t z;
+    logic up_x;
+    logic up_y;
+    logic up_z;
 
     if (i == 0) begin : g_norm
       logic [ShiftW-1:0] norm;
@@ -139,19 +142,30 @@ module tcj_cordic
         norm  <= norm_shift;
         shift <= lead_shift;
       end
+
+      // The normalised y is never negative, so the first iteration turns down
+      assign up_x = 1'b1;
+      assign up_y = 1'b1;
+      assign up_z = 1'b1;
     end else begin : g_rotate
       localparam data_t Atan = data_t'(ATAN_T[i-1]);
       logic right_mode;
       logic [4:0] right_shift;
       logic [4:0] left_shift;
       logic [DataW-1:0] round_bit;
-      logic up;
+      logic x_up;
+      logic y_up;
+      logic z_up;
       data_t x_step;
       data_t y_step;
+      data_t y_next;
 
-      assign up = !g_stage[i-1].y[DataW-1];
+      assign x_up   = g_stage[i-1].up_x;
+      assign y_up   = g_stage[i-1].up_y;
+      assign z_up   = g_stage[i-1].up_z;
       assign x_step = g_stage[i-1].x >>> (i - 1);
       assign y_step = g_stage[i-1].y >>> (i - 1);
+      assign y_next = g_stage[i-1].y + (x_step ^ {DataW{y_up}}) + data_t'(y_up);
 
       always_ff @(posedge clk) begin
         kind <= g_stage[i-1].kind;
@@ -159,9 +173,26 @@ module tcj_cordic
         xneg <= g_stage[i-1].xneg;
         yneg <= g_stage[i-1].yneg;
         zero <= g_stage[i-1].zero;
-        x    <= g_stage[i-1].x + (y_step ^ {DataW{!up}}) + data_t'(!up);
-        y    <= g_stage[i-1].y + (x_step ^ {DataW{up}}) + data_t'(up);
-        z    <= up ? g_stage[i-1].z + Atan : g_stage[i-1].z - Atan;
+        x    <= g_stage[i-1].x + (y_step ^ {DataW{!x_up}}) + data_t'(!x_up);
+        y    <= y_next;
+        z    <= z_up ? g_stage[i-1].z + Atan : g_stage[i-1].z - Atan;
+      end
+
+      // Register the next direction once for each of x, y and z, so that no
+      // sign bit drives all three adders
+      (* keep *)
+      always_ff @(posedge clk) begin
+        up_x <= !y_next[DataW-1];
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        up_y <= !y_next[DataW-1];
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        up_z <= !y_next[DataW-1];
       end
 
       // Magnitude rounding from the normalising shift: right shift by
@@ -197,22 +228,17 @@ module tcj_cordic
   // Last iteration folded into the rounding of magnitude and angle
   localparam data_t AtanLast = data_t'(ATAN_T[Last]);
 
-  logic last_up;
-  data_t last_step;
   logic [1:0] quadrant;
   logic mirror;
   data_t atan_step;
   logic [DataW-1:0] angle_base;
   logic [DataW-1:0] angle_full;
 
-  assign last_up = !g_stage[Last].y[DataW-1];
-  assign last_step = g_stage[Last].y >>> Last;
-
   // Angle + 32 as base +/- z, the base folding the quadrant, the
   // rounding offset and the last arctangent step
   assign quadrant = {g_stage[Last].xneg, g_stage[Last].yneg};
   assign mirror = g_stage[Last].xneg ^ g_stage[Last].yneg;
-  assign atan_step = last_up ? AtanLast : -AtanLast;
+  assign atan_step = g_stage[Last].up_z ? AtanLast : -AtanLast;
 
   always_comb begin
     case (quadrant)
@@ -225,21 +251,10 @@ module tcj_cordic
 
   assign angle_full = mirror ? angle_base - g_stage[Last].z : angle_base + g_stage[Last].z;
 
-  // Add x, +/-(y >> 10) and the rounding bit over one carry-save level
-  logic [DataW-1:0] step_term;
-  logic [DataW-1:0] round_sum;
-  logic [DataW-1:0] round_carry;
-
-  assign step_term = last_up ? last_step : ~last_step;
-
-  tcj_csa #(
-      .N_IN (3),
-      .WIDTH(DataW)
-  ) u_round (
-      .rows({g_stage[Last].g_rotate.round_bit, step_term, g_stage[Last].x}),
-      .reduced({round_carry, round_sum})
-  );
-
+  // Before the last iteration y lies between -39 and 38 for every normalised
+  // input (checked over all of them), so y >> 10 is 0 or -1 and the last
+  // step adds one exactly when y is negative. It goes in as the carry with
+  // the rounding bit.
   // Register the rounded magnitude and the angle
   logic out_zero;
   logic out_right_mode;
@@ -255,7 +270,7 @@ module tcj_cordic
     out_right_mode <= g_stage[Last].g_rotate.right_mode;
     out_right_shift <= g_stage[Last].g_rotate.right_shift;
     out_left_shift <= g_stage[Last].g_rotate.left_shift;
-    rounded <= round_sum + round_carry + DataW'(!last_up);
+    rounded <= g_stage[Last].x + g_stage[Last].g_rotate.round_bit + DataW'(!g_stage[Last].up_x);
     angle <= ANGLE_W'(angle_full >> (DataW - ANGLE_W));
   end
 

@@ -17,6 +17,7 @@ SUM_SOURCES := \
 	rtl/units/tcj_sum_mht.sv \
 	rtl/units/tcj_sum.sv \
 	rtl/units/tcj_sum_chk.sv \
+	rtl/units/tcj_cordic_chk.sv \
 	dv/unit/sum/sum_model_pkg.sv \
 	dv/unit/sum/tb_sum.sv
 
@@ -31,6 +32,7 @@ SUM_DEFS_eta16 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32 +define+TCJ_JET_WIN=
 
 .PHONY: test-sum
 test-sum: $(foreach c,$(SUM_CONFIGS),$(SUM_BUILD)/$(c)/Vtb_sum)
+	@$(PYTHON) dv/unit/sum/cordic_bound.py
 	@for c in $(SUM_CONFIGS); do \
 		echo "test-sum: build $$c"; \
 		$(SUM_BUILD)/$$c/Vtb_sum +verilator+rand+reset+2 +verilator+seed+7 || exit 1; \
