@@ -279,18 +279,37 @@ Energy sums
 -----------
 
 The sums unit keeps the arithmetic of the specification exactly and splits it
-into stages of a few carry-save levels or one 16-bit carry-select add.
-Every product is formed as partial-product rows, one row per set ET bit for
-MHT and one row per set table bit for MET, and the rows of all jets or columns
-are reduced together by one pipelined carry-save tree (``tcj_csa`` with
-``STAGE_LEVELS`` set). Every tree takes ``SUM_TREE_LAT`` stages of equal depth,
-four carry-save levels in the default build and at most ``SUM_CSA_MAX`` (five,
-the MHT tree with 128 phi bins). Each tree ends at two or three rows, so
-the accumulator loop over the centres or strips of an event holds three
-carry-save levels and a select. The carry-propagate adds use 16-bit slices
-that add with a carry in of zero and of one in the first stage, and the second
-stage resolves the slice carries and picks the magnitude and the sign for the
-CORDIC.
+into stages of a few carry-save levels or one 16-bit carry-select add. The
+carry-propagate adds use 16-bit slices that add with a carry in of zero and of
+one in the first stage, and the second stage resolves the slice carries and
+picks the magnitude and the sign for the CORDIC. Registers that only hand a
+value to the next stage load on every edge, with the valid bit beside them.
+An accumulator or holding register that must keep its value takes its enable
+from ``tcj_sum_enable``, which keeps one copy of the valid register for each
+group of at most ``SUM_FANOUT`` (64) flops, so no enable net drives more.
+
+The total ET of a strip is reduced by a carry-save tree of ``SUM_TREE_LAT``
+stages and accumulated in carry-save form. For MET the towers are folded by
+quadrant symmetry into one x and one y value per first-quadrant phi column,
+and each column is accumulated over the event as a 16-bit low slice and a
+high slice one cycle later. When the event's last strip has passed, the
+column sums are held, and one shared multiplier forms X and Y from them in
+``SUM_MET_STEPS`` (eight) cycles. Each cycle adds the columns that
+``SUM_STEP_BITS`` (two) bits of their table entries select, top bits first,
+to the running sum shifted up by two bits. The rows of one cycle are reduced
+over two stages of at most ``SUM_CSA_MAX`` (five) carry-save levels, the
+second of which also holds the running pair. The multiplier is busy for eight
+of the N_ETA cycles between two events.
+
+MHT multiplies each jet slot's ET by the table entry of its phi in radix-4
+digits. A slot holds phi 4s to 4s + 3 only, so the selection stage registers
+the two low phi bits as a one-hot code, and each digit's select is an OR of
+that code. Each slot gives eight rows of ET times a digit from −2 to 2,
+inverted for a negative digit, and one row of the ones that complete those
+negations. The rows of all slots are reduced together over ``SUM_TREE_LAT``
+stages of equal depth, four carry-save levels in the default build and at
+most five, and end at two or three rows, so the accumulator loop over the
+centres holds three carry-save levels and a select.
 
 The path from the last jet centre to the MHT output group is as follows.
 
@@ -302,10 +321,10 @@ The path from the last jet centre to the MHT output group is as follows.
      - Logic
    * - Selection
      - 1
-     - HT threshold compare, table lookup by phi
+     - HT threshold compare, one-hot phi within the slot
    * - Product tree
      - 3
-     - carry-save levels over the ``N_JET_SLOTS`` × 16 rows
+     - digit rows and carry-save levels over the ``N_JET_SLOTS`` × 9 rows
    * - Accumulator
      - 1
      - tree rows and the running carry-save pair
@@ -320,10 +339,21 @@ The path from the last jet centre to the MHT output group is as follows.
      - 1
      - scaling shift and saturation into the output group
 
-MET takes three tree stages for the ET sum and for the constant products, one
-extra request register, and enters the shared CORDIC at least one cycle ahead
-of the MHT request of the same event. Elaboration stops when the two requests
-could meet or when a held sum would be overwritten before its result leaves.
+Each CORDIC iteration is one 16-bit add per coordinate. The direction of the
+next iteration is registered three times, once for each of the x, y and z
+adders, so that no sign bit drives all three. Before the last iteration y lies
+between −39 and 38 for every normalised input, so y >> 10 is 0 or −1 and the
+last iteration adds one to x exactly when y is negative. The rounding stage
+therefore adds x, the rounding bit and the sign of y as a carry in one add.
+``dv/unit/sum/cordic_bound.py`` runs the first ten iterations over all 2^26
+normalised inputs as part of ``make test-sum``, and the bound checker
+``tcj_cordic_chk`` asserts the bound on every request.
+
+MET enters the shared CORDIC ``SUM_MET_FEED`` (17) cycles after its last strip
+is sampled, at least eight cycles ahead of the MHT request of the same event.
+Elaboration stops when the two requests could meet, when a held sum would be
+overwritten before its result leaves, or when the MET multiplier would not
+finish within an event period.
 
 Assertions
 ----------
