@@ -255,6 +255,10 @@ module tcj_cordic
   // input (checked over all of them), so y >> 10 is 0 or -1 and the last
   // step adds one exactly when y is negative. It goes in as the carry with
   // the rounding bit.
+  // The y direction after the last iteration has no adder to drive
+  logic unused;
+  assign unused = &{1'b0, g_stage[Last].up_y};
+
   // Register the rounded magnitude and the angle
   logic out_zero;
   logic out_right_mode;
