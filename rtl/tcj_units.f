@@ -32,7 +32,7 @@ rtl/units/tcj_egc_margin.sv
 rtl/units/tcj_egc_slot.sv
 rtl/units/tcj_egc.sv
 rtl/units/tcj_sum_cpa.sv
-rtl/units/tcj_sum_enable.sv
+rtl/units/tcj_sum_copies.sv
 rtl/units/tcj_sum_marks.sv
 rtl/units/tcj_sum_met.sv
 rtl/units/tcj_sum_mht.sv

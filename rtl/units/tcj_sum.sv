@@ -76,6 +76,7 @@ module tcj_sum
 
   // HT and the missing HT vector
   logic mht_req;
+  logic [1:0] mht_pick;
   logic [TAG_W-1:0] mht_req_tag;
   logic [VecW-1:0] mht_ax;
   logic [VecW-1:0] mht_ay;
@@ -97,6 +98,7 @@ module tcj_sum
       .jet_bank (jet.bank),
       .jet_slot (jet.slot),
       .req_valid(mht_req),
+      .req_pick (mht_pick),
       .req_tag  (mht_req_tag),
       .req_ax   (mht_ax),
       .req_ay   (mht_ay),
@@ -140,8 +142,8 @@ module tcj_sum
       .in_valid (met_go || mht_req),
       .in_kind  (mht_req),
       .in_tag   (mht_req ? mht_req_tag : met_req_tag),
-      .in_ax    (mht_req ? mht_ax : met_ax),
-      .in_ay    (mht_req ? mht_ay : met_ay),
+      .in_ax    (mht_pick[0] ? mht_ax : met_ax),
+      .in_ay    (mht_pick[1] ? mht_ay : met_ay),
       .in_xneg  (mht_req ? mht_xneg : met_xneg),
       .in_yneg  (mht_req ? mht_yneg : met_yneg),
       .in_shift (mht_req ? 5'(MhtShift) : 5'(MetShift)),

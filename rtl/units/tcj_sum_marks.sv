@@ -14,14 +14,14 @@ module tcj_sum_marks
     input logic sat,
     input logic [TAG_W-1:0] tag,
     output logic [COPIES-1:0] take_out,
-    output logic first_out,
+    output logic [COPIES-1:0] first_out,
     output logic last_out,
     output logic sat_out,
     output logic [TAG_W-1:0] tag_out
 );
 
   logic [DEPTH-2:0] pipe_take;
-  logic [DEPTH-1:0] pipe_first;
+  logic [DEPTH-2:0] pipe_first;
   logic [DEPTH-1:0] pipe_last;
   logic [DEPTH-1:0] pipe_sat;
   logic [DEPTH-1:0][TAG_W-1:0] pipe_tag;
@@ -35,8 +35,8 @@ module tcj_sum_marks
     end
   end
 
-  // Give the last take mark one copy per group of accumulator flops
-  tcj_sum_enable #(
+  // Give the last take and first marks one copy per accumulator group
+  tcj_sum_copies #(
       .COPIES(COPIES)
   ) u_take (
       .clk  (clk),
@@ -45,16 +45,24 @@ module tcj_sum_marks
       .q    (take_out)
   );
 
+  tcj_sum_copies #(
+      .COPIES(COPIES)
+  ) u_first (
+      .clk  (clk),
+      .clear(clear),
+      .d    (pipe_first[DEPTH-2]),
+      .q    (first_out)
+  );
+
   always_ff @(posedge clk) begin
-    pipe_first <= {pipe_first[DEPTH-2:0], first};
+    pipe_first <= (DEPTH - 1)'({pipe_first, first});
     pipe_last  <= {pipe_last[DEPTH-2:0], last};
     pipe_sat   <= {pipe_sat[DEPTH-2:0], sat};
     pipe_tag   <= {pipe_tag[DEPTH-2:0], tag};
   end
 
-  assign first_out = pipe_first[DEPTH-1];
-  assign last_out  = pipe_last[DEPTH-1];
-  assign sat_out   = pipe_sat[DEPTH-1];
-  assign tag_out   = pipe_tag[DEPTH-1];
+  assign last_out = pipe_last[DEPTH-1];
+  assign sat_out  = pipe_sat[DEPTH-1];
+  assign tag_out  = pipe_tag[DEPTH-1];
 
 endmodule

@@ -279,10 +279,12 @@ module tcj_sum_met
   localparam int HoldCopies = (Quarter + HoldGroup - 1) / HoldGroup;
 
   logic [  LoCopies-1:0] lo_enable;
+  logic [  LoCopies-1:0] lo_start;
   logic [  HiCopies-1:0] hi_enable;
+  logic [  HiCopies-1:0] hi_start;
   logic [HoldCopies-1:0] hold_enable;
 
-  tcj_sum_enable #(
+  tcj_sum_copies #(
       .COPIES(LoCopies)
   ) u_lo_enable (
       .clk  (clk),
@@ -291,7 +293,25 @@ module tcj_sum_met
       .q    (lo_enable)
   );
 
-  tcj_sum_enable #(
+  tcj_sum_copies #(
+      .COPIES(LoCopies)
+  ) u_lo_start (
+      .clk  (clk),
+      .clear(clear),
+      .d    (fold_first),
+      .q    (lo_start)
+  );
+
+  tcj_sum_copies #(
+      .COPIES(HiCopies)
+  ) u_hi_start (
+      .clk  (clk),
+      .clear(clear),
+      .d    (col_first),
+      .q    (hi_start)
+  );
+
+  tcj_sum_copies #(
       .COPIES(HiCopies)
   ) u_hi_enable (
       .clk  (clk),
@@ -300,7 +320,7 @@ module tcj_sum_met
       .q    (hi_enable)
   );
 
-  tcj_sum_enable #(
+  tcj_sum_copies #(
       .COPIES(HoldCopies)
   ) u_hold_enable (
       .clk  (clk),
@@ -310,7 +330,6 @@ module tcj_sum_met
   );
 
   logic lo_valid;
-  logic lo_first;
   logic lo_last;
   logic [Quarter-1:0][15:0] lo_x;
   logic [Quarter-1:0][15:0] lo_y;
@@ -332,22 +351,23 @@ module tcj_sum_met
   end
 
   always_ff @(posedge clk) begin
-    lo_first <= col_first;
-    lo_last  <= col_last;
+    lo_last <= col_last;
   end
 
   for (genvar p = 0; p < Quarter; p++) begin : g_column
     always_ff @(posedge clk) begin
       if (lo_enable[p/LoGroup]) begin
-        {lo_x_carry[p], lo_x[p]} <= 17'(col_first ? 16'b0 : lo_x[p]) + 17'(col_x[p][15:0]);
-        {lo_y_carry[p], lo_y[p]} <= 17'(col_first ? 16'b0 : lo_y[p]) + 17'(col_y[p][15:0]);
+        {lo_x_carry[p], lo_x[p]} <= 17'(lo_start[p/LoGroup] ? 16'b0 : lo_x[p]) + 17'(col_x[p][15:0]);
+        {lo_y_carry[p], lo_y[p]} <= 17'(lo_start[p/LoGroup] ? 16'b0 : lo_y[p]) + 17'(col_y[p][15:0]);
         lo_x_sign[p] <= col_x[p][FoldW-1];
         lo_y_sign[p] <= col_y[p][FoldW-1];
       end
     end
 
-    assign hi_x_next[p] = (lo_first ? '0 : hi_x[p]) + {HiW{lo_x_sign[p]}} + HiW'(lo_x_carry[p]);
-    assign hi_y_next[p] = (lo_first ? '0 : hi_y[p]) + {HiW{lo_y_sign[p]}} + HiW'(lo_y_carry[p]);
+    assign hi_x_next[p] = (hi_start[p/HiGroup] ? '0 : hi_x[p]) + {HiW{lo_x_sign[p]}}
+        + HiW'(lo_x_carry[p]);
+    assign hi_y_next[p] = (hi_start[p/HiGroup] ? '0 : hi_y[p]) + {HiW{lo_y_sign[p]}}
+        + HiW'(lo_y_carry[p]);
 
     always_ff @(posedge clk) begin
       if (hi_enable[p/HiGroup]) begin
@@ -467,7 +487,7 @@ module tcj_sum_met
   );
 
   logic part_valid;
-  logic part_first;
+  logic [3:0] part_first;
   logic part_last;
 
   always_ff @(posedge clk) begin
@@ -479,9 +499,18 @@ module tcj_sum_met
   end
 
   always_ff @(posedge clk) begin
-    part_first <= mul_first;
-    part_last  <= (step == '0);
+    part_last <= (step == '0);
   end
+
+  // Give each running row its own copy of the first-step mark
+  tcj_sum_copies #(
+      .COPIES(4)
+  ) u_part_first (
+      .clk  (clk),
+      .clear(clear),
+      .d    (mul_first),
+      .q    (part_first)
+  );
 
   // Shift the running vectors up by one step and add the step's rows
   logic [MulOut+1:0][VEC_W-1:0] vec_rows_x;
@@ -497,11 +526,11 @@ module tcj_sum_met
   logic [VEC_W-1:0] vec_carry_y;
 
   assign vec_rows_x[MulOut-1:0] = part_x;
-  assign vec_rows_x[MulOut] = part_first ? '0 : vec_sum_x << StepBits;
-  assign vec_rows_x[MulOut+1] = part_first ? '0 : vec_carry_x << StepBits;
+  assign vec_rows_x[MulOut] = part_first[0] ? '0 : vec_sum_x << StepBits;
+  assign vec_rows_x[MulOut+1] = part_first[1] ? '0 : vec_carry_x << StepBits;
   assign vec_rows_y[MulOut-1:0] = part_y;
-  assign vec_rows_y[MulOut] = part_first ? '0 : vec_sum_y << StepBits;
-  assign vec_rows_y[MulOut+1] = part_first ? '0 : vec_carry_y << StepBits;
+  assign vec_rows_y[MulOut] = part_first[2] ? '0 : vec_sum_y << StepBits;
+  assign vec_rows_y[MulOut+1] = part_first[3] ? '0 : vec_carry_y << StepBits;
 
   tcj_csa #(
       .N_IN (MulOut + 2),
@@ -616,7 +645,7 @@ module tcj_sum_met
     end
   end
 
-  tcj_sum_enable #(
+  tcj_sum_copies #(
       .COPIES(3)
   ) u_req_enable (
       .clk  (clk),

@@ -17,6 +17,7 @@ module tcj_sum_mht
     input slot_t [N_JET_SLOTS-1:0] jet_slot,
 
     output logic req_valid,
+    output logic [1:0] req_pick,
     output logic [TAG_W-1:0] req_tag,
     output logic [VEC_W-1:0] req_ax,
     output logic [VEC_W-1:0] req_ay,
@@ -225,7 +226,7 @@ module tcj_sum_mht
   // Carry the centre markers along the tree, with one take copy for each
   // accumulator register
   logic [4:0] tree_take;
-  logic tree_first;
+  logic [4:0] tree_first;
   logic tree_last;
   logic tree_sat;
   logic [TAG_W-1:0] tree_tag;
@@ -268,14 +269,14 @@ module tcj_sum_mht
   logic total_valid;
 
   assign acc_rows_x[TreeOut-1:0] = tree_x;
-  assign acc_rows_x[TreeOut] = tree_first ? '0 : acc_sum_x;
-  assign acc_rows_x[TreeOut+1] = tree_first ? '0 : acc_carry_x;
+  assign acc_rows_x[TreeOut] = tree_first[0] ? '0 : acc_sum_x;
+  assign acc_rows_x[TreeOut+1] = tree_first[1] ? '0 : acc_carry_x;
   assign acc_rows_y[TreeOut-1:0] = tree_y;
-  assign acc_rows_y[TreeOut] = tree_first ? '0 : acc_sum_y;
-  assign acc_rows_y[TreeOut+1] = tree_first ? '0 : acc_carry_y;
+  assign acc_rows_y[TreeOut] = tree_first[2] ? '0 : acc_sum_y;
+  assign acc_rows_y[TreeOut+1] = tree_first[3] ? '0 : acc_carry_y;
   assign acc_rows_ht[1:0] = tree_ht;
-  assign acc_rows_ht[2] = tree_first ? '0 : acc_ht_sum;
-  assign acc_rows_ht[3] = tree_first ? '0 : acc_ht_carry;
+  assign acc_rows_ht[2] = tree_first[4] ? '0 : acc_ht_sum;
+  assign acc_rows_ht[3] = tree_first[4] ? '0 : acc_ht_carry;
 
   tcj_csa #(
       .N_IN (TreeOut + 2),
@@ -309,7 +310,7 @@ module tcj_sum_mht
     if (tree_take[4]) begin
       acc_ht_sum <= next_ht_sum;
       acc_ht_carry <= next_ht_carry;
-      acc_sat <= (!tree_first && acc_sat) || tree_sat;
+      acc_sat <= (!tree_first[4] && acc_sat) || tree_sat;
     end
   end
 
@@ -330,6 +331,26 @@ module tcj_sum_mht
     if (tree_take[0] && tree_last) close_tag <= tree_tag;
     if (total_valid) close_sat <= acc_sat;
   end
+
+  // Copy the request valid for the CORDIC input selects of x and y
+  logic resolve_valid;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      resolve_valid <= 1'b0;
+    end else begin
+      resolve_valid <= total_valid;
+    end
+  end
+
+  tcj_sum_copies #(
+      .COPIES(2)
+  ) u_req_pick (
+      .clk  (clk),
+      .clear(clear),
+      .d    (resolve_valid),
+      .q    (req_pick)
+  );
 
   // Resolve the event totals into the CORDIC request
   logic y_valid;

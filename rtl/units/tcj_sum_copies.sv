@@ -1,6 +1,6 @@
-// Replicated enable register
+// Replicated control register
 
-module tcj_sum_enable #(
+module tcj_sum_copies #(
     parameter int COPIES = 1
 ) (
     input logic clk,
@@ -10,7 +10,7 @@ module tcj_sum_enable #(
 );
 
   // Keep every copy through synthesis, so that each one drives its own
-  // group of flops rather than one net driving them all before placement
+  // group of loads rather than one net driving them all before placement
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     logic copy;
 
