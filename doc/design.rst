@@ -284,9 +284,10 @@ carry-propagate adds use 16-bit slices that add with a carry in of zero and of
 one in the first stage, and the second stage resolves the slice carries and
 picks the magnitude and the sign for the CORDIC. Registers that only hand a
 value to the next stage load on every edge, with the valid bit beside them.
-An accumulator or holding register that must keep its value takes its enable
-from ``tcj_sum_copies``, which keeps one copy of the valid register for each
-group of at most ``SUM_FANOUT`` (64) flops, so no enable net drives more.
+The enables of accumulators and holding registers, the first-item selects of
+the accumulators and the select in front of the CORDIC come from
+``tcj_sum_copies``, which keeps one copy of its register for each group of at
+most ``SUM_FANOUT`` (64) loads.
 
 The total ET of a strip is reduced by a carry-save tree of ``SUM_TREE_LAT``
 stages and accumulated in carry-save form. For MET the towers are folded by
