@@ -147,14 +147,15 @@ module tcj_sum_met
   );
 
   // Carry the strip markers along the tree
-  logic et_take;
-  logic et_first;
+  logic [1:0] et_take;
+  logic [1:0] et_first;
   logic et_last;
   logic tree_sat;
   logic [TAG_W-1:0] tree_tag;
 
   tcj_sum_marks #(
-      .DEPTH(TreeLat)
+      .DEPTH (TreeLat),
+      .COPIES(2)
   ) u_et_marks (
       .clk      (clk),
       .clear    (clear),
@@ -180,8 +181,8 @@ module tcj_sum_met
   logic et_closed;
 
   assign et_acc_rows[EtOut-1:0] = et_tree;
-  assign et_acc_rows[EtOut] = et_first ? '0 : et_sum;
-  assign et_acc_rows[EtOut+1] = et_first ? '0 : et_carry;
+  assign et_acc_rows[EtOut] = et_first[0] ? '0 : et_sum;
+  assign et_acc_rows[EtOut+1] = et_first[1] ? '0 : et_carry;
 
   tcj_csa #(
       .N_IN (EtOut + 2),
@@ -192,10 +193,10 @@ module tcj_sum_met
   );
 
   always_ff @(posedge clk) begin
-    if (et_take) begin
-      et_sum   <= et_sum_next;
+    if (et_take[0]) et_sum <= et_sum_next;
+    if (et_take[1]) begin
       et_carry <= et_carry_next;
-      sat_seen <= (!et_first && sat_seen) || tree_sat;
+      sat_seen <= (!et_first[1] && sat_seen) || tree_sat;
     end
   end
 
@@ -203,7 +204,7 @@ module tcj_sum_met
     if (clear) begin
       et_closed <= 1'b0;
     end else begin
-      et_closed <= et_take && et_last;
+      et_closed <= et_take[0] && et_last;
     end
   end
 
@@ -212,7 +213,7 @@ module tcj_sum_met
   logic close_sat;
 
   always_ff @(posedge clk) begin
-    if (et_take && et_last) close_tag <= tree_tag;
+    if (et_take[0] && et_last) close_tag <= tree_tag;
     if (et_closed) close_sat <= sat_seen;
   end
 

@@ -70,20 +70,36 @@ module tcj_sum_mht
     end
   endfunction
 
+  function automatic logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] pick_table(input int kind);
+    for (int s = 0; s < Slots; s++) begin
+      for (int a = 0; a < 2; a++) begin
+        for (int d = 0; d < Digits; d++) pick_table[s][a][d] = digit_picks(a == 1, s, d, kind);
+      end
+    end
+  endfunction
+
+  localparam logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] OnePicks = pick_table(0);
+  localparam logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] TwoPicks = pick_table(1);
+  localparam logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] NegPicks = pick_table(2);
+
   function automatic logic [Slots-1:0] saturated(input slot_t [Slots-1:0] slots);
     for (int s = 0; s < Slots; s++) saturated[s] = slots[s].obj.quality[QUAL_JET_SAT];
   endfunction
 
-  // Select jets above the HT threshold of the event's bank. The slot
-  // registers load on every edge and the valid bit travels beside them.
+  // Select jets above the HT threshold of the event's bank, and register the
+  // digit selects of each slot's table entry. The slot registers load on
+  // every edge and the valid bit travels beside them.
   logic sel_valid;
   logic sel_first;
   logic sel_last;
   logic [TAG_W-1:0] sel_tag;
   logic [Slots-1:0][OBJ_ET_W-1:0] sel_et;
-  logic [Slots-1:0][Picks-1:0] sel_pick;
+  logic [Slots-1:0][1:0][Digits-1:0] sel_one;
+  logic [Slots-1:0][1:0][Digits-1:0] sel_two;
+  logic [Slots-1:0][1:0][Digits-1:0] sel_negative;
   logic sel_sat;
   logic [Slots-1:0] pass;
+  logic [Slots-1:0][Picks-1:0] pick;
   logic [OBJ_ET_W-1:0] ht_thr;
 
   assign ht_thr = thr[jet_bank].ht_thr;
@@ -91,6 +107,7 @@ module tcj_sum_mht
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       pass[s] = jet_slot[s].valid && (jet_slot[s].obj.et >= ht_thr);
+      pick[s] = pass[s] ? Picks'(1) << jet_slot[s].obj.phi[1:0] : '0;
     end
   end
 
@@ -108,8 +125,14 @@ module tcj_sum_mht
     sel_tag   <= jet_tag;
     sel_sat   <= |(pass & saturated(jet_slot));
     for (int s = 0; s < Slots; s++) begin
-      sel_et[s]   <= pass[s] ? jet_slot[s].obj.et : '0;
-      sel_pick[s] <= pass[s] ? Picks'(1) << jet_slot[s].obj.phi[1:0] : '0;
+      sel_et[s] <= pass[s] ? jet_slot[s].obj.et : '0;
+      for (int a = 0; a < 2; a++) begin
+        for (int d = 0; d < Digits; d++) begin
+          sel_one[s][a][d] <= |(pick[s] & OnePicks[s][a][d]);
+          sel_two[s][a][d] <= |(pick[s] & TwoPicks[s][a][d]);
+          sel_negative[s][a][d] <= |(pick[s] & NegPicks[s][a][d]);
+        end
+      end
     end
   end
 
@@ -152,9 +175,6 @@ module tcj_sum_mht
       logic [VEC_W-1:0] signs;
 
       for (genvar d = 0; d < Digits; d++) begin : g_digit
-        localparam logic [Picks-1:0] OnePicks = digit_picks(a == 1, s, d, 0);
-        localparam logic [Picks-1:0] TwoPicks = digit_picks(a == 1, s, d, 1);
-        localparam logic [Picks-1:0] NegPicks = digit_picks(a == 1, s, d, 2);
         logic one;
         logic two;
         logic negative;
@@ -162,9 +182,9 @@ module tcj_sum_mht
         logic [OBJ_ET_W+1:0] term;
 
         // Form ET times the digit, inverted for a negative digit
-        assign one = |(sel_pick[s] & OnePicks);
-        assign two = |(sel_pick[s] & TwoPicks);
-        assign negative = |(sel_pick[s] & NegPicks);
+        assign one = sel_one[s][a][d];
+        assign two = sel_two[s][a][d];
+        assign negative = sel_negative[s][a][d];
         assign magnitude = (one ? {1'b0, sel_et[s]} : '0) | (two ? {sel_et[s], 1'b0} : '0);
         assign term = {1'b0, magnitude} ^ {(OBJ_ET_W + 2) {negative}};
         assign signs[2*d] = negative;
