@@ -193,11 +193,12 @@ module tb_sum
       end
       if (cycle >= hard_reset_from[i] && cycle <= hard_reset_to[i]) in_reset = 1'b1;
     end
-    // Strip for the next edge
+    // Strip for the next edge. Idle cycles carry both markers, so a unit
+    // that takes an idle cycle opens and closes an event of its own.
     k = strip_event_at(cycle + 1);
     strip.valid <= (k >= 0);
-    strip.first <= 1'bx;
-    strip.last  <= 1'bx;
+    strip.first <= 1'b1;
+    strip.last  <= 1'b1;
     strip.tag   <= 'x;
     strip.bank  <= 1'bx;
     strip.eta   <= 'x;
@@ -219,11 +220,11 @@ module tb_sum
       end
     end
 
-    // Jet centre for the next edge
+    // Jet centre for the next edge, idle cycles again with both markers
     k = jet_event_at(cycle + 1);
     jet.valid <= (k >= 0);
-    jet.first <= 1'bx;
-    jet.last <= 1'bx;
+    jet.first <= 1'b1;
+    jet.last <= 1'b1;
     jet.tag <= 'x;
     jet.bank <= 1'bx;
     jet.centre <= 'x;
