@@ -35,8 +35,9 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   towers lie pairwise within h in eta and in phi gives exactly one seed, also
   across phi zero.
 - e/γ and tau clusters with growth, H/E and shape cuts and annulus isolation.
-- Exact total ET, HT, and MET and MHT through one shared pipelined CORDIC,
-  with pipelined carry-save trees of at most four levels per stage.
+- Exact total ET, HT, and MET and MHT through one shared pipelined CORDIC.
+  The MET constants multiply the event's held column sums once, over eight
+  cycles, and the MHT products use radix-4 digits of the phi tables.
 - Per-centre bitonic sorting with two compare-exchange levels per stage and a
   rank stage, merged into running top-N lists in one cycle.
 - A fixed frame slot with tag-indexed holding rings and a CRC-16 per lane.
@@ -143,14 +144,13 @@ test, a probe or by reasoning.
   of every triplicated register survive synthesis are not shown on the
   block. The check was tried on a small two-register design only.
 - The stage rule is not shown to hold. Synthesis of single units outside
-  `make synth` estimates these stages at or above the reference: the CORDIC
-  rotation and rounding stages, the sorter's paired network stage and rank
-  stage, the calibration multiply's output stage, the jet pile-up product and
-  calibration middle add, and the first cluster-tree stage. The 64 × 64 macro
+  `make synth` estimates these stages at or above the reference: the
+  sorter's paired network stage and rank stage, the calibration multiply's
+  output stage, the jet pile-up product and calibration middle add, and the
+  first cluster-tree stage. The 64 × 64 macro
   alone needs about 5.2 ns from clock to data at the slow corner, more than
   the reference stage, so every path from a calibration or jet gain RAM is
-  longer. Enable nets that drive several hundred flops in the sums unit are
-  unbuffered before placement and measured far over.
+  longer.
 - `make pnr` is not set up or run. The netlist test from unknown values and
   the netlist test that flips one copy of a triplicated register are not run.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
