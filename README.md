@@ -151,6 +151,15 @@ test, a probe or by reasoning.
   alone needs about 5.2 ns from clock to data at the slow corner, more than
   the reference stage, so every path from a calibration or jet gain RAM is
   longer.
+- The sums unit's stages are estimated only module by module, outside
+  `make synth`, with the flow's area mapping at the slow corner. Against a
+  reference stage of 2.20 ns synthesized the same way, the CORDIC's longest
+  stage is 2.13 ns (2.54 ns before its direction registers were split and
+  its last iteration folded into the rounding add). In the MHT module the
+  carry-select adder's negated slice add (4.5 ns) and the first digit-row
+  tree stage (4.2 ns) are the longest, and even its plain carry-save stages
+  come out at about 3.7 ns, so the figures for that module may reflect its
+  size under the area mapping rather than its logic. It is not settled.
 - `make pnr` is not set up or run. The netlist test from unknown values and
   the netlist test that flips one copy of a triplicated register are not run.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
