@@ -49,7 +49,8 @@ Units
        calibration
      - h + 15
    * - tcj_egc
-     - 3 × 3 seeds, e/γ and tau clusters with growth, cuts and isolation
+     - 3 × 3 seeds, shared window box sums, e/γ and tau clusters with growth,
+       cuts and isolation
      - 10
    * - tcj_sum
      - total ET, HT, per-phi column sums and sine and cosine tables, one
@@ -269,11 +270,65 @@ carry, so the output stage only selects, tests the overflow, zeroes a negative E
 and saturates.
 The jet latency stays at h + 15.
 
-The clusterer reduces its 25- and 35-row cluster and annulus sums over two
-stages of at most four carry-save levels, and the 20-row isolation margin over
-two more. The sign of the margin is a compare in the stage that rounds the
-cluster ET. The extra stage takes the place of one of the two output registers
-of the unit, so the latency stays at 10.
+The clusterer keeps the last five strips in a tower shift register. When strip
+c + 2 enters, entries 0 to 4 hold the window rows of centre c, and the seed
+stage tests every tower of the centre strip. Each tower is compared once with
+its right neighbour and once with each of the three towers above it in eta.
+The next centre reads the second set of results, registered, as its lower row,
+so no pair of towers is compared twice. When every tower of the strip is at
+least its right neighbour, the whole ring is flat, and that gives the phi 0
+exception of the tie rule without an equality test. The cluster threshold
+tests and the e/γ cuts of a tower are made once, when its strip leaves entry 0,
+and travel down the register with it. A row outside the centre's event is
+masked where it is read.
+
+The window sums are shared by all slots. Each phi column of the five window
+rows is reduced to two carry-save rows in the seed stage. In the next stage
+every slot (phi 2j and 2j + 1) sums the four columns that the 5 × 5 windows of
+both its candidates hold, pairs its columns 2j and 2j + 1, and selects by the
+seed's parity the one column that only the seed's 5 × 5 window adds, and the
+one that only its 5 × 7 window adds. The stage after that completes the 5 × 5
+sum B5 and the 5 × 7 sum B7 around the seed, two carry-save rows each, in step
+with the cluster sums. A slot (``tcj_egc_slot``) holds only its cluster trees,
+11 rows for e/γ (the 3 × 3 and two growth towers) and 15 rows for tau (3 × 5).
+
+The isolation margin E · slope + 256 · (base − I), with I = B − E, is reduced
+as E · (slope + 256) + 256 · base − 256 · B, so the annulus is never formed.
+Its sign is a compare in the stage that rounds the cluster ET. Every sum is
+kept at the width that holds it exactly (``EGC_COL_W``, ``EGC_CLUSTER_W``,
+``EGC_BOX5_W`` and ``EGC_BOX7_W`` in ``tcj_pkg``), where carry-save form loses
+nothing because every row is positive. The stages are counted from the edge at
+which the centre's window is complete, and the latency stays at 10.
+
+.. list-table:: Clusterer stages
+   :header-rows: 1
+
+   * - Stage
+     - Seeds and slots
+     - Window sums
+   * - 0
+     - tower compares, seed test, row masks on the threshold tests
+     - column sums, three carry-save levels
+   * - 1
+     - window select by seed parity, member gating, two levels of each
+       cluster tree
+     - shared four columns (four levels), column pairs (two), side column
+       select
+   * - 2
+     - rest of the cluster trees (three levels e/γ, four tau)
+     - B5 (two levels), B7 (four levels)
+   * - 3
+     - margin, four of its seven levels, and the low 16-bit add of E
+     -
+   * - 4
+     - margin, last three levels, and the high slice of E
+     -
+   * - 5
+     - rounding, margin sign, saturation
+     -
+   * - 6
+     - candidate slots registered at the unit's output
+     -
 
 Energy sums
 -----------

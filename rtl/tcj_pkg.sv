@@ -284,6 +284,16 @@ package tcj_pkg;
   localparam int EGC_PIPE = 8;
   localparam int EGC_LAT = 2 + EGC_PIPE;
 
+  // e/gamma sums of n towers, in the width that holds them exactly
+  function automatic int egc_sum_w(input int towers);
+    return $clog2(towers * ((1 << CET_W) - 1) + 1);
+  endfunction
+
+  localparam int EGC_COL_W = egc_sum_w(5);
+  localparam int EGC_CLUSTER_W = egc_sum_w(15);
+  localparam int EGC_BOX5_W = egc_sum_w(25);
+  localparam int EGC_BOX7_W = egc_sum_w(35);
+
   function automatic int sort_lat(input int n_slots);
     return (bitonic_stages(n_slots) + 1) / 2 + 3;
   endfunction

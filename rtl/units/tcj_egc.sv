@@ -12,12 +12,13 @@ module tcj_egc
 );
 
   localparam int Slots = N_PHI / 2;
-  localparam int Depth = 6;
   localparam int Centre = 2;
+  localparam int Depth = Centre + 3;
 
   // Strip sampled at S, window of centre c complete when strip c+2 is in,
   // one stage of seeds, two of cluster trees, three of margin and rounding, one of output
   localparam int Latency = Centre + 8;
+  localparam int IsoStage = Centre + 3;
 
   if (Latency != EGC_LAT) begin : g_check_lat
     $error("tcj_egc latency %0d differs from EGC_LAT", Latency);
@@ -27,56 +28,87 @@ module tcj_egc
 
   assign clear = !rst_n || cfg.soft_rst;
 
-  // Strip shift register, newest strip in entry 0
-  logic [Depth-1:0] sr_valid;
-  logic [Depth-1:0] sr_first;
-  logic [Depth-1:0] sr_last;
-  logic [Depth-1:0][ETA_BITS-1:0] sr_eta;
-  logic [Depth-1:0][TAG_W-1:0] sr_tag;
-  logic [Depth-1:0] sr_bank;
-  logic [Depth-1:0][N_PHI-1:0][CET_W-1:0] sr_et;
-  logic [Depth-1:0][N_PHI-1:0] sr_sat;
-  logic [Centre:0][N_PHI-1:0] sr_em;
-  logic [Centre:0][N_PHI-1:0][HOE_W-1:0] sr_hoe;
+  // Strip markers from the input to the output, newest strip in entry 0
+  logic [Latency-1:0] mark_valid;
+  logic [Latency-1:0] mark_first;
+  logic [Latency-1:0] mark_last;
+  logic [Latency-1:0][ETA_BITS-1:0] mark_eta;
+  logic [Latency-1:0][TAG_W-1:0] mark_tag;
+  logic [Latency-1:0] mark_bank;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      sr_valid <= '0;
+      mark_valid <= '0;
     end else begin
-      sr_valid <= {sr_valid[Depth-2:0], strip.valid};
+      mark_valid <= {mark_valid[Latency-2:0], strip.valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    sr_first <= {sr_first[Depth-2:0], strip.first};
-    sr_last  <= {sr_last[Depth-2:0], strip.last};
-    sr_eta   <= {sr_eta[Depth-2:0], strip.eta};
-    sr_tag   <= {sr_tag[Depth-2:0], strip.tag};
-    sr_bank  <= {sr_bank[Depth-2:0], strip.bank};
+    mark_first <= {mark_first[Latency-2:0], strip.first};
+    mark_last  <= {mark_last[Latency-2:0], strip.last};
+    mark_eta   <= {mark_eta[Latency-2:0], strip.eta};
+    mark_tag   <= {mark_tag[Latency-2:0], strip.tag};
+    mark_bank  <= {mark_bank[Latency-2:0], strip.bank};
+  end
+
+  // Tower shift register. Entries 0..4 hold the centre's window at the seed
+  // stage, entries 2..4 its cluster rows one edge later.
+  logic [Depth-1:0][N_PHI-1:0][CET_W-1:0] sr_et;
+  logic [Depth-1:0][N_PHI-1:0] sr_sat;
+  logic [Centre+1:0][N_PHI-1:0] sr_em;
+  logic [N_PHI-1:0][HOE_W-1:0] sr_hoe;
+
+  always_ff @(posedge clk) begin
     for (int k = Depth - 1; k > 0; k--) begin
       sr_et[k]  <= sr_et[k-1];
       sr_sat[k] <= sr_sat[k-1];
     end
-    for (int k = Centre; k > 0; k--) begin
-      sr_em[k]  <= sr_em[k-1];
-      sr_hoe[k] <= sr_hoe[k-1];
-    end
+    for (int k = Centre + 1; k > 0; k--) sr_em[k] <= sr_em[k-1];
     for (int p = 0; p < N_PHI; p++) begin
       sr_et[0][p]  <= strip.tower[p].et;
       sr_sat[0][p] <= strip.tower[p].sat;
       sr_em[0][p]  <= strip.tower[p].em;
-      sr_hoe[0][p] <= strip.tower[p].hoe;
+      sr_hoe[p]    <= strip.tower[p].hoe;
+    end
+  end
+
+  // Test each tower once, as its strip leaves entry 0, against its own bank.
+  // Rows of another event are masked later, so the bank always matches.
+  logic [15:0] eg_clus_thr;
+  logic [15:0] tau_clus_thr;
+  logic [HOE_W-1:0] hoe_max;
+  logic shape_en;
+  logic [Centre+1:1][N_PHI-1:0] sr_in_eg;
+  logic [Centre+1:1][N_PHI-1:0] sr_in_tau;
+  logic [Centre+1:1][N_PHI-1:0] sr_eg_pass;
+
+  assign eg_clus_thr = cfg.thr[mark_bank[0]].eg_clus_thr;
+  assign tau_clus_thr = cfg.thr[mark_bank[0]].tau_clus_thr;
+  assign hoe_max = cfg.thr[mark_bank[0]].eg_hoe_max;
+  assign shape_en = cfg.thr[mark_bank[0]].eg_shape_en;
+
+  always_ff @(posedge clk) begin
+    for (int k = Centre + 1; k > 1; k--) begin
+      sr_in_eg[k]   <= sr_in_eg[k-1];
+      sr_in_tau[k]  <= sr_in_tau[k-1];
+      sr_eg_pass[k] <= sr_eg_pass[k-1];
+    end
+    for (int p = 0; p < N_PHI; p++) begin
+      sr_in_eg[1][p]   <= 16'(sr_et[0][p]) >= eg_clus_thr;
+      sr_in_tau[1][p]  <= 16'(sr_et[0][p]) >= tau_clus_thr;
+      sr_eg_pass[1][p] <= sr_hoe[p] <= hoe_max && (sr_em[0][p] || !shape_en);
     end
   end
 
   // Window rows -2..2 that belong to the centre's event
   logic [4:0] row_live;
 
-  assign row_live[2] = sr_valid[Centre];
-  assign row_live[3] = sr_valid[Centre] && sr_valid[Centre-1] && !sr_last[Centre];
-  assign row_live[4] = row_live[3] && sr_valid[Centre-2] && !sr_last[Centre-1];
-  assign row_live[1] = sr_valid[Centre] && sr_valid[Centre+1] && !sr_first[Centre];
-  assign row_live[0] = row_live[1] && sr_valid[Centre+2] && !sr_first[Centre+1];
+  assign row_live[2] = mark_valid[Centre];
+  assign row_live[3] = mark_valid[Centre] && mark_valid[Centre-1] && !mark_last[Centre];
+  assign row_live[4] = row_live[3] && mark_valid[Centre-2] && !mark_last[Centre-1];
+  assign row_live[1] = mark_valid[Centre] && mark_valid[Centre+1] && !mark_first[Centre];
+  assign row_live[0] = row_live[1] && mark_valid[Centre+2] && !mark_first[Centre+1];
 
   logic [4:0][N_PHI-1:0][CET_W-1:0] row_et;
 
@@ -86,32 +118,36 @@ module tcj_egc
     end
   end
 
-  // Seeds: strictly above the lower row and the left neighbour, at least
-  // the upper row and the right neighbour. A strip of equal towers seeds
-  // at phi 0, where the left tie counts as beaten.
-  logic [15:0] seed_thr;
-  logic [15:0] eg_clus_thr;
-  logic [15:0] tau_clus_thr;
-  logic [HOE_W-1:0] hoe_max;
-  logic shape_en;
-  logic ring_equal;
-  logic [N_PHI-1:0] seed;
-  logic [N_PHI-1:0] eg_pass;
-  logic [2:0][N_PHI-1:0] in_eg;
-  logic [2:0][N_PHI-1:0] in_tau;
-
-  assign seed_thr = cfg.thr[sr_bank[Centre]].eg_seed_thr;
-  assign eg_clus_thr = cfg.thr[sr_bank[Centre]].eg_clus_thr;
-  assign tau_clus_thr = cfg.thr[sr_bank[Centre]].tau_clus_thr;
-  assign hoe_max = cfg.thr[sr_bank[Centre]].eg_hoe_max;
-  assign shape_en = cfg.thr[sr_bank[Centre]].eg_shape_en;
+  // Compare each centre tower with its right neighbour and with the three
+  // towers above it in eta. The centre after this one reads the second set,
+  // registered, as its lower row, so every pair of towers is compared once.
+  logic [N_PHI-1:0] right_ge;
+  logic [N_PHI-1:0][2:0] upper_ge;
+  logic [N_PHI-1:0][2:0] lower_ge;
 
   always_comb begin
-    ring_equal = 1'b1;
-    for (int p = 1; p < N_PHI; p++) begin
-      if (row_et[2][p] != row_et[2][0]) ring_equal = 1'b0;
+    for (int p = 0; p < N_PHI; p++) begin
+      right_ge[p] = sr_et[Centre][p] >= sr_et[Centre][(p+1)%N_PHI];
+      for (int d = 0; d < 3; d++) begin
+        upper_ge[p][d] = sr_et[Centre][p] >= sr_et[Centre-1][(p+N_PHI+d-1)%N_PHI];
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    lower_ge <= upper_ge;
+  end
+
+  // Seeds: strictly above the lower row and the left neighbour, at least
+  // the upper row and the right neighbour. A strip of equal towers seeds
+  // at phi 0, where the left tie counts as beaten. Around the ring, every
+  // tower at least its right neighbour means all are equal.
+  logic [15:0] seed_thr;
+  logic ring_equal;
+  logic [N_PHI-1:0] seed;
+
+  assign seed_thr   = cfg.thr[mark_bank[Centre]].eg_seed_thr;
+  assign ring_equal = &right_ge;
 
   always_comb begin
     logic [CET_W-1:0] v;
@@ -120,85 +156,43 @@ module tcj_egc
     for (int p = 0; p < N_PHI; p++) begin
       left = (p + N_PHI - 1) % N_PHI;
       right = (p + 1) % N_PHI;
-      v = row_et[2][p];
-      seed[p] = (v != '0) && (16'(v) >= seed_thr)
-          && (v > row_et[2][left] || (p == 0 && ring_equal)) && v >= row_et[2][right]
-          && v > row_et[1][left] && v > row_et[1][p] && v > row_et[1][right]
-          && v >= row_et[3][left] && v >= row_et[3][p] && v >= row_et[3][right];
-      eg_pass[p] = sr_hoe[Centre][p] <= hoe_max && (sr_em[Centre][p] || !shape_en);
-      for (int r = 0; r < 3; r++) begin
-        in_eg[r][p]  = 16'(row_et[r+1][p]) >= eg_clus_thr;
-        in_tau[r][p] = 16'(row_et[r+1][p]) >= tau_clus_thr;
-      end
+      v = sr_et[Centre][p];
+      seed[p] = row_live[2] && (v != '0) && (16'(v) >= seed_thr)
+          && right_ge[p] && (!right_ge[left] || (p == 0 && ring_equal))
+          && (!row_live[3] || &upper_ge[p])
+          && (!row_live[1] || !(lower_ge[left][2] || lower_ge[p][1] || lower_ge[right][0]));
     end
   end
 
   // Stage 1
-  logic s1_valid;
-  logic [4:0] s1_live;
   logic [N_PHI-1:0] s1_seed;
-  logic [N_PHI-1:0] s1_eg_pass;
-  logic [N_PHI-1:0] s1_em;
-  logic [2:0][N_PHI-1:0] s1_in_eg;
-  logic [2:0][N_PHI-1:0] s1_in_tau;
+  logic [3:1][N_PHI-1:0] s1_in_eg;
+  logic [3:1][N_PHI-1:0] s1_in_tau;
 
   always_ff @(posedge clk) begin
-    if (clear) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= sr_valid[Centre];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_live <= row_live;
     s1_seed <= seed;
-    s1_eg_pass <= eg_pass;
-    s1_em <= sr_em[Centre];
-    s1_in_eg <= in_eg;
-    s1_in_tau <= in_tau;
-  end
-
-  // The window has moved one entry down the shift register by stage 2
-  logic [4:0][N_PHI-1:0][CET_W-1:0] s1_et;
-  logic [4:0][N_PHI-1:0] s1_sat;
-
-  always_comb begin
-    for (int r = 0; r < 5; r++) begin
-      s1_et[r]  = s1_live[r] ? sr_et[Centre+3-r] : '0;
-      s1_sat[r] = s1_live[r] ? sr_sat[Centre+3-r] : '0;
+    for (int r = 1; r <= 3; r++) begin
+      s1_in_eg[r]  <= sr_in_eg[Centre+2-r] & {N_PHI{row_live[r]}};
+      s1_in_tau[r] <= sr_in_tau[Centre+2-r] & {N_PHI{row_live[r]}};
     end
   end
 
-  // Centre markers along the pipeline, stages 1 to 7
-  localparam int Stages = Latency - Centre - 1;
-
-  logic [Stages-1:0] pipe_valid;
-  logic [Stages-1:0] pipe_first;
-  logic [Stages-1:0] pipe_last;
-  logic [Stages-1:0][ETA_BITS-1:0] pipe_eta;
-  logic [Stages-1:0][TAG_W-1:0] pipe_tag;
-  logic [Stages-1:0] pipe_bank;
+  // Window box sums, shared by every slot
+  logic [Slots-1:0] slot_odd_seed;
+  logic [Slots-1:0][1:0][EGC_BOX5_W-1:0] box5;
+  logic [Slots-1:0][1:0][EGC_BOX7_W-1:0] box7;
 
   always_comb begin
-    pipe_valid[0] = s1_valid;
+    for (int j = 0; j < Slots; j++) slot_odd_seed[j] = s1_seed[2*j+1];
   end
 
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      pipe_valid[Stages-1:1] <= '0;
-    end else begin
-      pipe_valid[Stages-1:1] <= pipe_valid[Stages-2:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_first <= {pipe_first[Stages-2:0], sr_first[Centre]};
-    pipe_last  <= {pipe_last[Stages-2:0], sr_last[Centre]};
-    pipe_eta   <= {pipe_eta[Stages-2:0], sr_eta[Centre]};
-    pipe_tag   <= {pipe_tag[Stages-2:0], sr_tag[Centre]};
-    pipe_bank  <= {pipe_bank[Stages-2:0], sr_bank[Centre]};
-  end
+  tcj_egc_box u_box (
+      .clk (clk),
+      .rows(row_et),
+      .odd (slot_odd_seed),
+      .box5(box5),
+      .box7(box7)
+  );
 
   // Isolation thresholds for the slots' margin stage
   logic [15:0] eg_iso_base;
@@ -206,10 +200,10 @@ module tcj_egc
   logic [15:0] tau_iso_base;
   logic [ 7:0] tau_iso_slope;
 
-  assign eg_iso_base   = cfg.thr[pipe_bank[2]].eg_iso_base;
-  assign eg_iso_slope  = cfg.thr[pipe_bank[2]].eg_iso_slope;
-  assign tau_iso_base  = cfg.thr[pipe_bank[2]].tau_iso_base;
-  assign tau_iso_slope = cfg.thr[pipe_bank[2]].tau_iso_slope;
+  assign eg_iso_base   = cfg.thr[mark_bank[IsoStage]].eg_iso_base;
+  assign eg_iso_slope  = cfg.thr[mark_bank[IsoStage]].eg_iso_slope;
+  assign tau_iso_base  = cfg.thr[mark_bank[IsoStage]].tau_iso_base;
+  assign tau_iso_slope = cfg.thr[mark_bank[IsoStage]].tau_iso_slope;
 
   // Slots: seed at phi 2j or 2j+1
   logic [Slots-1:0] slot_seed;
@@ -224,22 +218,20 @@ module tcj_egc
   logic [Slots-1:0] slot_tau_sat;
 
   for (genvar j = 0; j < Slots; j++) begin : g_slot
-    logic [4:0][7:0][CET_W-1:0] win_et;
-    logic [4:0][7:0] win_sat;
-    logic [2:0][7:0] win_in_eg;
-    logic [2:0][7:0] win_in_tau;
+    logic [3:1][6:1][CET_W-1:0] win_et;
+    logic [3:1][6:1] win_sat;
+    logic [3:1][6:1] win_in_eg;
+    logic [3:1][6:1] win_in_tau;
 
-    // Columns phi 2j-3 .. 2j+4
+    // Rows -1..1 of the centre, now one entry further down, columns phi 2j-2 .. 2j+3
     always_comb begin
       int p;
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 1; k <= 6; k++) begin
         p = (2 * j - 3 + k + N_PHI) % N_PHI;
-        for (int r = 0; r < 5; r++) begin
-          win_et[r][k]  = s1_et[r][p];
-          win_sat[r][k] = s1_sat[r][p];
-        end
-        for (int r = 0; r < 3; r++) begin
-          win_in_eg[r][k]  = s1_in_eg[r][p];
+        for (int r = 1; r <= 3; r++) begin
+          win_et[r][k] = sr_et[Centre+3-r][p];
+          win_sat[r][k] = sr_sat[Centre+3-r][p];
+          win_in_eg[r][k] = s1_in_eg[r][p];
           win_in_tau[r][k] = s1_in_tau[r][p];
         end
       end
@@ -248,12 +240,14 @@ module tcj_egc
     tcj_egc_slot u_slot (
         .clk          (clk),
         .seed         (s1_seed[2*j+1:2*j]),
-        .eg_pass      (s1_eg_pass[2*j+1:2*j]),
-        .em           (s1_em[2*j+1:2*j]),
+        .eg_pass      (sr_eg_pass[Centre+1][2*j+1:2*j]),
+        .em           (sr_em[Centre+1][2*j+1:2*j]),
         .et           (win_et),
         .sat          (win_sat),
         .in_eg        (win_in_eg),
         .in_tau       (win_in_tau),
+        .box5         (box5[j]),
+        .box7         (box7[j]),
         .eg_iso_base  (eg_iso_base),
         .eg_iso_slope (eg_iso_slope),
         .tau_iso_base (tau_iso_base),
@@ -272,13 +266,11 @@ module tcj_egc
   end
 
   // Objects from the slot results, empty slots zero
-  localparam int ObjStage = 6;
-
   slot_t [Slots-1:0] eg_obj;
   slot_t [Slots-1:0] tau_obj;
   logic [ETA_BITS-1:0] obj_eta;
 
-  assign obj_eta = pipe_eta[ObjStage-1];
+  assign obj_eta = mark_eta[Latency-2];
 
   always_comb begin
     for (int j = 0; j < Slots; j++) begin
@@ -313,20 +305,20 @@ module tcj_egc
     tau_out <= tau_obj;
   end
 
-  assign eg.valid   = pipe_valid[Stages-1];
-  assign eg.first   = pipe_first[Stages-1];
-  assign eg.last    = pipe_last[Stages-1];
-  assign eg.centre  = pipe_eta[Stages-1];
-  assign eg.tag     = pipe_tag[Stages-1];
-  assign eg.bank    = pipe_bank[Stages-1];
+  assign eg.valid   = mark_valid[Latency-1];
+  assign eg.first   = mark_first[Latency-1];
+  assign eg.last    = mark_last[Latency-1];
+  assign eg.centre  = mark_eta[Latency-1];
+  assign eg.tag     = mark_tag[Latency-1];
+  assign eg.bank    = mark_bank[Latency-1];
   assign eg.slot    = eg_out;
 
-  assign tau.valid  = pipe_valid[Stages-1];
-  assign tau.first  = pipe_first[Stages-1];
-  assign tau.last   = pipe_last[Stages-1];
-  assign tau.centre = pipe_eta[Stages-1];
-  assign tau.tag    = pipe_tag[Stages-1];
-  assign tau.bank   = pipe_bank[Stages-1];
+  assign tau.valid  = mark_valid[Latency-1];
+  assign tau.first  = mark_first[Latency-1];
+  assign tau.last   = mark_last[Latency-1];
+  assign tau.centre = mark_eta[Latency-1];
+  assign tau.tag    = mark_tag[Latency-1];
+  assign tau.bank   = mark_bank[Latency-1];
   assign tau.slot   = tau_out;
 
 endmodule

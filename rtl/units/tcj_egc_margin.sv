@@ -8,17 +8,18 @@ module tcj_egc_margin
     input  logic         clk,
     input  logic [W-1:0] e_sum,
     input  logic [W-1:0] e_carry,
-    input  logic [W-1:0] i_sum,
-    input  logic [W-1:0] i_carry,
+    input  logic [W-1:0] box_sum,
+    input  logic [W-1:0] box_carry,
     input  logic [ 15:0] base,
     input  logic [  7:0] slope,
     output logic [W-1:0] m_sum,
     output logic [W-1:0] m_carry
 );
 
-  // E * slope from both halves of E, then 256 * base, then -256 * I as
+  // With I = B - E the margin is E * (slope + 256) + 256 * base - 256 * B. Rows are
+  // E * slope from both halves of E, 256 * E, 256 * base, and -256 * B as
   // 256 * (~s + ~c + 2), all modulo 2^W
-  localparam int Rows = 20;
+  localparam int Rows = 22;
   localparam int StageLevels = 4;
 
   if (csa_levels(Rows) <= StageLevels || csa_levels(Rows) >= 2 * StageLevels) begin : g_stage_check
@@ -33,10 +34,12 @@ module tcj_egc_margin
       rows[2*k]   = slope[k] ? e_sum << k : '0;
       rows[2*k+1] = slope[k] ? e_carry << k : '0;
     end
-    rows[16] = W'(base) << 8;
-    rows[17] = ~i_sum << 8;
-    rows[18] = ~i_carry << 8;
-    rows[19] = W'(512);
+    rows[16] = e_sum << 8;
+    rows[17] = e_carry << 8;
+    rows[18] = W'(base) << 8;
+    rows[19] = ~box_sum << 8;
+    rows[20] = ~box_carry << 8;
+    rows[21] = W'(512);
   end
 
   // Register after level four and after the last level

@@ -10,11 +10,16 @@ module tcj_egc_slot
     input logic [1:0] eg_pass,
     input logic [1:0] em,
 
-    // Window rows -2..2, columns slot phi -3..+4
-    input logic [4:0][7:0][CET_W-1:0] et,
-    input logic [4:0][7:0] sat,
-    input logic [2:0][7:0] in_eg,
-    input logic [2:0][7:0] in_tau,
+    // Cluster rows -1..1 at indices 1..3 and columns slot phi -2..+3 at 1..6, with
+    // the tower tests already limited to the event
+    input logic [3:1][6:1][CET_W-1:0] et,
+    input logic [3:1][6:1] sat,
+    input logic [3:1][6:1] in_eg,
+    input logic [3:1][6:1] in_tau,
+
+    // 5x5 and 5x7 window sums around the seed, carry-save, two stages later
+    input logic [1:0][EGC_BOX5_W-1:0] box5,
+    input logic [1:0][EGC_BOX7_W-1:0] box7,
 
     // Isolation thresholds of the event's bank, two stages later
     input logic [15:0] eg_iso_base,
@@ -34,85 +39,78 @@ module tcj_egc_slot
     output logic out_tau_sat
 );
 
-  // Cluster and annulus sums stay below 2^21 and are exact in carry-save form at that
-  // width, because every row is positive. The margin is kept modulo 2^30.
-  localparam int TreeW = 21;
+  // Cluster sums stay below 2^TreeW and are exact in carry-save form at that width,
+  // because every row is positive. The margin is kept modulo 2^30.
+  localparam int TreeW = EGC_CLUSTER_W;
   localparam int SumW = 30;
-  localparam int EgRows = 25;
-  localparam int TauRows = 35;
-  localparam int TreeStage = 4;
+  localparam int EgRows = 11;
+  localparam int TauRows = 15;
+  localparam int FirstLevels = 2;
+  localparam int EgMid = csa_rows_after(EgRows, FirstLevels);
+  localparam int TauMid = csa_rows_after(TauRows, FirstLevels);
+  localparam int SecondLevels = 4;
 
-  localparam int EgLevels = csa_levels(EgRows);
-  localparam int TauLevels = csa_levels(TauRows);
-
-  if (EgLevels <= TreeStage || EgLevels >= 2 * TreeStage || TauLevels != 2 * TreeStage) begin : g_tree_check
+  if (csa_levels(EgMid) > SecondLevels || csa_levels(TauMid) > SecondLevels) begin : g_tree_check
     $error("tcj_egc_slot: the cluster trees must end in two rows after two stages");
   end
 
-  // Centre the window on the seed, offsets -3..3
+  // Centre the window on the seed, rows -1..1 and offsets -2..2 at indices 1..3 and 1..5
   logic odd;
-  logic [4:0][6:0][CET_W-1:0] win;
-  logic [4:0][6:0] win_sat;
-  logic [2:0][6:0] win_eg;
-  logic [2:0][6:0] win_tau;
+  logic [3:1][5:1][CET_W-1:0] win;
+  logic [3:1][5:1] win_sat;
+  logic [3:1][5:1] win_eg;
+  logic [3:1][5:1] win_tau;
 
   assign odd = seed[1];
 
   always_comb begin
-    for (int d = 0; d < 7; d++) begin
-      for (int r = 0; r < 5; r++) begin
+    for (int r = 1; r <= 3; r++) begin
+      for (int d = 1; d <= 5; d++) begin
         win[r][d] = odd ? et[r][d+1] : et[r][d];
         win_sat[r][d] = odd ? sat[r][d+1] : sat[r][d];
-      end
-      for (int r = 0; r < 3; r++) begin
-        win_eg[r][d]  = odd ? in_eg[r][d+1] : in_eg[r][d];
+        win_eg[r][d] = odd ? in_eg[r][d+1] : in_eg[r][d];
         win_tau[r][d] = odd ? in_tau[r][d+1] : in_tau[r][d];
       end
     end
   end
 
-  // Split the window into cluster and annulus
-  logic [EgRows-1:0][TreeW-1:0] eg_in_rows;
-  logic [EgRows-1:0][TreeW-1:0] eg_out_rows;
-  logic [TauRows-1:0][TreeW-1:0] tau_in_rows;
-  logic [TauRows-1:0][TreeW-1:0] tau_out_rows;
-  logic [EgRows-1:0] eg_sat_rows;
-  logic [TauRows-1:0] tau_sat_rows;
-  logic [4:0][6:0] eg_member;
-  logic [4:0][6:0] tau_member;
-
   // e/gamma: 3x3 above threshold, grown to (0, +-2) through (0, +-1).
   // Tau: the same in all three rows.
+  logic [3:1][5:1] eg_member;
+  logic [3:1][5:1] tau_member;
+
   always_comb begin
     eg_member  = '0;
     tau_member = '0;
     for (int r = 1; r <= 3; r++) begin
       for (int d = 2; d <= 4; d++) begin
-        eg_member[r][d]  = win_eg[r-1][d];
-        tau_member[r][d] = win_tau[r-1][d];
+        eg_member[r][d]  = win_eg[r][d];
+        tau_member[r][d] = win_tau[r][d];
       end
-      tau_member[r][5] = win_tau[r-1][5] && win_tau[r-1][4];
-      tau_member[r][1] = win_tau[r-1][1] && win_tau[r-1][2];
+      tau_member[r][5] = win_tau[r][5] && win_tau[r][4];
+      tau_member[r][1] = win_tau[r][1] && win_tau[r][2];
     end
-    eg_member[2][5]  = win_eg[1][5] && win_eg[1][4];
-    eg_member[2][1]  = win_eg[1][1] && win_eg[1][2];
+    eg_member[2][5]  = win_eg[2][5] && win_eg[2][4];
+    eg_member[2][1]  = win_eg[2][1] && win_eg[2][2];
     eg_member[2][3]  = 1'b1;
     tau_member[2][3] = 1'b1;
   end
 
+  // Gate the members into the tree rows
+  logic [ EgRows-1:0][TreeW-1:0] eg_rows;
+  logic [TauRows-1:0][TreeW-1:0] tau_rows;
+
   always_comb begin
-    for (int r = 0; r < 5; r++) begin
-      for (int d = 0; d < 5; d++) begin
-        eg_in_rows[5*r+d]  = eg_member[r][d+1] ? TreeW'(win[r][d+1]) : '0;
-        eg_out_rows[5*r+d] = eg_member[r][d+1] ? '0 : TreeW'(win[r][d+1]);
-        eg_sat_rows[5*r+d] = eg_member[r][d+1] && win_sat[r][d+1];
+    for (int r = 1; r <= 3; r++) begin
+      for (int d = 2; d <= 4; d++) begin
+        eg_rows[3*(r-1)+d-2] = eg_member[r][d] ? TreeW'(win[r][d]) : '0;
       end
-      for (int d = 0; d < 7; d++) begin
-        tau_in_rows[7*r+d]  = tau_member[r][d] ? TreeW'(win[r][d]) : '0;
-        tau_out_rows[7*r+d] = tau_member[r][d] ? '0 : TreeW'(win[r][d]);
-        tau_sat_rows[7*r+d] = tau_member[r][d] && win_sat[r][d];
+      for (int d = 1; d <= 5; d++) begin
+        tau_rows[5*(r-1)+d-1] = tau_member[r][d] ? TreeW'(win[r][d]) : '0;
       end
     end
+    eg_rows[9]  = eg_member[2][1] ? TreeW'(win[2][1]) : '0;
+    eg_rows[10] = eg_member[2][5] ? TreeW'(win[2][5]) : '0;
   end
 
   // Carry flags and candidate bits to the output register
@@ -128,7 +126,9 @@ module tcj_egc_slot
   logic eg_sat_q;
   logic tau_sat_q;
 
-  assign flags_0 = {|seed, odd, |(seed & eg_pass), em[odd], |eg_sat_rows, |tau_sat_rows};
+  assign flags_0 = {
+    |seed, odd, |(seed & eg_pass), em[odd], |(eg_member & win_sat), |(tau_member & win_sat)
+  };
   assign {seed_q, odd_q, eg_valid_q, em_q, eg_sat_q, tau_sat_q} = flags_q[Delay];
 
   always_ff @(posedge clk) begin
@@ -136,63 +136,63 @@ module tcj_egc_slot
     for (int k = 2; k <= Delay; k++) flags_q[k] <= flags_q[k-1];
   end
 
-  // Reduce cluster and annulus sums over two stages
-  // The 35-row trees register after levels four and eight, the 25-row trees after level
-  // four and here after level seven.
-  logic [1:0][TreeW-1:0] eg_e_next;
-  logic [1:0][TreeW-1:0] eg_i_next;
-  logic [1:0][TreeW-1:0] eg_e;
-  logic [1:0][TreeW-1:0] eg_i;
-  logic [1:0][TreeW-1:0] tau_e;
-  logic [1:0][TreeW-1:0] tau_i;
+  // Reduce the cluster sums over two stages, the first after two levels
+  logic [ EgMid-1:0][TreeW-1:0] eg_mid_next;
+  logic [ EgMid-1:0][TreeW-1:0] eg_mid;
+  logic [TauMid-1:0][TreeW-1:0] tau_mid_next;
+  logic [TauMid-1:0][TreeW-1:0] tau_mid;
 
   tcj_csa #(
-      .N_IN(EgRows),
-      .WIDTH(TreeW),
-      .STAGE_LEVELS(TreeStage)
-  ) u_eg_e (
-      .clk(clk),
-      .rows(eg_in_rows),
+      .N_IN  (EgRows),
+      .WIDTH (TreeW),
+      .LEVELS(FirstLevels)
+  ) u_eg_first (
+      .rows(eg_rows),
+      .reduced(eg_mid_next)
+  );
+
+  tcj_csa #(
+      .N_IN  (TauRows),
+      .WIDTH (TreeW),
+      .LEVELS(FirstLevels)
+  ) u_tau_first (
+      .rows(tau_rows),
+      .reduced(tau_mid_next)
+  );
+
+  always_ff @(posedge clk) begin
+    eg_mid  <= eg_mid_next;
+    tau_mid <= tau_mid_next;
+  end
+
+  logic [1:0][TreeW-1:0] eg_e_next;
+  logic [1:0][TreeW-1:0] tau_e_next;
+  logic [1:0][TreeW-1:0] eg_e;
+  logic [1:0][TreeW-1:0] tau_e;
+
+  tcj_csa #(
+      .N_IN (EgMid),
+      .WIDTH(TreeW)
+  ) u_eg_second (
+      .rows(eg_mid),
       .reduced(eg_e_next)
   );
 
   tcj_csa #(
-      .N_IN(EgRows),
-      .WIDTH(TreeW),
-      .STAGE_LEVELS(TreeStage)
-  ) u_eg_i (
-      .clk(clk),
-      .rows(eg_out_rows),
-      .reduced(eg_i_next)
-  );
-
-  tcj_csa #(
-      .N_IN(TauRows),
-      .WIDTH(TreeW),
-      .STAGE_LEVELS(TreeStage)
-  ) u_tau_e (
-      .clk(clk),
-      .rows(tau_in_rows),
-      .reduced(tau_e)
-  );
-
-  tcj_csa #(
-      .N_IN(TauRows),
-      .WIDTH(TreeW),
-      .STAGE_LEVELS(TreeStage)
-  ) u_tau_i (
-      .clk(clk),
-      .rows(tau_out_rows),
-      .reduced(tau_i)
+      .N_IN (TauMid),
+      .WIDTH(TreeW)
+  ) u_tau_second (
+      .rows(tau_mid),
+      .reduced(tau_e_next)
   );
 
   always_ff @(posedge clk) begin
-    eg_e <= eg_e_next;
-    eg_i <= eg_i_next;
+    eg_e  <= eg_e_next;
+    tau_e <= tau_e_next;
   end
 
   // Isolated when E * slope + 256 * (base - I) >= 0, which is
-  // I <= base + ((E * slope) >> 8) without the division
+  // I <= base + ((E * slope) >> 8) without the division. I is the window sum less E.
   logic [SumW-1:0] eg_m_sum;
   logic [SumW-1:0] eg_m_carry;
   logic [SumW-1:0] tau_m_sum;
@@ -201,29 +201,29 @@ module tcj_egc_slot
   tcj_egc_margin #(
       .W(SumW)
   ) u_eg_margin (
-      .clk    (clk),
-      .e_sum  (SumW'(eg_e[0])),
-      .e_carry(SumW'(eg_e[1])),
-      .i_sum  (SumW'(eg_i[0])),
-      .i_carry(SumW'(eg_i[1])),
-      .base   (eg_iso_base),
-      .slope  (eg_iso_slope),
-      .m_sum  (eg_m_sum),
-      .m_carry(eg_m_carry)
+      .clk      (clk),
+      .e_sum    (SumW'(eg_e[0])),
+      .e_carry  (SumW'(eg_e[1])),
+      .box_sum  (SumW'(box5[0])),
+      .box_carry(SumW'(box5[1])),
+      .base     (eg_iso_base),
+      .slope    (eg_iso_slope),
+      .m_sum    (eg_m_sum),
+      .m_carry  (eg_m_carry)
   );
 
   tcj_egc_margin #(
       .W(SumW)
   ) u_tau_margin (
-      .clk    (clk),
-      .e_sum  (SumW'(tau_e[0])),
-      .e_carry(SumW'(tau_e[1])),
-      .i_sum  (SumW'(tau_i[0])),
-      .i_carry(SumW'(tau_i[1])),
-      .base   (tau_iso_base),
-      .slope  (tau_iso_slope),
-      .m_sum  (tau_m_sum),
-      .m_carry(tau_m_carry)
+      .clk      (clk),
+      .e_sum    (SumW'(tau_e[0])),
+      .e_carry  (SumW'(tau_e[1])),
+      .box_sum  (SumW'(box7[0])),
+      .box_carry(SumW'(box7[1])),
+      .base     (tau_iso_base),
+      .slope    (tau_iso_slope),
+      .m_sum    (tau_m_sum),
+      .m_carry  (tau_m_carry)
   );
 
   // Add the low slice of each cluster energy

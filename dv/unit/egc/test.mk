@@ -10,6 +10,7 @@ EGC_SOURCES := \
 	rtl/if/tcj_cand_if.sv \
 	rtl/units/tcj_csa.sv \
 	rtl/units/tcj_egc_margin.sv \
+	rtl/units/tcj_egc_box.sv \
 	rtl/units/tcj_egc_slot.sv \
 	rtl/units/tcj_egc.sv \
 	rtl/units/tcj_egc_chk.sv \
@@ -19,10 +20,11 @@ EGC_SOURCES := \
 EGC_MAIN := dv/unit/egc/tb_egc_main.cpp
 
 # Builds and their defines
-EGC_CONFIGS := default phi128 eta16
+EGC_CONFIGS := default phi128 eta16 eta64
 EGC_DEFS_default :=
 EGC_DEFS_phi128 := +define+TCJ_N_PHI=128
 EGC_DEFS_eta16 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32
+EGC_DEFS_eta64 := +define+TCJ_N_ETA=64
 
 .PHONY: test-egc
 test-egc: $(foreach c,$(EGC_CONFIGS),$(EGC_BUILD)/$(c)/Vtb_egc)
