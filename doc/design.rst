@@ -282,23 +282,31 @@ tests and the e/γ cuts of a tower are made once, when its strip leaves entry 0,
 and travel down the register with it. A row outside the centre's event is
 masked where it is read.
 
-The window sums are shared by all slots. Each phi column of the five window
-rows is reduced to two carry-save rows in the seed stage. In the next stage
-every slot (phi 2j and 2j + 1) sums the four columns that the 5 × 5 windows of
-both its candidates hold, pairs its columns 2j and 2j + 1, and selects by the
-seed's parity the one column that only the seed's 5 × 5 window adds, and the
-one that only its 5 × 7 window adds. The stage after that completes the 5 × 5
-sum B5 and the 5 × 7 sum B7 around the seed, two carry-save rows each, in step
-with the cluster sums. A slot (``tcj_egc_slot``) holds only its cluster trees,
-11 rows for e/γ (the 3 × 3 and two growth towers) and 15 rows for tau (3 × 5).
+The window sums are shared by all slots. One edge before the seed stage, each
+phi column of rows −2 to 1 is reduced to two carry-save rows, and the seed
+stage adds row 2. In the next stage every slot (phi 2j and 2j + 1) sums the four
+columns that the 5 × 5 windows of both its candidates hold and the six columns
+that both 5 × 7 windows hold, and selects by the seed's parity the one column
+that only the seed's own 5 × 5 window adds, and the one that only its 5 × 7
+window adds. The stage after that completes the 5 × 5 sum B5 and the 5 × 7 sum
+B7 around the seed, two carry-save rows each, in step with the cluster sums. A
+slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ (the
+3 × 3 and two growth towers) and 15 rows for tau (3 × 5). It selects the
+seed's window and gates the members in one AND-OR per tower.
 
 The isolation margin E · slope + 256 · (base − I), with I = B − E, is reduced
 as E · (slope + 256) + 256 · base − 256 · B, so the annulus is never formed.
 Its sign is a compare in the stage that rounds the cluster ET. Every sum is
 kept at the width that holds it exactly (``EGC_COL_W``, ``EGC_CLUSTER_W``,
 ``EGC_BOX5_W`` and ``EGC_BOX7_W`` in ``tcj_pkg``), where carry-save form loses
-nothing because every row is positive. The stages are counted from the edge at
-which the centre's window is complete, and the latency stays at 10.
+nothing because every row is positive.
+
+No stage holds more than three carry-save levels after a gate, or four straight
+from registers, because synthesis of the slot and of the window sums alone put
+four levels behind a broadcast signal (a row mask, the seed parity or the
+isolation slope) above the reference stage. The row masks are registered one
+edge ahead for the same reason. The stages are counted from the edge at which
+the centre's window is complete, and the latency stays at 10.
 
 .. list-table:: Clusterer stages
    :header-rows: 1
@@ -306,22 +314,23 @@ which the centre's window is complete, and the latency stays at 10.
    * - Stage
      - Seeds and slots
      - Window sums
+   * - −1
+     -
+     - rows −2 to 1 of each column, two levels
    * - 0
      - tower compares, seed test, row masks on the threshold tests
-     - column sums, three carry-save levels
+     - row 2 added, one level
    * - 1
-     - window select by seed parity, member gating, two levels of each
-       cluster tree
-     - shared four columns (four levels), column pairs (two), side column
-       select
+     - window select and member gating, two levels of each cluster tree
+     - four and six shared columns (three levels each), side column select
    * - 2
      - rest of the cluster trees (three levels e/γ, four tau)
-     - B5 (two levels), B7 (four levels)
+     - B5 and B7 (three levels each)
    * - 3
-     - margin, four of its seven levels, and the low 16-bit add of E
+     - margin, three of its seven levels, and the low 16-bit add of E
      -
    * - 4
-     - margin, last three levels, and the high slice of E
+     - margin, last four levels, and the high slice of E
      -
    * - 5
      - rounding, margin sign, saturation

@@ -101,21 +101,44 @@ module tcj_egc
     end
   end
 
-  // Window rows -2..2 that belong to the centre's event
+  // Rows -2..2 of the centre that belong to its event. The masks are formed one
+  // edge ahead and registered, because each drives a whole strip of towers. The
+  // lower rows' sums start one edge before the seed stage.
+  logic [4:0] row_live_next;
+  logic [3:0] lower_live_next;
   logic [4:0] row_live;
+  logic [3:0] lower_live;
 
-  assign row_live[2] = mark_valid[Centre];
-  assign row_live[3] = mark_valid[Centre] && mark_valid[Centre-1] && !mark_last[Centre];
-  assign row_live[4] = row_live[3] && mark_valid[Centre-2] && !mark_last[Centre-1];
-  assign row_live[1] = mark_valid[Centre] && mark_valid[Centre+1] && !mark_first[Centre];
-  assign row_live[0] = row_live[1] && mark_valid[Centre+2] && !mark_first[Centre+1];
+  assign row_live_next[2]   = mark_valid[Centre-1];
+  assign row_live_next[3]   = row_live_next[2] && mark_valid[Centre-2] && !mark_last[Centre-1];
+  assign row_live_next[4]   = row_live_next[3] && strip.valid && !mark_last[Centre-2];
+  assign row_live_next[1]   = row_live_next[2] && mark_valid[Centre] && !mark_first[Centre-1];
+  assign row_live_next[0]   = row_live_next[1] && mark_valid[Centre+1] && !mark_first[Centre];
 
-  logic [4:0][N_PHI-1:0][CET_W-1:0] row_et;
+  assign lower_live_next[2] = mark_valid[Centre-2];
+  assign lower_live_next[3] = lower_live_next[2] && strip.valid && !mark_last[Centre-2];
+  assign lower_live_next[1] = lower_live_next[2] && mark_valid[Centre-1] && !mark_first[Centre-2];
+  assign lower_live_next[0] = lower_live_next[1] && mark_valid[Centre] && !mark_first[Centre-1];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      row_live   <= '0;
+      lower_live <= '0;
+    end else begin
+      row_live   <= row_live_next;
+      lower_live <= lower_live_next;
+    end
+  end
+
+  // Window rows for the box sums
+  logic [3:0][N_PHI-1:0][CET_W-1:0] box_lower;
+  logic [N_PHI-1:0][CET_W-1:0] box_upper;
 
   always_comb begin
-    for (int r = 0; r < 5; r++) begin
-      row_et[r] = row_live[r] ? sr_et[Centre+2-r] : '0;
+    for (int r = 0; r < 4; r++) begin
+      box_lower[r] = lower_live[r] ? sr_et[Centre+1-r] : '0;
     end
+    box_upper = row_live[4] ? sr_et[0] : '0;
   end
 
   // Compare each centre tower with its right neighbour and with the three
@@ -187,11 +210,12 @@ module tcj_egc
   end
 
   tcj_egc_box u_box (
-      .clk (clk),
-      .rows(row_et),
-      .odd (slot_odd_seed),
-      .box5(box5),
-      .box7(box7)
+      .clk  (clk),
+      .lower(box_lower),
+      .upper(box_upper),
+      .odd  (slot_odd_seed),
+      .box5 (box5),
+      .box7 (box7)
   );
 
   // Isolation thresholds for the slots' margin stage

@@ -5,10 +5,12 @@ module tcj_egc_box
 (
     input logic clk,
 
-    // Window rows -2..2 of the centre, rows outside its event zero
-    input logic [4:0][N_PHI-1:0][CET_W-1:0] rows,
+    // Rows -2..1 of the centre one edge before its window is complete, and row 2
+    // at the seed stage, rows outside the centre's event zero
+    input logic [3:0][N_PHI-1:0][CET_W-1:0] lower,
+    input logic [N_PHI-1:0][CET_W-1:0] upper,
 
-    // Seed at the odd phi of each slot, one stage later
+    // Seed at the odd phi of each slot, one stage after the seed stage
     input logic [N_EG_SLOTS-1:0] odd,
 
     // 5x5 and 5x7 sums around each slot's seed, carry-save, two stages after odd
@@ -16,27 +18,59 @@ module tcj_egc_box
     output logic [N_EG_SLOTS-1:0][1:0][EGC_BOX7_W-1:0] box7
 );
 
+  // Every stage holds at most three carry-save levels
   localparam int Slots = N_EG_SLOTS;
   localparam int ColW = EGC_COL_W;
-  localparam int PairW = egc_sum_w(10);
-  localparam int MidW = egc_sum_w(20);
+  localparam int LowerW = egc_sum_w(4);
+  localparam int MiddleW = egc_sum_w(20);
+  localparam int SpanW = egc_sum_w(30);
+  localparam int StageLevels = 3;
+  localparam int MiddleRows = csa_rows_after(8, StageLevels);
+  localparam int SpanRows = csa_rows_after(12, StageLevels);
 
-  // Sum the five rows of every column
-  logic [N_PHI-1:0][1:0][ColW-1:0] col;
+  if (csa_levels(
+          MiddleRows + 2
+      ) > StageLevels || csa_levels(
+          SpanRows + 2
+      ) > StageLevels) begin : g_stage_check
+    $error("tcj_egc_box: the window sums must end in two rows after the last stage");
+  end
 
-  for (genvar p = 0; p < N_PHI; p++) begin : g_col
-    logic [4:0][ColW-1:0] column;
-    logic [1:0][ColW-1:0] reduced;
+  // Sum the four lower rows of every column
+  logic [N_PHI-1:0][1:0][LowerW-1:0] col_lower;
+
+  for (genvar p = 0; p < N_PHI; p++) begin : g_lower
+    logic [3:0][LowerW-1:0] column;
+    logic [1:0][LowerW-1:0] reduced;
 
     always_comb begin
-      for (int r = 0; r < 5; r++) column[r] = ColW'(rows[r][p]);
+      for (int r = 0; r < 4; r++) column[r] = LowerW'(lower[r][p]);
     end
 
     tcj_csa #(
-        .N_IN (5),
-        .WIDTH(ColW)
+        .N_IN (4),
+        .WIDTH(LowerW)
     ) u_col (
         .rows(column),
+        .reduced(reduced)
+    );
+
+    always_ff @(posedge clk) begin
+      col_lower[p] <= reduced;
+    end
+  end
+
+  // Add the upper row
+  logic [N_PHI-1:0][1:0][ColW-1:0] col;
+
+  for (genvar p = 0; p < N_PHI; p++) begin : g_col
+    logic [1:0][ColW-1:0] reduced;
+
+    tcj_csa #(
+        .N_IN (3),
+        .WIDTH(ColW)
+    ) u_col (
+        .rows({ColW'(upper[p]), ColW'(col_lower[p][1]), ColW'(col_lower[p][0])}),
         .reduced(reduced)
     );
 
@@ -45,105 +79,86 @@ module tcj_egc_box
     end
   end
 
-  // Pair the columns both ways: odd pairs phi 2j-1 and 2j, even pairs 2j and 2j+1
-  logic [Slots-1:0][1:0][PairW-1:0] odd_pair;
-  logic [Slots-1:0][1:0][PairW-1:0] even_pair_next;
-  logic [Slots-1:0][1:0][PairW-1:0] even_pair;
-
-  for (genvar j = 0; j < Slots; j++) begin : g_pair
-    localparam int Left = (2 * j + N_PHI - 1) % N_PHI;
-    localparam int Right = (2 * j + 1) % N_PHI;
-
-    tcj_csa #(
-        .N_IN (4),
-        .WIDTH(PairW)
-    ) u_odd (
-        .rows({
-          PairW'(col[Left][1]), PairW'(col[Left][0]), PairW'(col[2*j][1]), PairW'(col[2*j][0])
-        }),
-        .reduced(odd_pair[j])
-    );
-
-    tcj_csa #(
-        .N_IN (4),
-        .WIDTH(PairW)
-    ) u_even (
-        .rows({
-          PairW'(col[Right][1]), PairW'(col[Right][0]), PairW'(col[2*j][1]), PairW'(col[2*j][0])
-        }),
-        .reduced(even_pair_next[j])
-    );
-
-    always_ff @(posedge clk) begin
-      even_pair[j] <= even_pair_next[j];
-    end
-  end
-
-  // Sum the four columns both seeds share, and pick the column that only the seed's
-  // 5x5 and 5x7 windows hold
+  // Sum the four columns that both seeds' 5x5 windows hold (phi 2j-1 .. 2j+2) and
+  // the six that both 5x7 windows hold (2j-2 .. 2j+3), and pick the one column
+  // that only the seed's own windows add
   for (genvar j = 0; j < Slots; j++) begin : g_slot
-    localparam int Next = (j + 1) % Slots;
-    localparam int Prev = (j + Slots - 1) % Slots;
-    localparam int Left2 = (2 * j + N_PHI - 2) % N_PHI;
-    localparam int Left3 = (2 * j + N_PHI - 3) % N_PHI;
-    localparam int Right3 = (2 * j + 3) % N_PHI;
-    localparam int Right4 = (2 * j + 4) % N_PHI;
-
-    logic [1:0][MidW-1:0] middle_next;
-    logic [1:0][MidW-1:0] middle;
+    logic [7:0][MiddleW-1:0] middle_rows;
+    logic [11:0][SpanW-1:0] span_rows;
+    logic [MiddleRows-1:0][MiddleW-1:0] middle_next;
+    logic [MiddleRows-1:0][MiddleW-1:0] middle;
+    logic [SpanRows-1:0][SpanW-1:0] span_next;
+    logic [SpanRows-1:0][SpanW-1:0] span;
     logic [1:0][ColW-1:0] side5;
     logic [1:0][ColW-1:0] side7;
 
+    always_comb begin
+      int p;
+      for (int k = 0; k < 6; k++) begin
+        p = (2 * j - 2 + k + N_PHI) % N_PHI;
+        span_rows[2*k] = SpanW'(col[p][0]);
+        span_rows[2*k+1] = SpanW'(col[p][1]);
+      end
+      for (int k = 0; k < 4; k++) begin
+        p = (2 * j - 1 + k + N_PHI) % N_PHI;
+        middle_rows[2*k] = MiddleW'(col[p][0]);
+        middle_rows[2*k+1] = MiddleW'(col[p][1]);
+      end
+    end
+
     tcj_csa #(
-        .N_IN (4),
-        .WIDTH(MidW)
+        .N_IN  (8),
+        .WIDTH (MiddleW),
+        .LEVELS(StageLevels)
     ) u_middle (
-        .rows({
-          MidW'(odd_pair[Next][1]),
-          MidW'(odd_pair[Next][0]),
-          MidW'(odd_pair[j][1]),
-          MidW'(odd_pair[j][0])
-        }),
+        .rows(middle_rows),
         .reduced(middle_next)
+    );
+
+    tcj_csa #(
+        .N_IN  (12),
+        .WIDTH (SpanW),
+        .LEVELS(StageLevels)
+    ) u_span (
+        .rows(span_rows),
+        .reduced(span_next)
     );
 
     always_ff @(posedge clk) begin
       middle <= middle_next;
-      side5  <= odd[j] ? col[Right3] : col[Left2];
-      side7  <= odd[j] ? col[Right4] : col[Left3];
+      span   <= span_next;
+      side5  <= odd[j] ? col[(2*j+3)%N_PHI] : col[(2*j+N_PHI-2)%N_PHI];
+      side7  <= odd[j] ? col[(2*j+4)%N_PHI] : col[(2*j+N_PHI-3)%N_PHI];
     end
 
-    // Add the side columns, and the even pairs of the 5x7 window
+    // Add the side columns
+    logic [MiddleRows+1:0][EGC_BOX5_W-1:0] box5_rows;
+    logic [SpanRows+1:0][EGC_BOX7_W-1:0] box7_rows;
     logic [1:0][EGC_BOX5_W-1:0] box5_next;
     logic [1:0][EGC_BOX7_W-1:0] box7_next;
 
+    always_comb begin
+      for (int r = 0; r < MiddleRows; r++) box5_rows[r] = EGC_BOX5_W'(middle[r]);
+      for (int r = 0; r < SpanRows; r++) box7_rows[r] = EGC_BOX7_W'(span[r]);
+      for (int r = 0; r < 2; r++) begin
+        box5_rows[MiddleRows+r] = EGC_BOX5_W'(side5[r]);
+        box7_rows[SpanRows+r]   = EGC_BOX7_W'(side7[r]);
+      end
+    end
+
     tcj_csa #(
-        .N_IN (4),
+        .N_IN (MiddleRows + 2),
         .WIDTH(EGC_BOX5_W)
     ) u_box5 (
-        .rows({
-          EGC_BOX5_W'(side5[1]),
-          EGC_BOX5_W'(side5[0]),
-          EGC_BOX5_W'(middle[1]),
-          EGC_BOX5_W'(middle[0])
-        }),
+        .rows(box5_rows),
         .reduced(box5_next)
     );
 
     tcj_csa #(
-        .N_IN (8),
+        .N_IN (SpanRows + 2),
         .WIDTH(EGC_BOX7_W)
     ) u_box7 (
-        .rows({
-          EGC_BOX7_W'(side7[1]),
-          EGC_BOX7_W'(side7[0]),
-          EGC_BOX7_W'(even_pair[Next][1]),
-          EGC_BOX7_W'(even_pair[Next][0]),
-          EGC_BOX7_W'(even_pair[j][1]),
-          EGC_BOX7_W'(even_pair[j][0]),
-          EGC_BOX7_W'(even_pair[Prev][1]),
-          EGC_BOX7_W'(even_pair[Prev][0])
-        }),
+        .rows(box7_rows),
         .reduced(box7_next)
     );
 

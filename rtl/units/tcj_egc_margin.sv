@@ -2,6 +2,7 @@
 
 module tcj_egc_margin
   import tcj_pkg::csa_levels;
+  import tcj_pkg::csa_rows_after;
 #(
     parameter int W = 30
 ) (
@@ -20,10 +21,12 @@ module tcj_egc_margin
   // E * slope from both halves of E, 256 * E, 256 * base, and -256 * B as
   // 256 * (~s + ~c + 2), all modulo 2^W
   localparam int Rows = 22;
-  localparam int StageLevels = 4;
+  localparam int FirstLevels = 3;
+  localparam int Mid = csa_rows_after(Rows, FirstLevels);
+  localparam int SecondLevels = 4;
 
-  if (csa_levels(Rows) <= StageLevels || csa_levels(Rows) >= 2 * StageLevels) begin : g_stage_check
-    $error("tcj_egc_margin: the tree must end between its first and second register");
+  if (csa_levels(Mid) > SecondLevels) begin : g_stage_check
+    $error("tcj_egc_margin: the tree must end in two rows after two stages");
   end
 
   logic [Rows-1:0][W-1:0] rows;
@@ -42,14 +45,29 @@ module tcj_egc_margin
     rows[21] = W'(512);
   end
 
-  // Register after level four and after the last level
+  // Register after level three and after the last level. The slope reaches every
+  // slot, so the first stage keeps one level less for its fanout.
+  logic [Mid-1:0][W-1:0] mid_next;
+  logic [Mid-1:0][W-1:0] mid;
+
   tcj_csa #(
-      .N_IN(Rows),
-      .WIDTH(W),
-      .STAGE_LEVELS(StageLevels)
-  ) u_tree (
-      .clk(clk),
+      .N_IN  (Rows),
+      .WIDTH (W),
+      .LEVELS(FirstLevels)
+  ) u_first (
       .rows(rows),
+      .reduced(mid_next)
+  );
+
+  always_ff @(posedge clk) begin
+    mid <= mid_next;
+  end
+
+  tcj_csa #(
+      .N_IN (Mid),
+      .WIDTH(W)
+  ) u_second (
+      .rows(mid),
       .reduced(reduced)
   );
 

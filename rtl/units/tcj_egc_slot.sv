@@ -54,63 +54,76 @@ module tcj_egc_slot
     $error("tcj_egc_slot: the cluster trees must end in two rows after two stages");
   end
 
-  // Centre the window on the seed, rows -1..1 and offsets -2..2 at indices 1..3 and 1..5
-  logic odd;
-  logic [3:1][5:1][CET_W-1:0] win;
-  logic [3:1][5:1] win_sat;
-  logic [3:1][5:1] win_eg;
-  logic [3:1][5:1] win_tau;
+  // Cluster members around each candidate, rows -1..1 and offsets -2..2 at indices
+  // 1..3 and 1..5. e/gamma: 3x3 above threshold, grown to (0, +-2) through (0, +-1).
+  // Tau: the same in all three rows.
+  logic [1:0][3:1][5:1] eg_take;
+  logic [1:0][3:1][5:1] tau_take;
 
-  assign odd = seed[1];
+  for (genvar a = 0; a < 2; a++) begin : g_align
+    logic [3:1][5:1] eg_member;
+    logic [3:1][5:1] tau_member;
+
+    always_comb begin
+      eg_member  = '0;
+      tau_member = '0;
+      for (int r = 1; r <= 3; r++) begin
+        for (int d = 2; d <= 4; d++) begin
+          eg_member[r][d]  = in_eg[r][d+a];
+          tau_member[r][d] = in_tau[r][d+a];
+        end
+        tau_member[r][5] = in_tau[r][5+a] && in_tau[r][4+a];
+        tau_member[r][1] = in_tau[r][1+a] && in_tau[r][2+a];
+      end
+      eg_member[2][5]  = in_eg[2][5+a] && in_eg[2][4+a];
+      eg_member[2][1]  = in_eg[2][1+a] && in_eg[2][2+a];
+      eg_member[2][3]  = 1'b1;
+      tau_member[2][3] = 1'b1;
+    end
+
+    assign eg_take[a]  = eg_member & {15{seed[a]}};
+    assign tau_take[a] = tau_member & {15{seed[a]}};
+  end
+
+  // Select and gate each tower in one AND-OR on the seed, so that the seed's
+  // fanout is not followed by a separate window mux
+  logic [3:1][5:1][CET_W-1:0] eg_value;
+  logic [3:1][5:1][CET_W-1:0] tau_value;
 
   always_comb begin
     for (int r = 1; r <= 3; r++) begin
       for (int d = 1; d <= 5; d++) begin
-        win[r][d] = odd ? et[r][d+1] : et[r][d];
-        win_sat[r][d] = odd ? sat[r][d+1] : sat[r][d];
-        win_eg[r][d] = odd ? in_eg[r][d+1] : in_eg[r][d];
-        win_tau[r][d] = odd ? in_tau[r][d+1] : in_tau[r][d];
+        eg_value[r][d] = (eg_take[0][r][d] ? et[r][d] : '0) | (eg_take[1][r][d] ? et[r][d+1] : '0);
+        tau_value[r][d] = (tau_take[0][r][d] ? et[r][d] : '0) | (tau_take[1][r][d] ? et[r][d+1] : '0);
       end
     end
   end
 
-  // e/gamma: 3x3 above threshold, grown to (0, +-2) through (0, +-1).
-  // Tau: the same in all three rows.
-  logic [3:1][5:1] eg_member;
-  logic [3:1][5:1] tau_member;
-
-  always_comb begin
-    eg_member  = '0;
-    tau_member = '0;
-    for (int r = 1; r <= 3; r++) begin
-      for (int d = 2; d <= 4; d++) begin
-        eg_member[r][d]  = win_eg[r][d];
-        tau_member[r][d] = win_tau[r][d];
-      end
-      tau_member[r][5] = win_tau[r][5] && win_tau[r][4];
-      tau_member[r][1] = win_tau[r][1] && win_tau[r][2];
-    end
-    eg_member[2][5]  = win_eg[2][5] && win_eg[2][4];
-    eg_member[2][1]  = win_eg[2][1] && win_eg[2][2];
-    eg_member[2][3]  = 1'b1;
-    tau_member[2][3] = 1'b1;
-  end
-
-  // Gate the members into the tree rows
   logic [ EgRows-1:0][TreeW-1:0] eg_rows;
   logic [TauRows-1:0][TreeW-1:0] tau_rows;
 
   always_comb begin
     for (int r = 1; r <= 3; r++) begin
-      for (int d = 2; d <= 4; d++) begin
-        eg_rows[3*(r-1)+d-2] = eg_member[r][d] ? TreeW'(win[r][d]) : '0;
-      end
+      for (int d = 2; d <= 4; d++) eg_rows[3*(r-1)+d-2] = TreeW'(eg_value[r][d]);
+      for (int d = 1; d <= 5; d++) tau_rows[5*(r-1)+d-1] = TreeW'(tau_value[r][d]);
+    end
+    eg_rows[9]  = TreeW'(eg_value[2][1]);
+    eg_rows[10] = TreeW'(eg_value[2][5]);
+  end
+
+  // Saturated members
+  logic eg_sat;
+  logic tau_sat;
+
+  always_comb begin
+    eg_sat  = 1'b0;
+    tau_sat = 1'b0;
+    for (int r = 1; r <= 3; r++) begin
       for (int d = 1; d <= 5; d++) begin
-        tau_rows[5*(r-1)+d-1] = tau_member[r][d] ? TreeW'(win[r][d]) : '0;
+        eg_sat = eg_sat || (eg_take[0][r][d] && sat[r][d]) || (eg_take[1][r][d] && sat[r][d+1]);
+        tau_sat = tau_sat || (tau_take[0][r][d] && sat[r][d]) || (tau_take[1][r][d] && sat[r][d+1]);
       end
     end
-    eg_rows[9]  = eg_member[2][1] ? TreeW'(win[2][1]) : '0;
-    eg_rows[10] = eg_member[2][5] ? TreeW'(win[2][5]) : '0;
   end
 
   // Carry flags and candidate bits to the output register
@@ -126,9 +139,7 @@ module tcj_egc_slot
   logic eg_sat_q;
   logic tau_sat_q;
 
-  assign flags_0 = {
-    |seed, odd, |(seed & eg_pass), em[odd], |(eg_member & win_sat), |(tau_member & win_sat)
-  };
+  assign flags_0 = {|seed, seed[1], |(seed & eg_pass), em[seed[1]], eg_sat, tau_sat};
   assign {seed_q, odd_q, eg_valid_q, em_q, eg_sat_q, tau_sat_q} = flags_q[Delay];
 
   always_ff @(posedge clk) begin
