@@ -240,7 +240,9 @@ module tb_egc
     $display("tb_egc: N_ETA %0d N_PHI %0d, centres %0d edges after their strip", N_ETA, N_PHI,
              EGC_LAT);
 
-    // Reset thresholds in bank 0, tighter cuts in bank 1
+    // Reset thresholds in bank 0, tighter cuts in bank 1. The bank 1 e/gamma
+    // cluster threshold is above the seed threshold, so a seed below it must
+    // still be counted in its own cluster.
     thr_now[0] = '0;
     thr_now[0].eg_seed_thr = 16'd128;
     thr_now[0].eg_clus_thr = 16'd32;
@@ -253,7 +255,7 @@ module tb_egc
     thr_now[0].tau_iso_slope = 8'd26;
     thr_now[1] = thr_now[0];
     thr_now[1].eg_seed_thr = 16'd1500;
-    thr_now[1].eg_clus_thr = 16'd400;
+    thr_now[1].eg_clus_thr = 16'd1700;
     thr_now[1].eg_hoe_max = 3'd1;
     thr_now[1].eg_shape_en = 1'b1;
     thr_now[1].eg_iso_base = 16'd40;
