@@ -301,12 +301,13 @@ kept at the width that holds it exactly (``EGC_COL_W``, ``EGC_CLUSTER_W``,
 ``EGC_BOX5_W`` and ``EGC_BOX7_W`` in ``tcj_pkg``), where carry-save form loses
 nothing because every row is positive.
 
-No stage holds more than three carry-save levels after a gate, or four straight
-from registers, because synthesis of the slot and of the window sums alone put
-four levels behind a broadcast signal (a row mask, the seed parity or the
-isolation slope) above the reference stage. The row masks are registered one
-edge ahead for the same reason. The stages are counted from the edge at which
-the centre's window is complete, and the latency stays at 10.
+No stage holds more than three carry-save levels behind a gate, or four
+straight from registers. Synthesis of the slot alone put four levels behind
+the isolation slope, and a window mux with member gating ahead of two levels,
+above the reference stage, so the margin is split after three levels and the
+window select is one AND-OR. The row masks are registered one edge ahead,
+because each drives a whole strip of towers. The stages are counted from the
+edge at which the centre's window is complete, and the latency stays at 10.
 
 .. list-table:: Clusterer stages
    :header-rows: 1

@@ -146,7 +146,7 @@ test, a probe or by reasoning.
   `make synth` estimates these stages at or above the reference: the CORDIC
   rotation and rounding stages, the sorter's paired network stage and rank
   stage, the calibration multiply's output stage, the jet pile-up product and
-  calibration middle add, and the first cluster-tree stage. The 64 × 64 macro
+  calibration middle add, and the e/γ window-sum stages. The 64 × 64 macro
   alone needs about 5.2 ns from clock to data at the slow corner, more than
   the reference stage, so every path from a calibration or jet gain RAM is
   longer. Enable nets that drive several hundred flops in the sums unit are
@@ -164,9 +164,14 @@ test, a probe or by reasoning.
   `spy_freeze_flags` also runs on the corner builds. The other spy and
   triplication tests were run by hand once, with seed 1, on the N_ETA 16 and
   64 builds (`build/top-eta16/Vtcj_tb +test=<name> +seed=1`), and passed.
-- The e/γ cluster trees were split over one more stage, which by a count of
-  the RTL adds about 750 flip-flops per slot (about 24,000 in the default
-  build). This is not measured.
+- The e/γ unit holds more flip-flops than before its window sums were shared.
+  A generic Yosys count of `tcj_egc` alone in the default build (elaborated,
+  flattened and mapped to gates without optimisation) gives 730,600 cells and
+  54,900 flip-flops, against 1,188,600 cells and 51,700 flip-flops before. The
+  extra flip-flops hold the carry-save rows between stages, which are cut at
+  three carry-save levels. Synthesis of the window sums alone, at N_PHI 32
+  outside `make synth`, still estimates their stages at 2.4 to 2.9 ns, above
+  the reference stage, with a buffer after most gates of the mapped trees.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
