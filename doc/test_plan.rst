@@ -58,8 +58,9 @@ Unit testbenches
        events, exact centre edges
    * - ``test-egc``
      - tcj_egc
-     - 32 × 64, 32 × 128, 16 × 32
-     - seeds, clusters with growth, cuts, isolation, exact centre edges
+     - 32 × 64, 32 × 128, 16 × 32, 64 × 64
+     - seeds, clusters with growth, a seed below the cluster threshold,
+       cuts, isolation, exact centre edges
    * - ``test-sum``
      - tcj_sum, tcj_cordic
      - 32 × 64, 32 × 128, 16 × 32
