@@ -170,8 +170,9 @@ test, a probe or by reasoning.
   54,900 flip-flops, against 1,188,600 cells and 51,700 flip-flops before. The
   extra flip-flops hold the carry-save rows between stages, which are cut at
   three carry-save levels. Synthesis of the window sums alone, at N_PHI 32
-  outside `make synth`, still estimates their stages at 2.4 to 2.9 ns, above
-  the reference stage, with a buffer after most gates of the mapped trees.
+  outside `make synth`, still estimates three of their four stages at 2.4 to
+  2.9 ns, above the reference stage, with a buffer after most gates of the
+  mapped trees.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
