@@ -74,7 +74,9 @@ module tcj_egc
   end
 
   // Test each tower once, as its strip leaves entry 0, against its own bank.
-  // Rows of another event are masked later, so the bank always matches.
+  // Rows of another event are masked later, so the bank always matches. The
+  // bank's thresholds are registered with the strip, so that no bank select
+  // sits ahead of the compares.
   logic [15:0] eg_clus_thr;
   logic [15:0] tau_clus_thr;
   logic [HOE_W-1:0] hoe_max;
@@ -83,10 +85,12 @@ module tcj_egc
   logic [Centre+1:1][N_PHI-1:0] sr_in_tau;
   logic [Centre+1:1][N_PHI-1:0] sr_eg_pass;
 
-  assign eg_clus_thr = cfg.thr[mark_bank[0]].eg_clus_thr;
-  assign tau_clus_thr = cfg.thr[mark_bank[0]].tau_clus_thr;
-  assign hoe_max = cfg.thr[mark_bank[0]].eg_hoe_max;
-  assign shape_en = cfg.thr[mark_bank[0]].eg_shape_en;
+  always_ff @(posedge clk) begin
+    eg_clus_thr <= cfg.thr[strip.bank].eg_clus_thr;
+    tau_clus_thr <= cfg.thr[strip.bank].tau_clus_thr;
+    hoe_max <= cfg.thr[strip.bank].eg_hoe_max;
+    shape_en <= cfg.thr[strip.bank].eg_shape_en;
+  end
 
   always_ff @(posedge clk) begin
     for (int k = Centre + 1; k > 1; k--) begin
@@ -169,7 +173,11 @@ module tcj_egc
   logic ring_equal;
   logic [N_PHI-1:0] seed;
 
-  assign seed_thr   = cfg.thr[mark_bank[Centre]].eg_seed_thr;
+  // Select the seed threshold one edge ahead
+  always_ff @(posedge clk) begin
+    seed_thr <= cfg.thr[mark_bank[Centre-1]].eg_seed_thr;
+  end
+
   assign ring_equal = &right_ge;
 
   always_comb begin
@@ -218,16 +226,16 @@ module tcj_egc
       .box7 (box7)
   );
 
-  // Isolation thresholds for the slots' margin stage
+  // Isolation thresholds one edge before the slots' margin stage
   logic [15:0] eg_iso_base;
   logic [ 7:0] eg_iso_slope;
   logic [15:0] tau_iso_base;
   logic [ 7:0] tau_iso_slope;
 
-  assign eg_iso_base   = cfg.thr[mark_bank[IsoStage]].eg_iso_base;
-  assign eg_iso_slope  = cfg.thr[mark_bank[IsoStage]].eg_iso_slope;
-  assign tau_iso_base  = cfg.thr[mark_bank[IsoStage]].tau_iso_base;
-  assign tau_iso_slope = cfg.thr[mark_bank[IsoStage]].tau_iso_slope;
+  assign eg_iso_base   = cfg.thr[mark_bank[IsoStage-1]].eg_iso_base;
+  assign eg_iso_slope  = cfg.thr[mark_bank[IsoStage-1]].eg_iso_slope;
+  assign tau_iso_base  = cfg.thr[mark_bank[IsoStage-1]].tau_iso_base;
+  assign tau_iso_slope = cfg.thr[mark_bank[IsoStage-1]].tau_iso_slope;
 
   // Slots: seed at phi 2j or 2j+1
   logic [Slots-1:0] slot_seed;

@@ -21,7 +21,7 @@ module tcj_egc_slot
     input logic [1:0][EGC_BOX5_W-1:0] box5,
     input logic [1:0][EGC_BOX7_W-1:0] box7,
 
-    // Isolation thresholds of the event's bank, two stages later
+    // Isolation thresholds of the event's bank, one stage later
     input logic [15:0] eg_iso_base,
     input logic [ 7:0] eg_iso_slope,
     input logic [15:0] tau_iso_base,
@@ -202,6 +202,20 @@ module tcj_egc_slot
     tau_e <= tau_e_next;
   end
 
+  // Hold the isolation thresholds in every slot, so that each margin tree
+  // starts at its own registers rather than at one select for all slots
+  logic [15:0] eg_base_q;
+  logic [ 7:0] eg_slope_q;
+  logic [15:0] tau_base_q;
+  logic [ 7:0] tau_slope_q;
+
+  always_ff @(posedge clk) begin
+    eg_base_q   <= eg_iso_base;
+    eg_slope_q  <= eg_iso_slope;
+    tau_base_q  <= tau_iso_base;
+    tau_slope_q <= tau_iso_slope;
+  end
+
   // Isolated when E * slope + 256 * (base - I) >= 0, which is
   // I <= base + ((E * slope) >> 8) without the division. I is the window sum less E.
   logic [SumW-1:0] eg_m_sum;
@@ -217,8 +231,8 @@ module tcj_egc_slot
       .e_carry  (SumW'(eg_e[1])),
       .box_sum  (SumW'(box5[0])),
       .box_carry(SumW'(box5[1])),
-      .base     (eg_iso_base),
-      .slope    (eg_iso_slope),
+      .base     (eg_base_q),
+      .slope    (eg_slope_q),
       .m_sum    (eg_m_sum),
       .m_carry  (eg_m_carry)
   );
@@ -231,8 +245,8 @@ module tcj_egc_slot
       .e_carry  (SumW'(tau_e[1])),
       .box_sum  (SumW'(box7[0])),
       .box_carry(SumW'(box7[1])),
-      .base     (tau_iso_base),
-      .slope    (tau_iso_slope),
+      .base     (tau_base_q),
+      .slope    (tau_slope_q),
       .m_sum    (tau_m_sum),
       .m_carry  (tau_m_carry)
   );
