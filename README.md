@@ -166,10 +166,10 @@ test, a probe or by reasoning.
   64 builds (`build/top-eta16/Vtcj_tb +test=<name> +seed=1`), and passed.
 - The e/γ unit holds more flip-flops than before its window sums were shared.
   A generic Yosys count of `tcj_egc` alone in the default build (elaborated,
-  flattened and mapped to gates without optimisation) gives 730,600 cells and
-  54,900 flip-flops, against 1,188,600 cells and 51,700 flip-flops before. The
+  flattened and mapped to gates without optimisation) gives 732,200 cells and
+  56,500 flip-flops, against 1,188,600 cells and 51,700 flip-flops before. The
   extra flip-flops hold the carry-save rows between stages, which are cut at
-  three carry-save levels. Synthesis of the window sums alone, at N_PHI 32
+  three carry-save levels, and each slot's copy of the isolation thresholds. Synthesis of the window sums alone, at N_PHI 32
   outside `make synth`, still estimates three of their four stages at 2.4 to
   2.9 ns, above the reference stage, with a buffer after most gates of the
   mapped trees.
