@@ -306,8 +306,11 @@ straight from registers. Synthesis of the slot alone put four levels behind
 the isolation slope, and a window mux with member gating ahead of two levels,
 above the reference stage, so the margin is split after three levels and the
 window select is one AND-OR. The row masks are registered one edge ahead,
-because each drives a whole strip of towers. The stages are counted from the
-edge at which the centre's window is complete, and the latency stays at 10.
+because each drives a whole strip of towers. For the same reason the cluster
+thresholds and cuts are registered with the strip, the seed threshold one edge
+ahead, and every slot holds its own copy of the isolation thresholds. The
+stages are counted from the edge at which the centre's window is complete, and
+the latency stays at 10.
 
 .. list-table:: Clusterer stages
    :header-rows: 1
