@@ -279,10 +279,12 @@ module tcj_sort_formal
         end
       end
       assert (u_sort.sorted_valid == line[Flight-1].valid);
-      if (line[Flight-1].valid) begin
-        assert (u_sort.sorted_first == line[Flight-1].first &&
-                u_sort.sorted_last == line[Flight-1].last);
-      end
+      if (line[Flight-1].valid) assert (u_sort.sorted_last == line[Flight-1].last);
+
+      // The merge decisions registered a cycle ahead match the event state
+      assert (u_sort.absorb == (line[Flight-1].valid && (line[Flight-1].first || merge_state.open)));
+      assert (u_sort.restart == (u_sort.absorb && line[Flight-1].first));
+      assert (u_sort.close == (u_sort.absorb && line[Flight-1].last));
 
       // The running list holds the top entries of the event so far
       assert (u_sort.open == merge_state.open);
@@ -334,7 +336,7 @@ module tcj_sort_formal
              && list.entry[0].obj.et == list.entry[N_OUT-1].obj.et);
       cover (list.valid && list.entry[0].valid && !list.entry[N_OUT-1].valid);
       cover (list.valid && !list.entry[0].valid);
-      cover (list.valid && u_sort.absorb && u_sort.sorted_first);
+      cover (list.valid && u_sort.restart);
       cover (soft_rst && merge_state.open);
     end
   end

@@ -105,7 +105,6 @@ module tcj_sort
   end
 
   logic sorted_valid;
-  logic sorted_first;
   logic sorted_last;
   logic [TAG_W-1:0] sorted_tag;
   logic [ETA_BITS-1:0] sorted_eta;
@@ -121,11 +120,10 @@ module tcj_sort
   end
 
   always_ff @(posedge clk) begin
-    sorted_first <= pipe_first[NetStages-1];
-    sorted_last  <= pipe_last[NetStages-1];
-    sorted_tag   <= pipe_tag[NetStages-1];
-    sorted_eta   <= pipe_eta[NetStages-1];
-    sorted_q     <= net_out;
+    sorted_last <= pipe_last[NetStages-1];
+    sorted_tag  <= pipe_tag[NetStages-1];
+    sorted_eta  <= pipe_eta[NetStages-1];
+    sorted_q    <= net_out;
   end
 
   for (genvar k = 0; k < NKeep; k++) begin : g_attach
@@ -133,30 +131,41 @@ module tcj_sort
   end
 
   // Track the open event. A centre that arrives with no open event, as
-  // after a reset in mid-event, is dropped together with its event.
+  // after a reset in mid-event, is dropped together with its event. Each
+  // centre's merge is decided one cycle ahead, so that the enables of the
+  // running list come straight from flops.
   logic open;
+  logic open_after;
+  logic absorb_next;
   logic absorb;
+  logic restart;
   logic close;
 
-  assign absorb = sorted_valid && (sorted_first || open);
-  assign close  = absorb && sorted_last;
+  assign open_after  = sorted_valid ? (absorb && !sorted_last) : open;
+  assign absorb_next = pipe_valid[NetStages-1] && (pipe_first[NetStages-1] || open_after);
 
   always_ff @(posedge clk) begin
     if (clear) begin
       open <= 1'b0;
-    end else if (sorted_valid) begin
-      open <= absorb && !sorted_last;
+      absorb <= 1'b0;
+      restart <= 1'b0;
+      close <= 1'b0;
+    end else begin
+      open <= open_after;
+      absorb <= absorb_next;
+      restart <= absorb_next && pipe_first[NetStages-1];
+      close <= absorb_next && pipe_last[NetStages-1];
     end
   end
 
   // Fold the centre into the running list
   slot_t running[N_OUT];
   slot_t merged[N_OUT];
-  slot_t restart[N_OUT];
+  slot_t fresh[N_OUT];
   logic keep_run;
   logic keep_add;
 
-  assign keep_run = !(absorb && sorted_first);
+  assign keep_run = !restart;
   assign keep_add = absorb;
 
   tcj_sort_merge #(
@@ -172,17 +181,17 @@ module tcj_sort
       .merged(merged)
   );
 
-  for (genvar p = 0; p < N_OUT; p++) begin : g_restart
+  for (genvar p = 0; p < N_OUT; p++) begin : g_fresh
     if (p < NKeep) begin : g_sorted
-      assign restart[p] = sorted[p];
+      assign fresh[p] = sorted[p];
     end else begin : g_empty
-      assign restart[p] = '0;
+      assign fresh[p] = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (absorb) begin
-      for (int p = 0; p < N_OUT; p++) running[p] <= sorted_first ? restart[p] : merged[p];
+      for (int p = 0; p < N_OUT; p++) running[p] <= restart ? fresh[p] : merged[p];
     end
   end
 
