@@ -121,6 +121,12 @@ candidate is the sum of both counts, capped at N. The merge then places every
 entry from the registered counts, which keeps the running-list loop to a
 select and a multiplexer and absorbs one centre every cycle.
 
+Whether a centre is absorbed, restarts the list or closes the event is decided
+while the centre is in the last network stage, from its markers and the event
+state that the centre ahead of it leaves. The three decisions are registered
+with the sorted centre, so the enables and selects of the running list and the
+list handover start at flops.
+
 .. list-table:: Sorter latency
    :header-rows: 1
 

@@ -151,6 +151,14 @@ test, a probe or by reasoning.
   the reference stage, so every path from a calibration or jet gain RAM is
   longer. Enable nets that drive several hundred flops in the sums unit are
   unbuffered before placement and measured far over.
+- The jet sorter (16 slots to 12 entries), synthesized alone like `make synth`
+  and timed at the slow corner, takes 4.17 ns in its paired network stage,
+  4.00 ns in its rank stage and 3.33 ns from the sorted centre into the
+  running list, against 2.18 ns for the reference stage measured the same way.
+  Chains of buffers that ABC puts on the comparator inputs and on the
+  multiplexer selects before placement make up much of each path. Registering
+  every compare-exchange level gave a network stage of 3.73 ns for five more
+  cycles in the default build and was not taken.
 - `make pnr` is not set up or run. The netlist test from unknown values and
   the netlist test that flips one copy of a triplicated register are not run.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
