@@ -258,16 +258,56 @@ three.
 Jet and cluster arithmetic
 --------------------------
 
+The jet annulus is built from the window ring sums of its two outer strips and
+a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers
+the W window strips and the upper outer strip, and the lower outer strip adds
+its own pair, so no ring sum of W + 2 towers is formed. The seed test takes the
+maxima of the runs of h towers on either side of a centre from one array,
+because the left run of one centre is the right run of another.
+
 The jet pile-up product A · K uses the radix-4 Booth digits of −K, which a
 constant table gives per eta row. Seven digit rows and the row of 1024 · S with
-the rounding constant reduce to two rows in four carry-save levels, and the
-next stage holds only the low 16-bit add. The calibration product E · g recodes
-the gain in radix 4. Its top digit is 0 or 1, and that row carries the rounding
-term 2^14, as (E + 16) · 2^10 or alone, so six rows reduce to two in three
-levels. The stage after that sums the middle slice for both values of the low
-carry, so the output stage only selects, tests the overflow, zeroes a negative E
-and saturates.
+the rounding constant reduce to three rows in three carry-save levels. The
+next stage holds the fourth level and the low 16-bit add. The calibration
+product E · g recodes the gain in radix 4. Its top digit is 0 or 1, and that
+row carries the rounding term 2^14, as (E + 16) · 2^10 or alone, so six rows
+reduce to three in two levels. The stage after that holds the third level,
+the low add and the middle slice for both values of the low carry, so the
+output stage only selects, tests the overflow, zeroes a negative E and
+saturates. A carry in enters an add as a forced low bit of both operands, so
+that every add of these stages is a single two-input add.
 The jet latency stays at h + 15.
+
+The tower calibration selects each tower's gain in its second stage and
+applies the parity fallback and the mask there as well. A row with bad parity
+selects the unity gain, and a masked tower enters the product as zero, so the
+third stage holds only the radix-4 product and its final add.
+
+Calibration and gain rows
+-------------------------
+
+Each bank of calibration rows and of jet gain rows is one ``tcj_ram_sp`` with
+``OUT_REG`` set, so a flop takes the array output in the cycle after every
+read and no logic sees a macro output directly. Row data therefore comes two
+cycles after the read, in the macro mapping and in the behavioural model
+alike. Both units issue the read one cycle earlier than the row is used, so
+their latencies do not change.
+
+The jet finder reads the gain row of a centre from its strip record two
+cycles before the bin is known. The calibration unit reads the row of the
+strip that follows the one at its input. Within an event that is the next eta
+in the same bank. After the last strip of an event, in idle cycles and after
+a reset, the next strip can only be the first of an event, whose bank is not
+known yet, so row zero is read ahead in both banks. A read ahead yields to a
+datapath read, a refill write and an APB access. The bank that the next event
+will use is never busy at that cycle, because APB reaches only the idle bank
+while no swap is pending and a refill writes the bank that the following
+events no longer use. The bank checker asserts that every row the datapath
+decodes was read two cycles before in its bank.
+
+The refill copies the decoded row into the other bank in the cycle the row is
+decoded. An APB access reads the registered row two cycles after its request,
+so the window keeps its two wait states.
 
 The clusterer reduces its 25- and 35-row cluster and annulus sums over two
 stages of at most four carry-save levels, and the 20-row isolation margin over

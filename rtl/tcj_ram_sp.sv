@@ -1,9 +1,10 @@
 // Single-port RAM wrapper with bit mask
 
 module tcj_ram_sp #(
-    parameter  int DEPTH = 32,
-    parameter  int WIDTH = 64,
-    localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH   = 32,
+    parameter  int WIDTH   = 64,
+    parameter  bit OUT_REG = 1'b0,
+    localparam int AddrW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
     input logic en,
@@ -32,6 +33,8 @@ module tcj_ram_sp #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  logic [WIDTH-1:0] array_rdata;
+
   if (UseMacro) begin : g_macro
     logic [Columns*MacroW-1:0] din;
     logic [Columns*MacroW-1:0] mask;
@@ -41,7 +44,7 @@ module tcj_ram_sp #(
     assign din = (Columns * MacroW)'(wdata);
     assign mask = (Columns * MacroW)'(wmask);
     assign macro_addr = MacroAddrW'(addr);
-    assign rdata = dout[WIDTH-1:0];
+    assign array_rdata = dout[WIDTH-1:0];
 
     // Tile the width over 64-bit macros; the BIST port is tied off
     for (genvar c = 0; c < Columns; c++) begin : g_col
@@ -96,10 +99,28 @@ module tcj_ram_sp #(
         if (we) begin
           mem[addr] <= (mem[addr] & ~wmask) | (wdata & wmask);
         end else begin
-          rdata <= mem[addr];
+          array_rdata <= mem[addr];
         end
       end
     end
+  end
+
+  // Register the read data after a read
+  // The macro takes about 5 ns from clock to data at the slow corner, so with
+  // OUT_REG set only a flop sees its output. Data then comes two cycles after
+  // the read, in the macro and in the model alike.
+  if (OUT_REG) begin : g_out_reg
+    logic read_done;
+
+    always_ff @(posedge clk) begin
+      read_done <= en && !we;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_done) rdata <= array_rdata;
+    end
+  end else begin : g_out_wire
+    assign rdata = array_rdata;
   end
 
 endmodule

@@ -20,7 +20,6 @@ module tcj_cal
   localparam int Digits = GAIN_W / 2;
   localparam int TripleW = RAW_ET_W + 2;
   localparam int ProductW = RAW_ET_W + GAIN_W;
-  localparam int UnityShift = GAIN_FRAC - RoundBits;
 
   if (MaskWords < 1 || GAIN_W != 10) begin : g_check
     $error("tcj_cal needs N_PHI of at least 32 and 10-bit gains");
@@ -100,10 +99,23 @@ module tcj_cal
     end
   end
 
-  // Read the row addressed by the incoming strip
+  // Read the next strip's row one cycle ahead
+  // The strips of an event follow each other, so the row after a strip that
+  // is not the last is the next eta in the same bank. Otherwise, and after a
+  // reset, the next strip can only open an event, and row zero is read ahead
+  // in both banks.
+  logic rd_next;
+  logic [ETA_BITS-1:0] rd_row;
   logic [N_PHI-1:0] rd_mask;
   logic [N_BINS-1:0][GAIN_W-1:0] rd_gain;
   logic rd_parity_err;
+  logic in_valid;
+  logic in_refill;
+  logic [ETA_BITS-1:0] in_eta;
+  logic in_bank;
+
+  assign rd_next = raw.valid && !raw.last && !clear;
+  assign rd_row  = rd_next ? raw.eta + 1'b1 : '0;
 
   tcj_lut_banks #(
       .ROWS(N_ETA),
@@ -111,60 +123,66 @@ module tcj_cal
   ) u_banks (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_en(raw.valid),
+      .rd_en(rd_next),
       .rd_bank(raw.bank),
-      .rd_row(raw.eta),
+      .rd_ahead(!rd_next),
+      .rd_row(rd_row),
+      .data_valid(in_valid),
+      .data_bank(in_bank),
+      .data_row(in_eta),
       .rd_mask(rd_mask),
       .rd_gain(rd_gain),
       .rd_parity_err(rd_parity_err),
-      .refill_wr(refill_wr),
+      .refill_wr(in_refill),
       .idle_bank(!cfg.live_bank),
       .parity_test(cfg.parity_test),
       .ram(ram)
   );
 
   // Register the incoming strip
-  logic in_valid;
   logic in_first;
   logic in_last;
-  logic [ETA_BITS-1:0] in_eta;
   logic [TAG_W-1:0] in_tag;
-  logic in_bank;
   raw_tower_t [N_PHI-1:0] in_tower;
   logic [N_PHI-1:0][BIN_W-1:0] in_bin;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      in_valid <= 1'b0;
+      in_valid  <= 1'b0;
+      in_refill <= 1'b0;
     end else begin
-      in_valid <= raw.valid;
+      in_valid  <= raw.valid;
+      in_refill <= refill_wr;
     end
   end
 
+  // Stage registers load in every cycle, because each stage reads its inputs
+  // only under its valid. This keeps the valids off the enables of a thousand flops.
   always_ff @(posedge clk) begin
-    if (raw.valid) begin
-      in_first <= raw.first;
-      in_last  <= raw.last;
-      in_eta   <= raw.eta;
-      in_tag   <= raw.tag;
-      in_bank  <= raw.bank;
-      in_tower <= raw.tower;
-      for (int p = 0; p < N_PHI; p++) in_bin[p] <= et_bin(raw.tower[p].et);
-    end
+    in_first <= raw.first;
+    in_last  <= raw.last;
+    in_eta   <= raw.eta;
+    in_tag   <= raw.tag;
+    in_bank  <= raw.bank;
+    in_tower <= raw.tower;
+    for (int p = 0; p < N_PHI; p++) in_bin[p] <= et_bin(raw.tower[p].et);
   end
 
-  // Select each tower's gain and triple its ET while the row is read
+  // Select each tower's gain, apply the fallback and the mask, triple the ET
+  // A parity error selects unity gain, and a masked tower enters the multiply
+  // as zero, so the output stage holds the product alone.
   logic prod_valid;
   logic prod_first;
   logic prod_last;
   logic [ETA_BITS-1:0] prod_eta;
   logic [TAG_W-1:0] prod_tag;
   logic prod_bank;
-  logic prod_parity_err;
   raw_tower_t [N_PHI-1:0] prod_tower;
-  logic [N_PHI-1:0] prod_mask;
   logic [N_PHI-1:0][GAIN_W-1:0] prod_gain;
   logic [N_PHI-1:0][TripleW-1:0] prod_triple;
+  logic [N_PHI-1:0] masked;
+
+  assign masked = rd_parity_err ? '0 : rd_mask;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -175,19 +193,15 @@ module tcj_cal
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      prod_first <= in_first;
-      prod_last <= in_last;
-      prod_eta <= in_eta;
-      prod_tag <= in_tag;
-      prod_bank <= in_bank;
-      prod_parity_err <= rd_parity_err;
-      prod_tower <= in_tower;
-      prod_mask <= rd_mask;
-      for (int p = 0; p < N_PHI; p++) begin
-        prod_gain[p]   <= rd_gain[in_bin[p]];
-        prod_triple[p] <= TripleW'(in_tower[p].et) + (TripleW'(in_tower[p].et) << 1);
-      end
+    prod_first <= in_first;
+    prod_last  <= in_last;
+    prod_eta   <= in_eta;
+    prod_tag   <= in_tag;
+    prod_bank  <= in_bank;
+    for (int p = 0; p < N_PHI; p++) begin
+      prod_tower[p] <= masked[p] ? '0 : in_tower[p];
+      prod_gain[p] <= rd_parity_err ? GAIN_UNITY : rd_gain[in_bin[p]];
+      prod_triple[p] <= masked[p] ? '0 : TripleW'(in_tower[p].et) + (TripleW'(in_tower[p].et) << 1);
     end
   end
 
@@ -210,7 +224,7 @@ module tcj_cal
 
   assign flag.flags = flags_t'(1) << FLAG_CAL_PARITY;
 
-  // Multiply, apply the fallback and the mask
+  // Multiply
   always_ff @(posedge clk) begin
     if (clear) begin
       strip.valid <= 1'b0;
@@ -227,17 +241,10 @@ module tcj_cal
       strip.tag   <= prod_tag;
       strip.bank  <= prod_bank;
       for (int p = 0; p < N_PHI; p++) begin
-        if (prod_mask[p] && !prod_parity_err) begin
-          strip.tower[p] <= '0;
-        end else begin
-          strip.tower[p].sat <= prod_tower[p].et == RAW_ET_SAT;
-          strip.tower[p].em <= prod_tower[p].em;
-          strip.tower[p].hoe <= prod_tower[p].hoe;
-          strip.tower[p].et <= prod_parity_err ? CET_W'(prod_tower[p].et) << UnityShift
-              : gain_product(
-              prod_tower[p].et, prod_triple[p], prod_gain[p]
-          );
-        end
+        strip.tower[p].sat <= prod_tower[p].et == RAW_ET_SAT;
+        strip.tower[p].em  <= prod_tower[p].em;
+        strip.tower[p].hoe <= prod_tower[p].hoe;
+        strip.tower[p].et  <= gain_product(prod_tower[p].et, prod_triple[p], prod_gain[p]);
       end
     end
   end

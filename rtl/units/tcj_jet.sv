@@ -72,11 +72,9 @@ module tcj_jet
     end
   end
 
-  // Sum rings for the window and the outer annulus strips
+  // Sum rings for the window
   lo_t [N_PHI-1:0] ring_lo;
   hi_t [N_PHI-1:0] ring_hi;
-  lo_t [N_PHI-1:0] outer_lo;
-  hi_t [N_PHI-1:0] outer_hi;
 
   tcj_jet_ring #(
       .LEN(WIN)
@@ -85,15 +83,6 @@ module tcj_jet
       .et(et),
       .sum_lo(ring_lo),
       .sum_hi(ring_hi)
-  );
-
-  tcj_jet_ring #(
-      .LEN(RING_W)
-  ) u_outer (
-      .clk(clk),
-      .et(et),
-      .sum_lo(outer_lo),
-      .sum_hi(outer_hi)
   );
 
   // Run the sums over eta
@@ -107,8 +96,6 @@ module tcj_jet
       .et(et),
       .ring_lo(ring_lo),
       .ring_hi(ring_hi),
-      .outer_lo(outer_lo),
-      .outer_hi(outer_hi),
       .ctl(ctl),
       .sum_lo(sum_lo),
       .sum_hi(sum_hi),
@@ -158,12 +145,13 @@ module tcj_jet
       .slot_negative(slot_negative)
   );
 
-  // Read the gain row ahead of the bin
+  // Read the gain row two cycles ahead of the bin
   logic read_valid;
-  logic read_first;
-  logic read_last;
-  logic read_bank;
-  logic [ETA_BITS-1:0] read_row;
+  logic data_valid;
+  logic data_first;
+  logic data_last;
+  logic data_bank;
+  logic [ETA_BITS-1:0] data_row;
   logic refill_event;
   logic refill_spent;
   logic refill_now;
@@ -173,34 +161,36 @@ module tcj_jet
   logic unused_mask;
 
   assign read_valid = ctl[GAIN_READ_AGE].valid;
-  assign read_first = ctl[GAIN_READ_AGE].first;
-  assign read_last = ctl[GAIN_READ_AGE].last;
-  assign read_bank = ctl[GAIN_READ_AGE].bank;
-  assign read_row = ctl[GAIN_READ_AGE].eta;
+  assign data_valid = ctl[GAIN_DATA_AGE].valid;
+  assign data_first = ctl[GAIN_DATA_AGE].first;
+  assign data_last = ctl[GAIN_DATA_AGE].last;
+  assign data_bank = ctl[GAIN_DATA_AGE].bank;
+  assign data_row = ctl[GAIN_DATA_AGE].eta;
 
   // Copy one event per lock
   // A second copy must not start, because the next event's first centre is read
   // before the lock ends and its copy would overwrite rows written after the unlock.
-  assign refill_now = read_first ? (cfg.refill_req && (read_bank == cfg.live_bank) && !refill_spent)
+  assign refill_now = data_first ? (cfg.refill_req && (data_bank == cfg.live_bank) && !refill_spent)
       : refill_event;
-  assign refill_wr = !cfg.soft_rst && read_valid && refill_now;
+  assign refill_wr = !cfg.soft_rst && data_valid && refill_now;
 
   always_ff @(posedge clk) begin
     if (clear) begin
       refill_event <= 1'b0;
       refill_spent <= 1'b0;
-      cfg.jet_refill_done <= 1'b0;
     end else begin
-      if (read_valid && read_first) refill_event <= refill_now;
-      if (read_valid && read_last) refill_event <= 1'b0;
+      if (data_valid && data_first) refill_event <= refill_now;
+      if (data_valid && data_last) refill_event <= 1'b0;
       if (!cfg.refill_req) begin
         refill_spent <= 1'b0;
-      end else if (read_valid && read_first && refill_now) begin
+      end else if (data_valid && data_first && refill_now) begin
         refill_spent <= 1'b1;
       end
-      cfg.jet_refill_done <= refill_wr && read_last;
     end
   end
+
+  // Report the copy done with its last write
+  assign cfg.jet_refill_done = refill_wr && data_last;
 
   tcj_lut_banks #(
       .ROWS(N_ETA),
@@ -209,8 +199,12 @@ module tcj_jet
       .clk(clk),
       .rst_n(rst_n),
       .rd_en(read_valid),
-      .rd_bank(read_bank),
-      .rd_row(read_row),
+      .rd_bank(ctl[GAIN_READ_AGE].bank),
+      .rd_ahead(1'b0),
+      .rd_row(ctl[GAIN_READ_AGE].eta),
+      .data_valid(data_valid),
+      .data_bank(data_bank),
+      .data_row(data_row),
       .rd_mask(unused_mask),
       .rd_gain(gain_row),
       .rd_parity_err(gain_bad),
@@ -265,13 +259,9 @@ module tcj_jet
   assign cand.slot = slot;
 
   // Post gain parity per centre
-  logic gain_valid;
-  logic [TAG_W-1:0] gain_tag;
   logic parity_event;
 
-  assign gain_valid = ctl[GAIN_POST_AGE].valid;
-  assign gain_tag = ctl[GAIN_POST_AGE].tag;
-  assign parity_event = gain_valid && gain_bad;
+  assign parity_event = data_valid && gain_bad;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -284,7 +274,7 @@ module tcj_jet
   end
 
   always_ff @(posedge clk) begin
-    flag.tag   <= gain_tag;
+    flag.tag   <= ctl[GAIN_DATA_AGE].tag;
     flag.flags <= parity_event ? flags_t'(1 << FLAG_JET_PARITY) : '0;
   end
 

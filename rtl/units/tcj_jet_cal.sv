@@ -20,13 +20,13 @@ module tcj_jet_cal
 );
 
   localparam int Rows = GAIN_DIGITS;
-  localparam int Levels = 3;
+  localparam int Levels = 2;
   localparam int RoundBit = 14;
   localparam int ResultLsb = 15;
   localparam int TopShift = 2 * (GAIN_DIGITS - 1);
 
-  if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
-    $error("tcj_jet_cal: carry-save tree does not end in two rows");
+  if (csa_rows_after(Rows, Levels) != 3) begin : g_rows_check
+    $error("tcj_jet_cal: carry-save tree does not end in three rows");
   end
   if (GAIN_W % 2 != 0 || RoundBit < TopShift) begin : g_gain_check
     $error("tcj_jet_cal: the top gain digit must be 0 or 1 and clear the rounding bit");
@@ -55,11 +55,12 @@ module tcj_jet_cal
     negative_1 <= slot_negative;
   end
 
-  // Reduce E g + 2^14 to two rows
+  // Reduce E g + 2^14 to three rows
   // Radix-4 digits of the gain, each complemented over its own bits, put their
   // correction into the next row. The top digit is 0 or 1, and its row is either
-  // (E + 16) << 10 or the rounding term alone.
-  logic [N_JET_SLOTS-1:0][1:0][PROD_W-1:0] pair_2;
+  // (E + 16) << 10 or the rounding term alone. The last carry-save level is left
+  // to the next stage, in front of its adds.
+  logic [N_JET_SLOTS-1:0][2:0][PROD_W-1:0] triple_2;
   logic [N_JET_SLOTS-1:0] valid_2;
   logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
@@ -69,7 +70,7 @@ module tcj_jet_cal
     logic [2*GAIN_DIGITS:0] gain_bits;
     booth_t [GAIN_DIGITS-1:0] digit;
     logic [Rows-1:0][PROD_W-1:0] rows;
-    logic [1:0][PROD_W-1:0] reduced;
+    logic [2:0][PROD_W-1:0] reduced;
 
     assign gain_bits = {(2 * GAIN_DIGITS - GAIN_W)'(0), gain_1[j], 1'b0};
 
@@ -95,7 +96,7 @@ module tcj_jet_cal
     );
 
     always_ff @(posedge clk) begin
-      pair_2[j] <= reduced;
+      triple_2[j] <= reduced;
     end
   end
 
@@ -106,7 +107,7 @@ module tcj_jet_cal
     negative_2 <= negative_1;
   end
 
-  // Add the low slice and both choices of the middle slice
+  // Compress to two rows, add the low slice and both choices of the middle slice
   // The middle slice is summed for a low carry of 0 and of 1, so that the output stage
   // only selects, tests the overflow and saturates.
   logic [N_JET_SLOTS-1:0] low_carry_3;
@@ -129,15 +130,28 @@ module tcj_jet_cal
     logic [2:0] top;
     logic [1:0][LO_W-2:0] middle;
     logic [1:0] middle_carry;
+    // verilator lint_off UNUSEDSIGNAL
+    // The forced low bit of the carried choice only makes its carry
+    logic unused_force;
+    // verilator lint_on UNUSEDSIGNAL
+
+    tcj_csa #(
+        .N_IN  (3),
+        .WIDTH (PROD_W),
+        .LEVELS(1)
+    ) u_last (
+        .rows(triple_2[j]),
+        .reduced(pair)
+    );
 
     // Sum bits 30 to 16 with their carry into bit 31, and bits 33 to 31 apart
-    assign pair = pair_2[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
     assign top = pair[0][PROD_W-1:2*LO_W-1] + pair[1][PROD_W-1:2*LO_W-1];
+    assign {middle_carry[0], middle[0]} = LO_W'(pair[0][2*LO_W-2:LO_W]) + LO_W'(pair[1][2*LO_W-2:LO_W]);
 
-    for (genvar c = 0; c < 2; c++) begin : g_choice
-      assign {middle_carry[c], middle[c]} = LO_W'(pair[0][2*LO_W-2:LO_W]) + LO_W'(pair[1][2*LO_W-2:LO_W]) + LO_W'(c);
-    end
+    // Add one through a forced low bit, to keep the choice a single two-input add
+    assign {middle_carry[1], middle[1], unused_force} = (LO_W + 1)'({pair[0][2*LO_W-2:LO_W], 1'b1})
+        + (LO_W + 1)'({pair[1][2*LO_W-2:LO_W], 1'b1});
 
     always_ff @(posedge clk) begin
       low_carry_3[j] <= low_carry;

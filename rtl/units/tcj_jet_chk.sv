@@ -87,7 +87,7 @@ module tcj_jet_chk
 
   // Check that the refill ends with a write
   a_refill_done :
-  assert property (refill_done |-> $past(refill_wr));
+  assert property (refill_done |-> refill_wr);
 
   // Cover a centre with a full set of slots and a refill
   c_all_slots :

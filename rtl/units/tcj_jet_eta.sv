@@ -8,8 +8,6 @@ module tcj_jet_eta
     input logic [N_PHI-1:0][CET_W-1:0] et,
     input lo_t [N_PHI-1:0] ring_lo,
     input hi_t [N_PHI-1:0] ring_hi,
-    input lo_t [N_PHI-1:0] outer_lo,
-    input hi_t [N_PHI-1:0] outer_hi,
     // verilator lint_off UNUSEDSIGNAL
     // Only some ages of the strip record are read here
     input strip_ctl_t [CTL_DEPTH-1:0] ctl,
@@ -70,6 +68,8 @@ module tcj_jet_eta
   end
 
   // Form side terms per accumulator
+  // The side pairs enter one strip before the window's ring sums, so the side
+  // accumulator also holds the pair of the upper outer strip.
   lo_t  [1:0][N_PHI-1:0] side_term_lo;
   logic [1:0][N_PHI-1:0] side_term_carry;
   hi_t  [1:0][N_PHI-1:0] side_term_hi;
@@ -79,7 +79,7 @@ module tcj_jet_eta
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      side_enter[a] = owned(ctl[1], 1'(a)) ? side[1] : '0;
+      side_enter[a] = owned(ctl[0], 1'(a)) ? side[0] : '0;
       side_leave[a] = owned(ctl[1+WIN], 1'(a)) ? side[WIN+1] : '0;
     end
   end
@@ -110,7 +110,7 @@ module tcj_jet_eta
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
         {side_acc_carry[a][p], side_acc_lo[a][p]} <= (LO_W + 1)
-            '(clears(ctl[2], 1'(a)) ? '0 : side_acc_lo[a][p]) + (LO_W + 1)'(side_term_lo[a][p]);
+            '(clears(ctl[1], 1'(a)) ? '0 : side_acc_lo[a][p]) + (LO_W + 1)'(side_term_lo[a][p]);
       end
     end
   end
@@ -118,7 +118,7 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        side_acc_hi[a][p] <= (clears(ctl[3], 1'(a)) ? '0 : side_acc_hi[a][p]) + side_term_hi[a][p] +
+        side_acc_hi[a][p] <= (clears(ctl[2], 1'(a)) ? '0 : side_acc_hi[a][p]) + side_term_hi[a][p] +
             HI_W'(side_acc_carry[a][p]);
       end
     end
@@ -160,7 +160,8 @@ module tcj_jet_eta
   end
 
   // Add the upper outer strip
-  // The upper outer strip is sampled one cycle after the window, so its ring sum is read directly.
+  // The upper outer strip is sampled one cycle after the window, so its ring sum is read
+  // directly, and its side pair is already in the side accumulator.
   logic [N_PHI-1:0] annulus_carry;
   logic upper_owned_lo;
   logic upper_owned_hi;
@@ -171,8 +172,8 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
       {annulus_carry[p], annulus_lo[p]} <= (LO_W + 1)'(base_lo[p])
-          + (LO_W + 1)'(upper_owned_lo ? outer_lo[p] : '0);
-      annulus_hi[p] <= base_hi[p] + (upper_owned_hi ? outer_hi[p] : '0) + HI_W'(annulus_carry[p]);
+          + (LO_W + 1)'(upper_owned_lo ? ring_lo[p] : '0);
+      annulus_hi[p] <= base_hi[p] + (upper_owned_hi ? ring_hi[p] : '0) + HI_W'(annulus_carry[p]);
     end
   end
 

@@ -23,13 +23,13 @@ module tcj_jet_pu
 );
 
   localparam int Rows = K_DIGITS + 1;
-  localparam int Levels = 4;
+  localparam int Levels = 3;
   localparam logic [9:0] RoundUp = 10'd255;
 
   typedef booth_t [K_DIGITS-1:0] digits_t;
 
-  if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
-    $error("tcj_jet_pu: carry-save tree does not end in two rows");
+  if (csa_rows_after(Rows, Levels) != 3) begin : g_rows_check
+    $error("tcj_jet_pu: carry-save tree does not end in three rows");
   end
   if (pileup_k_max() >= (1 << K_W)) begin : g_k_check
     $error("tcj_jet_pu: pile-up scale does not fit K_W bits");
@@ -157,18 +157,19 @@ module tcj_jet_pu
     low_2 <= low_1;
   end
 
-  // Reduce 1024 S + 255 - A K to two rows
+  // Reduce 1024 S + 255 - A K to three rows
   // E = 4 S - ((A K) >> 8) is taken as (1024 S + 255 - A K) >> 8, which needs no
   // separate floor. A negative digit complements its whole row, and the low constant
-  // carries the ones that this leaves out.
-  logic [N_JET_SLOTS-1:0][1:0][Q_W-1:0] pair_3;
+  // carries the ones that this leaves out. The last carry-save level is left to the
+  // next stage, in front of the low add.
+  logic [N_JET_SLOTS-1:0][2:0][Q_W-1:0] triple_3;
   logic [N_JET_SLOTS-1:0] valid_3;
   logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_product
     logic [Rows-1:0][Q_W-1:0] rows;
-    logic [1:0][Q_W-1:0] reduced;
+    logic [2:0][Q_W-1:0] reduced;
 
     always_comb begin
       for (int i = 0; i < K_DIGITS; i++) begin
@@ -190,7 +191,7 @@ module tcj_jet_pu
     );
 
     always_ff @(posedge clk) begin
-      pair_3[j] <= reduced;
+      triple_3[j] <= reduced;
     end
   end
 
@@ -200,7 +201,7 @@ module tcj_jet_pu
     sat_3 <= sat_2;
   end
 
-  // Add the low slice
+  // Compress to two rows and add the low slice
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] sum_4;
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] carry_4;
   logic [N_JET_SLOTS-1:0] low_carry_4;
@@ -217,7 +218,15 @@ module tcj_jet_pu
     // verilator lint_on UNUSEDSIGNAL
     logic low_carry;
 
-    assign pair = pair_3[j];
+    tcj_csa #(
+        .N_IN  (3),
+        .WIDTH (Q_W),
+        .LEVELS(1)
+    ) u_last (
+        .rows(triple_3[j]),
+        .reduced(pair)
+    );
+
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
 
     always_ff @(posedge clk) begin
@@ -241,9 +250,14 @@ module tcj_jet_pu
     logic [LO_W-1:0] middle;
     logic middle_carry;
     logic [1:0] top;
+    // verilator lint_off UNUSEDSIGNAL
+    // The low bit only carries the low slice's carry in
+    logic unused_carry_in;
+    // verilator lint_on UNUSEDSIGNAL
 
-    assign {middle_carry, middle} = (LO_W + 1)'(sum_4[j][2*LO_W-1:LO_W])
-        + (LO_W + 1)'(carry_4[j][2*LO_W-1:LO_W]) + (LO_W + 1)'(low_carry_4[j]);
+    // Take the carry in through a low bit, to keep the add a single two-input add
+    assign {middle_carry, middle, unused_carry_in} = (LO_W + 2)'({sum_4[j][2*LO_W-1:LO_W], low_carry_4[j]})
+        + (LO_W + 2)'({carry_4[j][2*LO_W-1:LO_W], low_carry_4[j]});
     assign top = sum_4[j][Q_W-1:2*LO_W] + carry_4[j][Q_W-1:2*LO_W];
 
     always_ff @(posedge clk) begin

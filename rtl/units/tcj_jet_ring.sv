@@ -15,8 +15,8 @@ module tcj_jet_ring
   localparam int PairW = CET_W + 1;
   localparam int QuadW = CET_W + 2;
 
-  if (LEN != 7 && LEN != 9 && LEN != 11 && LEN != 13) begin : g_len_check
-    $error("tcj_jet_ring: LEN must be 7, 9, 11 or 13");
+  if (LEN != 7 && LEN != 9 && LEN != 11) begin : g_len_check
+    $error("tcj_jet_ring: LEN must be 7, 9 or 11");
   end
 
   // Add pairs
@@ -64,17 +64,11 @@ module tcj_jet_ring
           second_a[p] = QuadW'(et_qq[wrap(p+4)]);
           second_b[p] = '0;
         end
-        11: begin
+        default: begin
           first_a[p]  = run4[wrap(p-5)];
           first_b[p]  = run4[wrap(p-1)];
           second_a[p] = run3[wrap(p+3)];
           second_b[p] = '0;
-        end
-        default: begin
-          first_a[p]  = run4[wrap(p-6)];
-          first_b[p]  = run3[wrap(p-2)];
-          second_a[p] = run3[wrap(p+1)];
-          second_b[p] = run3[wrap(p+4)];
         end
       endcase
     end

@@ -79,6 +79,9 @@ module tcj_jet_seed
   end
 
   // Take the side maxima
+  // The left and right sides of every centre are runs of h towers, so one array of
+  // run maxima serves both, shifted.
+  et_t  [N_PHI-1:0] run_max;
   et_t  [N_PHI-1:0] left_max;
   et_t  [N_PHI-1:0] right_max;
   et_t  [N_PHI-1:0] max_8;
@@ -97,14 +100,20 @@ module tcj_jet_seed
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
-      left_max[p]  <= side_max(p - HALF);
-      right_max[p] <= side_max(p + 1);
-      max_8[p]     <= max2(max_4[p], max_4[wrap(p+4)]);
-      window_7[p]  <= max2(max_4[wrap(p-3)], max_4[p]);
+      run_max[p]  <= side_max(p);
+      max_8[p]    <= max2(max_4[p], max_4[wrap(p+4)]);
+      window_7[p] <= max2(max_4[wrap(p-3)], max_4[p]);
     end
     et_2 <= et_1;
     closure_2 <= closure_1;
     ring_sat_2 <= ring_sat_1;
+  end
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      left_max[p]  = run_max[wrap(p-HALF)];
+      right_max[p] = run_max[wrap(p+1)];
+    end
   end
 
   // Test within the strip

@@ -10,15 +10,24 @@ module tcj_lut_banks
     input logic clk,
     input logic rst_n,
 
-    // Datapath row read, data the next cycle
+    // Datapath row read, data two cycles later
     input logic rd_en,
     input logic rd_bank,
+    input logic rd_ahead,
     input logic [$clog2(ROWS)-1:0] rd_row,
+
+    // Row that the datapath decodes in this cycle
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the bound checker reads the valid
+    input logic data_valid,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic data_bank,
+    input logic [$clog2(ROWS)-1:0] data_row,
     output logic [MaskW-1:0] rd_mask,
     output logic [N_BINS-1:0][GAIN_W-1:0] rd_gain,
     output logic rd_parity_err,
 
-    // Copy the row read in this cycle into the other bank
+    // Copy the decoded row into the other bank
     input logic refill_wr,
 
     // APB window on the idle bank
@@ -76,34 +85,17 @@ module tcj_lut_banks
   assign unused_apb_bits = ^{ram.row, ram.wdata};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Write the refill one cycle behind its read
-  logic refill_pend;
-  logic refill_bank;
-  logic [RowAddrW-1:0] refill_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refill_pend <= 1'b0;
-    end else begin
-      refill_pend <= rd_en && refill_wr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      refill_bank <= !rd_bank;
-      refill_row  <= rd_row;
-    end
-  end
-
-  // Steer each single port: datapath read, then refill write, then APB
+  // Steer each single port: datapath read, refill write, APB, read ahead
+  // A read ahead fetches the first row of an event for both banks before its
+  // bank is known. It yields to every other request, because the bank that the
+  // event will use is never busy with APB or a refill at that cycle.
   logic [N_BANKS-1:0] dp_sel;
   logic [N_BANKS-1:0] refill_sel;
   logic [N_BANKS-1:0] apb_sel;
   logic [N_BANKS-1:0] apb_blocked;
+  logic [N_BANKS-1:0] ahead_sel;
   row_t [N_BANKS-1:0] bank_rdata;
   row_t dp_row;
-  logic rd_bank_q;
 
   for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
     logic en;
@@ -113,22 +105,23 @@ module tcj_lut_banks
     row_t wmask;
 
     assign dp_sel[b] = rd_en && (rd_bank == 1'(b));
-    assign refill_sel[b] = refill_pend && (refill_bank == 1'(b)) && !dp_sel[b];
-    assign apb_blocked[b] = ram.req && (idle_bank == 1'(b)) && (dp_sel[b] || refill_pend && refill_bank == 1'(b));
+    assign refill_sel[b] = refill_wr && (data_bank != 1'(b)) && !dp_sel[b];
+    assign apb_blocked[b] = ram.req && (idle_bank == 1'(b)) && (dp_sel[b] || refill_sel[b]);
     assign apb_sel[b] = ram.req && (idle_bank == 1'(b)) && !apb_blocked[b];
-
     assign en = dp_sel[b] || refill_sel[b] || apb_sel[b];
+    assign ahead_sel[b] = rd_ahead && !en;
     assign we = refill_sel[b] || (apb_sel[b] && ram.we);
-    assign addr = dp_sel[b] ? rd_row : refill_sel[b] ? refill_row : RowAddrW'(ram.row);
+    assign addr = (dp_sel[b] || ahead_sel[b]) ? rd_row : refill_sel[b] ? data_row : RowAddrW'(ram.row);
     assign wdata = refill_sel[b] ? dp_row : apb_row;
     assign wmask = refill_sel[b] ? '1 : apb_mask;
 
     tcj_ram_sp #(
-        .DEPTH(ROWS),
-        .WIDTH(RowW)
+        .DEPTH  (ROWS),
+        .WIDTH  (RowW),
+        .OUT_REG(1'b1)
     ) u_ram (
         .clk(clk),
-        .en(en),
+        .en(en || ahead_sel[b]),
         .we(we),
         .addr(addr),
         .wdata(wdata),
@@ -138,13 +131,7 @@ module tcj_lut_banks
   end
 
   // Decode the datapath row
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_bank_q <= rd_bank;
-    end
-  end
-
-  assign dp_row = bank_rdata[rd_bank_q];
+  assign dp_row = bank_rdata[data_bank];
 
   logic [MASK_WORDS+GainWords-1:0] word_bad;
 
@@ -165,53 +152,46 @@ module tcj_lut_banks
 
   assign rd_parity_err = |word_bad;
 
-  // Answer APB two cycles after the request
-  logic apb_pend;
-  logic apb_pend_read;
-  logic apb_pend_bank;
-  logic [ram.WORD_W-1:0] apb_pend_word;
+  // Answer APB two cycles after the request, from the registered read data
+  logic [1:0] apb_pend;
+  logic [1:0] apb_pend_read;
+  logic [1:0] apb_pend_bank;
+  logic [1:0][ram.WORD_W-1:0] apb_pend_word;
   row_t apb_row_read;
   logic [31:0] apb_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      apb_pend <= 1'b0;
-      ram.ack  <= 1'b0;
+      apb_pend <= '0;
     end else begin
-      apb_pend <= ram.req;
-      ram.ack  <= apb_pend;
+      apb_pend <= {apb_pend[0], ram.req};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ram.req) begin
-      apb_pend_read <= !ram.we;
-      apb_pend_bank <= idle_bank;
-      apb_pend_word <= ram.word;
-    end
+    apb_pend_read <= {apb_pend_read[0], ram.req && !ram.we};
+    apb_pend_bank <= {apb_pend_bank[0], idle_bank};
+    apb_pend_word <= {apb_pend_word[0], ram.word};
   end
 
-  assign apb_row_read = bank_rdata[apb_pend_bank];
+  assign apb_row_read = bank_rdata[apb_pend_bank[1]];
 
   always_comb begin
     apb_rdata = '0;
     for (int w = 0; w < MASK_WORDS; w++) begin
-      if (apb_pend_word == ram.WORD_W'(w)) begin
+      if (apb_pend_word[1] == ram.WORD_W'(w)) begin
         apb_rdata = apb_row_read[w*MaskSlotW+:MaskDataW];
       end
     end
     for (int m = 0; m < GainWords; m++) begin
-      if (apb_pend_word == ram.WORD_W'(MASK_WORDS + m)) begin
+      if (apb_pend_word[1] == ram.WORD_W'(MASK_WORDS + m)) begin
         apb_rdata[GAIN_W-1:0] = apb_row_read[GainBase+m*GainSlotW+:GAIN_W];
         apb_rdata[ApbGainHi+:GAIN_W] = apb_row_read[GainBase+m*GainSlotW+GAIN_W+:GAIN_W];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (apb_pend) begin
-      ram.rdata <= apb_pend_read ? apb_rdata : '0;
-    end
-  end
+  assign ram.ack   = apb_pend[1];
+  assign ram.rdata = (apb_pend[1] && apb_pend_read[1]) ? apb_rdata : '0;
 
 endmodule

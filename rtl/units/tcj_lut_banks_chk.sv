@@ -1,26 +1,48 @@
 // LUT bank checker
 
-module tcj_lut_banks_chk (
+module tcj_lut_banks_chk #(
+    parameter int ROW_W = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic rd_en,
     input logic rd_bank,
-    input logic refill_pend,
-    input logic refill_bank,
+    input logic [ROW_W-1:0] rd_row,
+    input logic [1:0] read_sel,
+    input logic data_valid,
+    input logic data_bank,
+    input logic [ROW_W-1:0] data_row,
+    input logic refill_wr,
     input logic [1:0] apb_blocked,
-    input logic apb_pend,
     input logic req,
     input logic ack
 );
+
+  // Follow each bank's reads to their data cycle
+  logic [1:0][1:0] read_line;
+  logic [1:0][ROW_W-1:0] row_line;
+
+  always_ff @(posedge clk) begin
+    read_line <= {read_line[0], read_sel};
+    row_line  <= {row_line[0], rd_row};
+  end
 
   // The lock keeps APB off the RAM the datapath reads
   a_apb_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) apb_blocked == '0);
 
-  // Refill writes the other bank of the row read before it
+  // The decoded row is the one read two cycles before, ahead or not
+  a_data_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_valid |-> read_line[1][data_bank] && row_line[1] == data_row);
+
+  // Refill writes the other bank of the decoded row
+  a_refill_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_wr |-> data_valid);
+
   a_refill_free_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    refill_pend |-> !(rd_en && rd_bank == refill_bank));
+    refill_wr |-> !(rd_en && rd_bank != data_bank));
 
   // Every request answered two cycles later
   a_ack_timing :
@@ -31,15 +53,20 @@ module tcj_lut_banks_chk (
 
 endmodule
 
-bind tcj_lut_banks tcj_lut_banks_chk u_lut_banks_chk (
+bind tcj_lut_banks tcj_lut_banks_chk #(
+    .ROW_W(RowAddrW)
+) u_lut_banks_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rd_en(rd_en),
     .rd_bank(rd_bank),
-    .refill_pend(refill_pend),
-    .refill_bank(refill_bank),
+    .rd_row(rd_row),
+    .read_sel(dp_sel | ahead_sel),
+    .data_valid(data_valid),
+    .data_bank(data_bank),
+    .data_row(data_row),
+    .refill_wr(refill_wr),
     .apb_blocked(apb_blocked),
-    .apb_pend(apb_pend),
     .req(ram.req),
     .ack(ram.ack)
 );

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <random>
 #include <vector>
@@ -291,6 +292,8 @@ void tick() {
   top->ram_req = 0;
   top->gain_req = 0;
   top->gain_rd_en = 0;
+  top->gain_rd_ahead = 0;
+  top->gain_data_valid = 0;
   top->gain_refill_wr = 0;
   check_outputs(cycle);
 }
@@ -465,30 +468,58 @@ void gain_bank_test() {
     }
   }
 
-  // Read bank 0 with refill, then both banks
-  auto read_row = [](int bank_index, int row, bool refill_wr) {
-    top->gain_rd_en = 1;
-    top->gain_rd_bank = bank_index;
-    top->gain_rd_row = row;
-    top->gain_refill_wr = refill_wr;
-    tick();
-    const Bank& bank = gain_model[bank_index];
-    check("gain parity", bank.row_bad(row), top->gain_rd_parity_err);
-    for (int g = 0; g < 16; g++) {
-      uint32_t want = (bank.data[row][g / 2] >> (16 * (g & 1))) & 0x3FFu;
-      check("gain row", want, get_bits(top->gain_rd_gain, g * 10, 10));
-    }
+  // Issue one read per cycle and decode each row two cycles after its read
+  struct Read {
+    bool valid;
+    bool ahead;
+    int bank;
+    int row;
+    bool refill;
   };
+  std::deque<Read> in_flight;
+  auto step = [&](Read next) {
+    Read due{false, false, 0, 0, false};
+    if (in_flight.size() == 2) {
+      due = in_flight.front();
+      in_flight.pop_front();
+    }
+    top->gain_rd_en = next.valid && !next.ahead;
+    top->gain_rd_ahead = next.valid && next.ahead;
+    top->gain_rd_bank = next.bank;
+    top->gain_rd_row = next.row;
+    top->gain_data_valid = due.valid;
+    top->gain_data_bank = due.bank;
+    top->gain_data_row = due.row;
+    top->gain_refill_wr = due.valid && due.refill;
+    top->eval();
+    if (due.valid) {
+      const Bank& bank = gain_model[due.bank];
+      check("gain parity", bank.row_bad(due.row), top->gain_rd_parity_err);
+      for (int g = 0; g < 16; g++) {
+        uint32_t want = (bank.data[due.row][g / 2] >> (16 * (g & 1))) & 0x3FFu;
+        check("gain row", want, get_bits(top->gain_rd_gain, g * 10, 10));
+      }
+      if (due.refill) {
+        gain_model[due.bank ^ 1].data[due.row] = bank.data[due.row];
+        gain_model[due.bank ^ 1].bad[due.row] = bank.bad[due.row];
+      }
+    }
+    tick();
+    in_flight.push_back(next);
+  };
+  auto drain = [&]() {
+    for (int i = 0; i < 2; i++) step(Read{false, false, 0, 0, false});
+  };
+
+  // Read bank 0 with refill, then both banks, then both ahead of the bank
+  for (int row = 0; row < n_eta; row++) step(Read{true, false, 0, row, true});
+  drain();
   for (int row = 0; row < n_eta; row++) {
-    read_row(0, row, true);
-    gain_model[1].data[row] = gain_model[0].data[row];
-    gain_model[1].bad[row] = gain_model[0].bad[row];
+    step(Read{true, false, 0, row, false});
+    step(Read{true, false, 1, row, false});
   }
-  tick();
-  for (int row = 0; row < n_eta; row++) {
-    read_row(0, row, false);
-    read_row(1, row, false);
-  }
+  for (int row = 0; row < n_eta; row++) step(Read{true, true, static_cast<int>(rand_below(2)), row, false});
+  drain();
   in_live_bank = false;
   for (int row = 0; row < n_eta; row++) {
     for (int w = 0; w < kGainWords; w++) {

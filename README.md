@@ -125,7 +125,7 @@ Other checks:
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 97.9% and branch 98.1% of the RTL after 19 exclusions with reasons in `cov/exclusions.tsv` (89.5% and 91.4% before them); all 35 cover points of the test plan and the checkers hit | `make coverage` |
-| Planted faults | 36 rows: 33 killed by their tests, two proved equivalent with eqy, one waived as equivalent (reasons in the table). Four earlier rows left the table because their lines are gone | `make mutants` |
+| Planted faults | 35 rows: 32 killed by their tests, two proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
 
 ## Known issues
 
@@ -145,12 +145,22 @@ test, a probe or by reasoning.
 - The stage rule is not shown to hold. Synthesis of single units outside
   `make synth` estimates these stages at or above the reference: the CORDIC
   rotation and rounding stages, the sorter's paired network stage and rank
-  stage, the calibration multiply's output stage, the jet pile-up product and
-  calibration middle add, and the first cluster-tree stage. The 64 × 64 macro
-  alone needs about 5.2 ns from clock to data at the slow corner, more than
-  the reference stage, so every path from a calibration or jet gain RAM is
-  longer. Enable nets that drive several hundred flops in the sums unit are
-  unbuffered before placement and measured far over.
+  stage, and the first cluster-tree stage. Enable nets that drive several
+  hundred flops in the sums unit are unbuffered before placement and
+  measured far over.
+- The calibration and jet stages are still over the 2.18 ns reference in a
+  synthesis of the units alone (Yosys with ABC's area script, OpenSTA at the
+  slow corner, no placement): the tower multiply (5.9 ns), the tower gain
+  select behind the registered row (5.0 ns, led by a bank select of several
+  hundred loads), the jet gain select (4.7 ns, led by the bin), the jet
+  pile-up product (4.2 ns), its low add (4.0 ns) and middle add (3.5 ns), and
+  the jet calibration product (3.7 ns), middle adds (3.7 ns) and rounding
+  increment (3.9 ns). In that synthesis the mapper puts a buffer after most
+  gates of a large module, and a stage of one 17-bit add measures 3.5 ns, so
+  the figures overstate the logic. The calibration and jet gain RAMs now feed
+  a flop directly, and that path is the 64 × 64 macro's own access time
+  (5.7 ns with the setup). The spy RAMs still feed logic from the macro
+  output.
 - `make pnr` is not set up or run. The netlist test from unknown values and
   the netlist test that flips one copy of a triplicated register are not run.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
