@@ -300,9 +300,9 @@ in the same bank. After the last strip of an event, in idle cycles and after
 a reset, the next strip can only be the first of an event, whose bank is not
 known yet, so row zero is read ahead in both banks. A read ahead yields to a
 datapath read, a refill write and an APB access. The bank that the next event
-will use is never busy at that cycle, because APB reaches only the idle bank
-while no swap is pending and a refill writes the bank that the following
-events no longer use. The bank checker asserts that every row the datapath
+will use is never busy at that cycle. APB reaches the idle bank only while
+it is unlocked, and then every event in flight or about to start uses the live
+bank. A refill writes the bank that the following events no longer use. The bank checker asserts that every row the datapath
 decodes was read two cycles before in its bank.
 
 The refill copies the decoded row into the other bank in the cycle the row is
