@@ -90,3 +90,4 @@ ci-step-%:
 clean:
 	rm -rf $(BUILD)
 -include syn/synth.mk
+-include syn/pnr.mk

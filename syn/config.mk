@@ -56,3 +56,7 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 # Layout
 export CORE_UTILIZATION = 40
 export HOLD_SLACK_MARGIN = 0.2
+export PDN_TCL = $(SRC)/syn/pnr/pdn.tcl
+
+# Layout settings of one block, where it needs its own
+-include $(SRC)/syn/pnr/$(DESIGN_NAME).mk

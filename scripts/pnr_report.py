@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Layout results of the laid-out blocks."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+
+
+class ReportError(Exception):
+    pass
+
+
+def progress(message):
+    print(f"pnr_report: {message}", file=sys.stderr, flush=True)
+
+
+# Read one metric from a stage's metrics file
+def read_metric(path, name):
+    if not path.exists():
+        raise ReportError(f"missing metrics {path}")
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"unparsed metrics {path}: {error}") from error
+    if name not in metrics:
+        raise ReportError(f"no {name} in {path}")
+    value = metrics[name]
+    if not isinstance(value, (int, float)):
+        raise ReportError(f"{name} in {path} is not a number: {value}")
+    return value
+
+
+# Read the corner slacks and the unrouted net count of the final report
+def read_check(path, block):
+    if not path.exists():
+        raise ReportError(f"missing report {path}")
+    slack = {}
+    unrouted = None
+    complete = False
+    for line in path.read_text().split("\n"):
+        line = line.strip()
+        if not line:
+            continue
+        if complete:
+            raise ReportError(f"unparsed line in {path} after its end: {line}")
+        if line == "complete":
+            complete = True
+            continue
+        if line == f"design {block}":
+            continue
+        match = re.fullmatch(r"corner (\w+) (setup|hold) worst slack (-?[0-9]+\.[0-9]+)", line)
+        if match and (match.group(1), match.group(2)) not in slack:
+            slack[(match.group(1), match.group(2))] = float(match.group(3))
+            continue
+        match = re.fullmatch(r"unrouted nets (\d+)", line)
+        if match:
+            unrouted = int(match.group(1))
+            continue
+        raise ReportError(f"unparsed line in {path}: {line}")
+    if not complete:
+        raise ReportError(f"report {path} is cut short")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise ReportError(f"no {check} slack at the {corner} corner in {path}")
+    if unrouted is None:
+        raise ReportError(f"no unrouted net count in {path}")
+    return slack, unrouted
+
+
+# Collect one block's figures and the targets it misses
+def read_block(folder, build):
+    block = folder.name
+    logs = folder / "logs" / PLATFORM / block / "base"
+    reports = folder / "reports" / PLATFORM / block / "base"
+    final = logs / "6_report.json"
+    slack, unrouted = read_check(reports / "6_pnr_check.rpt", block)
+    row = {
+        "block": block,
+        "build": build,
+        "cells": int(read_metric(final, "finish__design__instance__count__stdcell")),
+        "macros": int(read_metric(final, "finish__design__instance__count__macros")),
+        "area": read_metric(final, "finish__design__instance__area"),
+        "utilization": read_metric(final, "finish__design__instance__utilization"),
+        "slack": slack,
+        "unrouted": unrouted,
+        "drc": int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")),
+    }
+    misses = []
+    for (corner, check), value in sorted(slack.items()):
+        if value < 0:
+            misses.append(f"{check} slack {value:.3f} ns at the {corner} corner")
+    if unrouted:
+        misses.append(f"{unrouted} nets not routed")
+    if row["drc"]:
+        misses.append(f"{row['drc']} router DRC violations")
+    return row, misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True, help="build the blocks come from")
+    parser.add_argument("blocks", nargs="+", help="flow work folder of each block")
+    args = parser.parse_args()
+
+    rows = []
+    failures = []
+    for folder in args.blocks:
+        folder = Path(folder)
+        progress(f"reading {folder.name}")
+        try:
+            row, misses = read_block(folder, args.build)
+        except ReportError as error:
+            failures.append(f"{folder.name}: {error}")
+            continue
+        rows.append(row)
+        failures += [f"{row['block']}: {miss}" for miss in misses]
+
+    # Print the table
+    header = ["Block", "Build", "Cells", "Macros", "Area (um²)", "Utilization"]
+    header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
+    header += ["DRC"]
+    print("| " + " | ".join(header) + " |")
+    print("|" + " --- |" * len(header))
+    for row in rows:
+        fields = [
+            row["block"],
+            row["build"],
+            f"{row['cells']:,}",
+            str(row["macros"]),
+            f"{row['area']:,.0f}",
+            f"{100 * row['utilization']:.0f}%",
+        ]
+        fields += [f"{row['slack'][(corner, check)]:.3f}" for corner in CORNERS for check in CHECKS]
+        fields += [str(row["drc"])]
+        print("| " + " | ".join(fields) + " |")
+
+    for failure in failures:
+        print(f"pnr: FAIL {failure}")
+    if failures:
+        print(f"pnr: {len(failures)} failures in {len(args.blocks)} blocks")
+        return 1
+    print(f"pnr: {len(rows)} blocks pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
