@@ -56,6 +56,11 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 # Layout
 export CORE_UTILIZATION = 40
 export HOLD_SLACK_MARGIN = 0.2
+
+# Drop the synthesis buffers at floorplan instead of repairing timing there.
+# Before placement the reset and enable nets are unbuffered, so the repair
+# cannot converge on them.
+export REMOVE_ABC_BUFFERS = 1
 export PDN_TCL = $(SRC)/syn/pnr/pdn.tcl
 
 # Layout settings of one block, where it needs its own

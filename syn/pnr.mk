@@ -35,10 +35,11 @@ pnr-extract:
 # unless it finished with the same netlist and setup. A second call of the
 # flow would run it all again, because synthesis from a netlist leaves no
 # canonical design for the flow to date
-PNR_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/tcj_top.sdc $(wildcard $(CURDIR)/syn/pnr/*)
+PNR_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/tcj_top.sdc $(CURDIR)/syn/pnr/pdn.tcl \
+  $(CURDIR)/syn/pnr/final.tcl
 pnr-block-%:
 	@work=$(PNR_DIR)/$*; done=$$work/reports/ihp-sg13g2/$*/base/6_pnr_check.rpt; \
-	if [ -f $$done ] && [ -z "$$(find $(PNR_SETUP) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
+	if [ -f $$done ] && [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
 	  echo "pnr: $* up to date"; exit 0; fi; \
 	rm -rf $$work; mkdir -p $$work; \
 	echo "pnr: $* started, flow log in $$work/flow.log"; \
