@@ -5,7 +5,12 @@ PNR_CORES ?= 2
 PNR_JOBS ?= 2
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_NETLIST ?= $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
-PNR_BLOCKS ?= tcj_spy tcj_cal tcj_rx tcj_perm tcj_ctl tcj_csr tcj_tx
+
+# Units under about 60,000 cells go whole. Of the larger units, the RAM banks
+# of tcj_cal and the largest repeated sub-modules go alone.
+PNR_BLOCKS ?= tcj_spy tcj_lut_banks_1 tcj_rx tcj_perm tcj_ctl tcj_csr tcj_tx \
+  tcj_egc_slot tcj_sort_net_2 tcj_sort_merge_0 tcj_jet_pu tcj_sum_mht tcj_cordic
+
 # Call the flow with make flags of its own, because it fails to find its
 # constraint copies when run with -k or -j
 PNR_FLOW = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) \
