@@ -1,5 +1,6 @@
-# Calibration RAM banks layout
+# Lookup table bank layout
 
-# Stack the eight SRAM macros in one column with a narrower halo, because
-# their pins sit on one long edge only
-export MACRO_PLACE_HALO = 20 20
+# Leave room for the macros' default 40 um halo. Every macro brings about 200
+# signal pins out on one long edge, and a 20 um halo left too few tracks in the
+# channels between stacked macros.
+export CORE_UTILIZATION = 30

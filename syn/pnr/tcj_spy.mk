@@ -1,6 +1,6 @@
 # Spy buffer layout
 
-# Leave room for the twenty SRAM macros and a narrower halo around them,
-# because their pins sit on one long edge only
-export CORE_UTILIZATION = 50
-export MACRO_PLACE_HALO = 20 20
+# Keep the default 40 um halo around the twenty SRAM macros. Every macro
+# brings about 200 signal pins out on one long edge, and a 20 um halo left too
+# few tracks in the channels between stacked macros.
+export CORE_UTILIZATION = 35
