@@ -70,3 +70,5 @@ synth_sta = mkdir -p $(SYNTH_DIR)/sta/$(1)/$(3) && \
   $(STA) -no_init -no_splash -exit scripts/synth_sta.tcl \
   > $(SYNTH_DIR)/sta/$(1)/$(3)/sta.log 2>&1 || \
   { tail -n 20 $(SYNTH_DIR)/sta/$(1)/$(3)/sta.log; exit 1; }
+
+-include syn/netlist.mk
