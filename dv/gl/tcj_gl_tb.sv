@@ -352,8 +352,9 @@ module tcj_gl_tb;
     end
   endtask
 
-  // Upset one copy between edges t and t + 1: force its q after the falling edge before t + 1 and release
-  // it after the falling edge that follows, so the copies differ at edge t + 1 only
+  // Upset one copy between edges t and t + 1 by forcing the q net that its flip-flops drive. The force is
+  // released after edge t + 1, because a released net takes the flip-flops' value at once, and they load the
+  // vote through their D pins at t + 1. The copies therefore differ at edge t + 1 only.
   int upsets = 0;
 
   `define TCJ_GL_UPSET(COPY, OTHER, VALUE, NAME) \
