@@ -12,6 +12,7 @@ NETLIST_CASE=${NETLIST_CASE:-random:1:25}
 NETLIST_BUILD_TIMEOUT=${NETLIST_BUILD_TIMEOUT:-3600}
 NETLIST_RUN_TIMEOUT=${NETLIST_RUN_TIMEOUT:-3600}
 NETLIST_KNOWN_CYCLES=${NETLIST_KNOWN_CYCLES:-1000}
+NETLIST_JOBS=${NETLIST_JOBS:-2}
 VERILATOR=${VERILATOR:-verilator}
 YOSYS=${YOSYS:-yosys}
 IVERILOG=${IVERILOG:-iverilog}
@@ -53,7 +54,7 @@ run_logged() {
 # Check a test log for its own PASS line and for no failure line
 log_passed() {
   local log=$1 pass_line=$2
-  grep -q -x -E "$pass_line" "$log" && ! grep -q -E "^(FAIL|CHECK FAILED|MISMATCH)" "$log"
+  grep -q -x -E "$pass_line" "$log" && ! grep -q -E "^(FAIL|CHECK FAILED|MISMATCH|VVP ERROR|%Error)" "$log"
 }
 
 need_tool() {
@@ -94,7 +95,7 @@ step_verilator() {
       -p "read_liberty -ignore_miss_func $NETLIST_LIB; write_verilog -noattr $dir/cells.v"; then
       echo "netlist: verilating the netlist with the bench"
       local build_start=$(date +%s)
-      if run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/build.log" "$VERILATOR" --cc --exe --build --build-jobs 2 \
+      if run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/build.log" "$VERILATOR" --cc --exe --build --build-jobs "$NETLIST_JOBS" \
         --top-module tcj_top --prefix Vtcj_top --vpi --x-assign unique --x-initial unique \
         -Wno-fatal -Wno-lint -Wno-style \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \

@@ -439,14 +439,14 @@ module tcj_gl_tb;
       test_name = "none";
     end
     $display("[%s] netlist testbench, %0d lanes", test_name, LANES);
-    case (test_name)
-      "reset_known": test_reset_known();
-      "tmr_upset":   test_tmr_upset();
-      default: begin
-        $display("usage: +test=reset_known or +test=tmr_upset");
-        fail("unknown test");
-      end
-    endcase
+    if (test_name == "reset_known") begin
+      test_reset_known();
+    end else if (test_name == "tmr_upset") begin
+      test_tmr_upset();
+    end else begin
+      $display("usage: +test=reset_known or +test=tmr_upset");
+      fail("unknown test");
+    end
     $display("[%s edge %0d] %0d cycles checked from the reset edge, %0d errors", test_name, cycle, checked_cycles,
              errors);
     $display("%s %s", errors == 0 ? "PASS" : "FAIL", test_name);
