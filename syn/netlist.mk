@@ -10,6 +10,9 @@ NETLIST_RUN_TIMEOUT ?= 3600
 NETLIST_KNOWN_CYCLES ?= 1000
 NETLIST_JOBS ?= 2
 
+# Compile the netlist's C++ without optimization, because gcc takes long over it and the test runs few cycles
+NETLIST_OPT ?= -O0
+
 .PHONY: netlist-test
 
 netlist-test: synth-check-env
@@ -18,6 +21,7 @@ netlist-test: synth-check-env
 	  NETLIST_PDK_CELLS=$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog \
 	  NETLIST_LANES=$(NETLIST_LANES) NETLIST_CASE=$(NETLIST_CASE) \
 	  NETLIST_BUILD_TIMEOUT=$(NETLIST_BUILD_TIMEOUT) NETLIST_RUN_TIMEOUT=$(NETLIST_RUN_TIMEOUT) \
-	  NETLIST_KNOWN_CYCLES=$(NETLIST_KNOWN_CYCLES) NETLIST_JOBS=$(NETLIST_JOBS) NETLIST_TB_SRCS="$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))" \
+	  NETLIST_KNOWN_CYCLES=$(NETLIST_KNOWN_CYCLES) NETLIST_JOBS=$(NETLIST_JOBS) NETLIST_OPT=$(NETLIST_OPT) \
+	  NETLIST_TB_SRCS="$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))" \
 	  VERILATOR=$(VERILATOR) YOSYS=$(YOSYS) \
 	  bash dv/gl/run_netlist.sh $(NETLIST_STEPS)

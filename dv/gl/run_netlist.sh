@@ -13,6 +13,7 @@ NETLIST_BUILD_TIMEOUT=${NETLIST_BUILD_TIMEOUT:-3600}
 NETLIST_RUN_TIMEOUT=${NETLIST_RUN_TIMEOUT:-3600}
 NETLIST_KNOWN_CYCLES=${NETLIST_KNOWN_CYCLES:-1000}
 NETLIST_JOBS=${NETLIST_JOBS:-2}
+NETLIST_OPT=${NETLIST_OPT:--O0}
 VERILATOR=${VERILATOR:-verilator}
 YOSYS=${YOSYS:-yosys}
 IVERILOG=${IVERILOG:-iverilog}
@@ -98,7 +99,7 @@ step_verilator() {
       if run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/build.log" "$VERILATOR" --cc --exe --build --build-jobs "$NETLIST_JOBS" \
         --top-module tcj_top --prefix Vtcj_top --vpi --x-assign unique --x-initial unique \
         -Wno-fatal -Wno-lint -Wno-style \
-        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+        -MAKEFLAGS "OPT_FAST=$NETLIST_OPT OPT_SLOW=$NETLIST_OPT OPT_GLOBAL=$NETLIST_OPT" \
         -CFLAGS "-std=c++17 -I$PWD/dv/model -I$PWD/sw/include -I$PWD/dv/tb" \
         "$dir/cells.v" $sram_models "$NETLIST" -Mdir "$dir/obj" -o Vtcj_tb $NETLIST_TB_SRCS; then
         echo "netlist: built in $(( $(date +%s) - build_start )) s, running +test=$name +seed=$seed"
