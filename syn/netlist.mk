@@ -10,6 +10,10 @@ NETLIST_RUN_TIMEOUT ?= 3600
 NETLIST_KNOWN_CYCLES ?= 1000
 NETLIST_JOBS ?= 2
 
+# Empty the datapath units for Icarus, which needs about 8 kB per cell to compile, too much for the 3.7 million
+# cells of the whole netlist. Set NETLIST_EMPTY to nothing to run the whole netlist.
+NETLIST_EMPTY ?= tcj_jet tcj_egc tcj_sum tcj_sort_0 tcj_sort_1 tcj_sort_2
+
 # Compile the netlist's C++ without optimization, because gcc takes long over it and the test runs few cycles
 NETLIST_OPT ?= -O0
 
@@ -22,6 +26,23 @@ netlist-test: synth-check-env
 	  NETLIST_LANES=$(NETLIST_LANES) NETLIST_CASE=$(NETLIST_CASE) \
 	  NETLIST_BUILD_TIMEOUT=$(NETLIST_BUILD_TIMEOUT) NETLIST_RUN_TIMEOUT=$(NETLIST_RUN_TIMEOUT) \
 	  NETLIST_KNOWN_CYCLES=$(NETLIST_KNOWN_CYCLES) NETLIST_JOBS=$(NETLIST_JOBS) NETLIST_OPT=$(NETLIST_OPT) \
+	  NETLIST_EMPTY="$(NETLIST_EMPTY)" \
 	  NETLIST_TB_SRCS="$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))" \
 	  VERILATOR=$(VERILATOR) YOSYS=$(YOSYS) \
 	  bash dv/gl/run_netlist.sh $(NETLIST_STEPS)
+
+# Synthesize one corner build with the flow of make synth, for a netlist test that the full netlist is too
+# large to run in
+NETLIST_CORNER ?= phi32
+NETLIST_CORNER_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(NETLIST_CORNER).f)))
+
+.PHONY: netlist-synth-corner
+netlist-synth-corner: synth-check-env
+	@test -f rtl/tcj_$(NETLIST_CORNER).f || { echo "netlist: rtl/tcj_$(NETLIST_CORNER).f is missing"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)/$(NETLIST_CORNER)
+	@echo "netlist: synthesizing the $(NETLIST_CORNER) build ($(NETLIST_CORNER_DEFINES)), log in $(SYNTH_DIR)/$(NETLIST_CORNER)/synth.log"
+	@start=$$(date +%s); \
+	$(SYNTH_FLOW) WORK_HOME=$(SYNTH_DIR)/$(NETLIST_CORNER) \
+	  VERILOG_DEFINES="-D TCJ_SRAM_IHP $(NETLIST_CORNER_DEFINES)" synth \
+	  > $(SYNTH_DIR)/$(NETLIST_CORNER)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/$(NETLIST_CORNER)/synth.log; exit 1; }; \
+	echo "netlist: the $(NETLIST_CORNER) build took $$(( $$(date +%s) - start )) s"

@@ -126,18 +126,25 @@ step_icarus() {
   local start=$(date +%s) dir=$NETLIST_DIR/icarus
   mkdir -p "$dir"
   echo "netlist: Icarus with the PDK cell models, from unknown state (logs in $dir)"
-  local built=no
-  if need_tool "$IVERILOG" && need_tool "$VVP" && need_file "$NETLIST" &&
+  local built=no netlist=$NETLIST cut=yes
+  if [ -n "${NETLIST_EMPTY:-}" ]; then
+    echo "netlist: emptying $NETLIST_EMPTY, whose outputs then float"
+    netlist=$dir/reduced.v
+    run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/cut.log" python3 "$gl/tcj_gl_cut.py" "$NETLIST" "$netlist" \
+      --empty $NETLIST_EMPTY || cut=no
+    cat "$dir/cut.log"
+  fi
+  if [ $cut = yes ] && need_tool "$IVERILOG" && need_tool "$VVP" && need_file "$netlist" &&
     need_file "$NETLIST_PDK_CELLS/sg13g2_udp.v" && need_file "$NETLIST_PDK_CELLS/sg13g2_stdcell.v"; then
     echo "netlist: compiling the netlist in Icarus"
     if run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/build.log" "$IVERILOG" -g2012 -gno-specify \
       -P "tcj_gl_tb.LANES=$NETLIST_LANES" -P "tcj_gl_tb.KNOWN_CYCLES=$NETLIST_KNOWN_CYCLES" -s tcj_gl_tb \
       -o "$dir/tb.vvp" "$NETLIST_PDK_CELLS/sg13g2_udp.v" "$NETLIST_PDK_CELLS/sg13g2_stdcell.v" $sram_models \
-      "$NETLIST" "$gl/tcj_gl_tb.sv"; then
+      "$netlist" "$gl/tcj_gl_tb.sv"; then
       built=yes
       echo "netlist: compiled in $(( $(date +%s) - start )) s"
     else
-      tail -n 30 "$dir/build.log"
+      grep -v "sorry: ifnone" "$dir/build.log" | tail -n 30
     fi
   fi
   for test in reset_known tmr_upset; do

@@ -110,6 +110,11 @@ module tcj_gl_tb;
       .irq(irq)
   );
 
+  // Test for x or z by reduction, because Icarus misreports $isunknown of a concatenation of nets
+  function automatic bit unknown(input logic [31:0] value);
+    return (^value) === 1'bx;
+  endfunction
+
   task automatic fail(input string what);
     errors++;
     if (errors <= 12) begin
@@ -139,7 +144,7 @@ module tcj_gl_tb;
     #(SampleDelay);
     if (checking) begin
       checked_cycles++;
-      if ($isunknown({pready, pslverr, tx_valid, tx_first, tx_last, irq})) begin
+      if (unknown({pready, pslverr, tx_valid, tx_first, tx_last, irq})) begin
         fail($sformatf(
              "unknown control output: pready %b pslverr %b tx_valid %b tx_first %b tx_last %b irq %b",
              pready,
@@ -176,7 +181,7 @@ module tcj_gl_tb;
     waits   = 0;
     forever begin
       #(SampleDelay);
-      if ($isunknown(pready)) begin
+      if (unknown(pready)) begin
         fail($sformatf("pready unknown in the access phase of 0x%03h", addr));
       end
       if (pready === 1'b1) begin
@@ -191,10 +196,10 @@ module tcj_gl_tb;
     end
     rdata = prdata;
     error = pslverr;
-    if (!write && $isunknown(prdata)) begin
+    if (!write && unknown(prdata)) begin
       fail($sformatf("read of 0x%03h returned unknown bits %h", addr, prdata));
     end
-    if ($isunknown(pslverr)) begin
+    if (unknown(pslverr)) begin
       fail($sformatf("pslverr unknown for 0x%03h", addr));
     end
     @(negedge clk);
