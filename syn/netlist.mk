@@ -11,8 +11,11 @@ NETLIST_KNOWN_CYCLES ?= 1000
 NETLIST_JOBS ?= 2
 
 # Empty the datapath units for Icarus, which needs about 8 kB per cell to compile, too much for the 3.7 million
-# cells of the whole netlist. Set NETLIST_EMPTY to nothing to run the whole netlist.
+# cells of the whole netlist. Their outputs are tied low, because the refill and parity flags that they return
+# are reset in the real units. Set NETLIST_TIE_LOW to 0 to let them float, or NETLIST_EMPTY to nothing to run
+# the whole netlist.
 NETLIST_EMPTY ?= tcj_jet tcj_egc tcj_sum tcj_sort_0 tcj_sort_1 tcj_sort_2
+NETLIST_TIE_LOW ?= 1
 
 # Compile the netlist's C++ without optimization, because gcc takes long over it and the test runs few cycles
 NETLIST_OPT ?= -O0
@@ -26,7 +29,7 @@ netlist-test: synth-check-env
 	  NETLIST_LANES=$(NETLIST_LANES) NETLIST_CASE=$(NETLIST_CASE) \
 	  NETLIST_BUILD_TIMEOUT=$(NETLIST_BUILD_TIMEOUT) NETLIST_RUN_TIMEOUT=$(NETLIST_RUN_TIMEOUT) \
 	  NETLIST_KNOWN_CYCLES=$(NETLIST_KNOWN_CYCLES) NETLIST_JOBS=$(NETLIST_JOBS) NETLIST_OPT=$(NETLIST_OPT) \
-	  NETLIST_EMPTY="$(NETLIST_EMPTY)" \
+	  NETLIST_EMPTY="$(NETLIST_EMPTY)" NETLIST_TIE_LOW=$(NETLIST_TIE_LOW) \
 	  NETLIST_TB_SRCS="$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))" \
 	  VERILATOR=$(VERILATOR) YOSYS=$(YOSYS) \
 	  bash dv/gl/run_netlist.sh $(NETLIST_STEPS)

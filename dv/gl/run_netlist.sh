@@ -128,10 +128,12 @@ step_icarus() {
   echo "netlist: Icarus with the PDK cell models, from unknown state (logs in $dir)"
   local built=no netlist=$NETLIST cut=yes
   if [ -n "${NETLIST_EMPTY:-}" ]; then
-    echo "netlist: emptying $NETLIST_EMPTY, whose outputs then float"
+    local tie=()
+    [ "${NETLIST_TIE_LOW:-1}" = 1 ] && tie=(--tie-low)
+    echo "netlist: emptying $NETLIST_EMPTY"
     netlist=$dir/reduced.v
     run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/cut.log" python3 "$gl/tcj_gl_cut.py" "$NETLIST" "$netlist" \
-      --empty $NETLIST_EMPTY || cut=no
+      "${tie[@]}" --empty $NETLIST_EMPTY || cut=no
     cat "$dir/cut.log"
   fi
   if [ $cut = yes ] && need_tool "$IVERILOG" && need_tool "$VVP" && need_file "$netlist" &&

@@ -49,6 +49,7 @@ def main():
     parser.add_argument("output")
     parser.add_argument("--top", default="tcj_top")
     parser.add_argument("--empty", nargs="*", default=[])
+    parser.add_argument("--tie-low", action="store_true", help="drive the outputs of emptied modules low")
     args = parser.parse_args()
 
     # Read every module and check the names to empty
@@ -58,12 +59,18 @@ def main():
     if missing:
         sys.exit(f"cut: no module {' '.join(missing)} in the netlist")
 
-    # Keep the header and ports of each emptied module, so its outputs float
+    # Keep the header and ports of each emptied module, and float its outputs or tie them low
     for name in args.empty:
         lines = modules[name]
         end = next(index for index, line in enumerate(lines) if line.rstrip().endswith(");"))
-        kept = lines[: end + 1] + [line for line in lines[end + 1 :] if PORT.match(line)]
-        modules[name] = kept + ["endmodule\n"]
+        ports = [line for line in lines[end + 1 :] if PORT.match(line)]
+        ties = []
+        if args.tie_low:
+            for line in ports:
+                if line.lstrip().startswith("output"):
+                    port = line.strip().rstrip(";").split()[-1]
+                    ties.append(f"  assign {port} = 0;\n")
+        modules[name] = lines[: end + 1] + ports + ties + ["endmodule\n"]
 
     # Walk the hierarchy from the top and write the modules still used
     used = set()
@@ -81,7 +88,8 @@ def main():
                 output.writelines(modules[name])
                 cells += sum(1 for line in modules[name] if line.startswith("  sg13g2_"))
     print(f"cut: {len(used)} modules and {cells} module-level cell instances written to {args.output}")
-    print(f"cut: emptied {' '.join(args.empty) if args.empty else 'nothing'}")
+    outputs = "tied low" if args.tie_low else "floating"
+    print(f"cut: emptied {' '.join(args.empty) if args.empty else 'nothing'}, outputs {outputs}")
 
 
 if __name__ == "__main__":
