@@ -1,7 +1,7 @@
 # Full-size synthesis and static timing
 
 # FLOW_HOME (OpenROAD-flow-scripts' flow folder) and PDK_ROOT come from the environment
-STA ?= sta
+OPENROAD ?= openroad
 SYNTH_CORES ?= 2
 SYNTH_DIR := $(abspath $(BUILD))/synth
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -62,12 +62,17 @@ synth_fresh = netlist=$(SYNTH_DIR)/$(1)/$(call SYNTH_RESULT,$(2),1_2_yosys.v); \
     echo "synth: setup changed, restarting $(SYNTH_DIR)/$(1)"; rm -rf $(SYNTH_DIR)/$(1); fi; \
   mkdir -p $(SYNTH_DIR)/$(1)
 
-# Run OpenSTA on one netlist at one corner: name, top, corner, stage limit
+# Time one netlist at one corner in OpenROAD, after buffering its high-fanout
+# nets: name, top, corner, stage limit
+SYNTH_LEF_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2/lef
+SYNTH_LEFS := $(SYNTH_LEF_DIR)/sg13g2_tech.lef $(SYNTH_LEF_DIR)/sg13g2_stdcell.lef \
+  $(foreach m,$(SYNTH_SRAMS),$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/$(m).lef)
 synth_sta = mkdir -p $(SYNTH_DIR)/sta/$(1)/$(3) && \
   STA_NETLIST=$(SYNTH_DIR)/$(1)/$(call SYNTH_RESULT,$(2),1_2_yosys.v) STA_TOP=$(2) \
-  STA_LIBS="$(SYNTH_LIBS_$(3))" STA_SDC=$(CURDIR)/syn/tcj_top.sdc \
+  STA_LIBS="$(SYNTH_LIBS_$(3))" STA_LEFS="$(SYNTH_LEFS)" STA_REPAIR=1 \
+  STA_SDC=$(CURDIR)/syn/tcj_top.sdc \
   STA_OUT=$(SYNTH_DIR)/sta/$(1)/$(3) STA_STAGE_LIMIT=$(4) \
-  $(STA) -no_init -no_splash -exit scripts/synth_sta.tcl \
+  $(OPENROAD) -no_init -no_splash -threads 2 -exit scripts/synth_sta.tcl \
   > $(SYNTH_DIR)/sta/$(1)/$(3)/sta.log 2>&1 || \
   { tail -n 20 $(SYNTH_DIR)/sta/$(1)/$(3)/sta.log; exit 1; }
 
