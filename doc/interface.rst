@@ -1063,8 +1063,10 @@ the buffers hold all of them, and the table gives the most that can be held.
      - 2
      - 2
 
-SPY_STATUS.FIRST_ROW gives the first input row of the selected event and
-SPY_STATUS.SLOT its slot. Every freeze sets IRQ_STATUS.SPY_FROZEN (bit 9) with
+SPY_STATUS.SLOT gives the slot s of the selected event, and
+SPY_STATUS.FIRST_ROW gives s · N_ETA, the first input row of that slot. The
+rows hold the event's words only after ARM, because ARM_FRAME leaves them as
+they were. Every freeze sets IRQ_STATUS.SPY_FROZEN (bit 9) with
 the timing of the other status bits. The buffers stay frozen until the next
 arm, which clears every record and restarts capture at slot 0.
 
@@ -1311,6 +1313,10 @@ Requests that meet
        of the writes that complete at edge t + 1 or before
    * - ARM or ARM_FRAME acted on at edge a − 1 and event starts around it
      - the first captured event is the first with E_k ≥ a − 1
+   * - an arm acted on while the frame of an event captured before it is
+       sent, for example after a FREEZE in the middle of that frame
+     - no word of that frame is stored from the arm edge on, and its record
+       stays invalid
    * - capture and an APB access to a spy buffer or record
      - cannot happen: the access is refused while armed
    * - playback and an APB access to SPY_IN
