@@ -393,6 +393,7 @@ module tcj_spy
       .rst_n(rst_n),
       .soft_rst(cfg.soft_rst),
       .armed(armed),
+      .arm(arming),
       .tx_data(tx_data),
       .tx_valid(tx_valid),
       .tx_first(tx_first),

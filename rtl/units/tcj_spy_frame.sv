@@ -8,6 +8,7 @@ module tcj_spy_frame
     input logic rst_n,
     input logic soft_rst,
     input logic armed,
+    input logic arm,
 
     // Output frames and the slot of the frame being sent
     input logic [OUT_W-1:0] tx_data,
@@ -56,12 +57,14 @@ module tcj_spy_frame
     end
   end
 
+  // Drop a word sampled at an arm edge, because its take belongs to the
+  // capture before the arm and it would be stored under the new one
   always_ff @(posedge clk) begin
     if (tx_valid) begin
       sample_last <= tx_last;
-      sample_take <= take;
+      sample_take <= take && !arm;
       sample_data <= tx_data;
-      sample_row <= {slot, word_index};
+      sample_row  <= {slot, word_index};
     end
   end
 

@@ -552,6 +552,22 @@
     expect_status("SPY_STATUS armed by ARM after rst_n", 5'h01);
   endtask
 
+  task automatic test_rearm_mid_frame(input int shift);
+    logic [31:0] value;
+    $display("test rearm_mid_frame: FREEZE and ARM_FRAME inside a captured frame, shifted %0d edges",
+             shift);
+    restart();
+    flag_of[3] = FLAG_W'(1 << 2);
+    write_ok(SpyFlagMask, 1 << 2);
+    arm_capture(3);
+    wait_edge(ek(3) + L - 2 + shift);
+    write_ok(SpyCtrl, 2);
+    arm_frame_capture(0);
+    repeat (2) @(negedge clk);
+    read(SpyStatus, value);
+    expect_eq("SPY_STATUS after a re-arm inside a frame", value, 32'h11);
+  endtask
+
   task automatic run_tests();
     test_registers();
     test_software_freeze();
@@ -574,4 +590,5 @@
     test_frame_only_freeze_in_play();
     test_frame_only_soft_reset();
     test_frame_only_hard_reset();
+    for (int shift = 0; shift < F; shift++) test_rearm_mid_frame(shift);
   endtask
