@@ -25,7 +25,7 @@ pnr: synth-check-env
 	@$(MAKE) --no-print-directory pnr-extract
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)); \
 	status=$$?; \
-	$(PYTHON) scripts/pnr_report.py --build default  \
+	$(PYTHON) scripts/pnr_report.py --build default \
 	  $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) && [ $$status -eq 0 ]
 
 # Cut each block with its sub-modules out of the netlist
