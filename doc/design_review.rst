@@ -142,3 +142,30 @@ carries its fix. The last column names the test or run that covers it.
        pins.
      - ``play_self_test``, ``play_live_lanes``, ``play_mid_event`` (top
        level)
+   * - An arm that acts on the edge that samples the last word of a frame
+       from before it (ARM_FRAME or ARM two edges after a FREEZE by
+       request) stored that word. The old event's record became valid
+       although it was captured before the arm, and its flags could freeze
+       the buffers at once.
+     - medium
+     - The frame spy drops a word sampled at an arm edge, so an arm ends
+       every older frame.
+     - ``rearm_mid_frame`` (spy unit test)
+   * - After ARM_FRAME, SPY_STATUS.FIRST_ROW names rows that hold no capture
+       of the selected event, while the specification said it gives the
+       event's first input row.
+     - medium
+     - The specification states that after ARM_FRAME, FIRST_ROW is
+       s · N_ETA and names the event's towers only after ARM.
+     - ``play_frame_spy`` (top level), spy unit test
+
+The frame-only capture, the shared e/γ window sums and the read ahead of the
+calibration and jet gain rows were reviewed in the same way after they were
+designed. The two spy findings above came from that review. For the window
+sums, the review worked the shared columns and side-column select for both
+seed parities across phi zero, the row masks at the first, second and last
+centre of an event, back to back, after an idle gap and after a soft reset,
+the widths with every tower saturated, and the isolation margin, and found no
+fault. For the read ahead, it worked a bank swap between the read and its use,
+an idle gap, both resets, APB and refill against the lock, ARM_CANCEL and
+parity, and found no fault.
