@@ -77,8 +77,8 @@ The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
 with `N passed, N failed`. Every step, all nine builds included, runs in CI.
-On an 8-core machine `make ci` (with `.ci/run`'s installs) took about
-29 minutes, while a synthesis run shared the machine. It takes its job counts
+On an 8-core machine `.ci/run` took 51 minutes, while a synthesis run and a
+layout shared the machine. It takes its job counts
 from `nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
@@ -88,18 +88,96 @@ from `nproc`, so a 2-core machine takes longer.
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
-| `make test-corners` | a short random regression, back-to-back events, the latency and a spy freeze on each corner build |
+| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and `test-corners-other` for the rest |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
-| `make synth` | outside CI: the OpenROAD flow's synthesis of the default build with the IHP SG13G2 macros, and OpenSTA at the slow and fast corners against a synthesized reference stage |
+| `make synth` | outside CI: the OpenROAD flow's synthesis of the default build with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
+| `make pnr` | outside CI, after `make synth`: the OpenROAD flow from floorplan to the final report on single blocks cut out of the synthesized netlist (see Layout) |
+| `make netlist-test` | outside CI, after `make synth`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers ([dv/gl/README.rst](dv/gl/README.rst)) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
-and SciPy, and a C++17 compiler. `make synth` also needs OpenROAD-flow-scripts
-with the ihp-sg13g2 platform (its flow folder in `FLOW_HOME`), OpenSTA and the
-IHP SG13G2 PDK (in `PDK_ROOT`).
+and SciPy, and a C++17 compiler. `.ci/run` installs NumPy and SciPy into a
+virtual environment under `build/` and passes its interpreter to `make ci` as
+`PYTHON`. `make synth`, `make pnr` and `make netlist-test` also need
+OpenROAD-flow-scripts with the ihp-sg13g2 platform (its flow folder in
+`FLOW_HOME`), OpenROAD, Icarus Verilog and the IHP SG13G2 PDK (in
+`PDK_ROOT`).
+
+## Synthesis
+
+`make synth` runs the stock OpenROAD flow's synthesis of the default build
+from `syn/config.mk` and `syn/tcj_top.sdc`, with `TCJ_SRAM_IHP` defined. The
+front end gives every instance a module of its own, so `syn/keep.tcl` merges
+modules that elaborated alike (the 32 cluster slots, the triplicated copies
+and the carry-save trees), names the rest after their source, and keeps one
+module per distinct unit and sub-unit. ABC then maps each distinct module
+once. The small arithmetic helpers flatten into their parents.
+
+The netlist is timed in OpenROAD at the slow and fast corners. Before
+placement a select that drives two thousand flops through one gate would show
+as a path of a hundred nanoseconds, so `repair_design` first buffers every net
+to a fanout of 32, with no wire load. The report (`build/synth/report.txt`,
+from `scripts/synth_report.py`) gives cells, area and flops per unit, the
+macros, the worst setup and hold slack at both corners, the worst paths, every
+register-to-register endpoint slower than the reference stage (a registered
+16-bit add and 16-bit compare), and the check that every triplicated register
+keeps three copies that its voter reads.
+
+| Unit | Cells | Flops | Area (mm², macros included) |
+| --- | --- | --- | --- |
+| u_cal (tcj_cal) | 149,484 | 5,009 | 2.38 |
+| u_csr (tcj_csr) | 17,140 | 2,128 | 0.25 |
+| u_ctl (tcj_ctl) | 5,729 | 852 | 0.08 |
+| u_egc (tcj_egc) | 591,202 | 46,962 | 8.60 |
+| u_jet (tcj_jet) | 914,538 | 80,863 | 12.13 |
+| u_perm (tcj_perm) | 17,059 | 13,505 | 0.69 |
+| u_rx (tcj_rx) | 37,500 | 4,354 | 0.54 |
+| u_sort_eg (tcj_sort_1) | 178,955 | 7,179 | 2.75 |
+| u_sort_jet (tcj_sort_2) | 69,332 | 3,258 | 0.87 |
+| u_sort_tau (tcj_sort_0) | 150,397 | 6,465 | 2.38 |
+| u_spy (tcj_spy) | 16,922 | 2,428 | 1.95 |
+| u_sum (tcj_sum) | 208,161 | 10,777 | 2.89 |
+| u_tx (tcj_tx) | 12,000 | 1,600 | 0.19 |
+| total | 2,368,419 | 185,380 | 35.72 |
+
+The figures are from the netlist of `make synth` on the default build, counted with the report script's own functions because its timing step had not finished on this netlist at the landing (the RTL of this landing but for the spy's one-line arm-edge fix in `tcj_spy_frame`). Before the shared e/γ window sums and the sums' column products, the same flow gave 3,692,478 cells, 203,315 flops and 50.89 mm².
+
+## Layout
+
+`make pnr` lays out single blocks of the default build with the stock
+OpenROAD flow on IHP SG13G2. It reads the hierarchical netlist that
+`make synth` leaves, cuts each block out with its sub-modules, and runs the
+flow from floorplan to the final report with the same `syn/config.mk` and
+`syn/tcj_top.sdc`: 80 MHz, the slow and fast corners, a hold margin of 0.2 ns
+and separate minimum and maximum delays on every port. The SRAM macros get
+Metal5 stripes that join their VDD!, VDDARRAY! and VSS! Metal4 columns to the
+TopMetal1 grid (`syn/pnr/pdn.tcl`). A block that needs settings of its own
+has them in `syn/pnr/<block>.mk`.
+
+| Command | What it does |
+| --- | --- |
+| `make pnr` | every block in `PNR_BLOCKS`, two at a time (`PNR_JOBS`) with two threads each (`PNR_CORES`) |
+| `make pnr PNR_BLOCKS="tcj_ctl tcj_rx"` | the blocks named |
+| `make pnr PNR_NETLIST=<netlist>` | blocks of another hierarchical netlist |
+
+Each block's flow runs in `build/pnr/<block>/`. The run ends with a table from
+`scripts/pnr_report.py` and fails when the flow stops, when a report is
+missing or cannot be read, when a net is left unrouted, when the detailed
+router leaves a DRC violation, or when the setup or hold slack is negative at
+either corner. KLayout DRC and LVS are not run.
+
+Units under about 60,000 cells are to be laid out whole (`tcj_spy`, `tcj_rx`,
+`tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_tx`), the calibration unit by its RAM
+banks, and the larger units by their largest repeated sub-modules
+(`tcj_egc_slot`, `tcj_sort_net_2` with `tcj_sort_merge_0`, `tcj_jet_pu`,
+`tcj_sum_mht`, `tcj_cordic`). The smallest build of the tested range was not
+synthesized, so no unit was laid out at reduced size. `tcj_egc`, `tcj_jet`,
+`tcj_sum`, the three sorters and `tcj_cal` have no layout of their own
+because each is far above 60,000 cells. The results so far are in the known
+issues: only the reference stage has completed the flow.
 
 ## Measured results
 
@@ -118,7 +196,11 @@ named. Each row names the make target that measured it.
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.181 ns at the slow corner, 0.916 ns at the fast corner | `make synth` (reference stage) |
-| Timing of the default build at 80 MHz | no negative slack at the slow and fast corners | not measured, see the known issues | `make synth` |
+| Synthesis of the full default build | completes within two hours of wall time | completes in 87 minutes (front end 3, synthesis 84) with a peak of 4.0 GB, while CI and a layout shared the machine; 2,368,419 cells, 185,380 flops, 35.72 mm² with the SRAM macros | `make synth` |
+| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met. First netlist (design before this landing's stage work): worst setup −113.857 ns slow and −38.860 ns fast unbuffered, −41.233 ns slow after buffering for slew and capacitance only; hold −0.567 ns slow, −0.202 ns fast before the clock tree. The current netlist was not timed before this landing | `make synth` |
+| Stage rule on the netlist | no register-to-register path longer than the reference stage | not met. First netlist: 81,799 endpoints over 2.181 ns at the slow corner (25,113 at the fast corner against the same limit) | `make synth` |
+| Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner | reference stage only; no block of the default build completed, see the known issues | `make pnr` |
 
 Other checks:
 
@@ -127,55 +209,92 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all nine builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
-| Coverage | line 97.9% and branch 98.1% of the RTL after 19 exclusions with reasons in `cov/exclusions.tsv` (89.5% and 91.4% before them); all 35 cover points of the test plan and the checkers hit | `make coverage` |
-| Planted faults | 36 rows: 33 killed by their tests, two proved equivalent with eqy, one waived as equivalent (reasons in the table). Four earlier rows left the table because their lines are gone | `make mutants` |
+| Coverage | line 98.3% and branch 98.4% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (89.9% and 92.9% before them); all 39 cover points of the test plan and the checkers hit | `make coverage` |
+| Planted faults | 37 rows: 33 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
+| SRAM macro models | 20,000 random accesses through the RAM wrapper, no mismatch | `make netlist-test` (test `sram_models`) |
+| Netlist from unknown values, datapath units emptied | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known | `make netlist-test` (test `icarus_reset_known`) |
+| One-copy upset in the netlist, datapath units emptied | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared | `make netlist-test` (test `icarus_tmr_upset`) |
+| Top-level test on the netlist | not run, see the known issues | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
 Each line is a feature not built, a missed target or a weakness found by a
-test, a probe or by reasoning.
+test, a probe or by reasoning. Release 1.0 is not made, because a release
+must pass `make pnr` with no negative slack and the block does not yet close
+timing at 80 MHz.
 
-- `make synth` has not completed on the full default build. With every
-  module kept and ABC's speed script, ABC took about 25 s for each of about
-  500 modules and the run was stopped. With the units flattened, ABC was
-  killed for lack of memory on the e/γ unit with Yosys at 13 GB. With every
-  module but the small arithmetic helpers kept (the committed setup), the run
-  was still in ABC, 89 modules mapped, 75 minutes after it started, with
-  other builds sharing the machine, and was stopped. So the 80 MHz timing,
-  the stage-rule list, the area per unit and the check that the three copies
-  of every triplicated register survive synthesis are not shown on the
-  block. The check was tried on a small two-register design only.
-- The stage rule is not shown to hold. Synthesis of single units outside
-  `make synth` estimates these stages at or above the reference: the
-  sorter's paired network stage and rank stage, the calibration multiply's
-  output stage, the jet pile-up product and calibration middle add, and the
-  first cluster-tree stage. The 64 × 64 macro
-  alone needs about 5.2 ns from clock to data at the slow corner, more than
-  the reference stage, so every path from a calibration or jet gain RAM is
-  longer.
-- The sums unit's stages are estimated only module by module, outside
-  `make synth`, with the flow's area mapping at the slow corner. Against a
-  reference stage of 2.20 ns synthesized the same way, the CORDIC's longest
-  stage is 2.13 ns (2.54 ns before its direction registers were split and
-  its last iteration folded into the rounding add). In the MHT module the
-  carry-select adder's negated slice add (4.5 ns) and the first digit-row
-  tree stage (4.2 ns) are the longest, and even its plain carry-save stages
-  come out at about 3.7 ns, so the figures for that module may reflect its
-  size under the area mapping rather than its logic. It is not settled.
-- `make pnr` is not set up or run. The netlist test from unknown values and
-  the netlist test that flips one copy of a triplicated register are not run.
+- Timing at 80 MHz is not met. The timed netlist is the first synthesis of this setup, made on the design before the shared e/γ window sums, the sums' column products, the registered RAM outputs and the registered sorter merge decisions. Its worst register-to-register path runs from the jet finder's stage control (`u_jet/ctl`) into the eta sums, through nets of about 1,600 loads. The timing of the current netlist in OpenROAD with the fanout limit of 32 was not finished before this landing. The first synthesis of this
+  setup, on the design before the shared e/γ window sums and the sums' column
+  products, gave −113.857 ns at the slow corner without buffering and
+  −41.233 ns after `repair_design` without a fanout limit (hold −0.567 ns).
+  Hold before the clock tree is built is not a sign-off figure, because the
+  flow repairs hold after clock tree synthesis.
+- The stage rule does not hold. On that first netlist, 81,799 endpoints are slower than the 2.181 ns reference stage at the slow corner (unbuffered), 14,400 of them beyond the clock period, nearly all in the jet finder's eta sums and the input spy. Unit syntheses outside
+  `make synth` put the sorter's network stage at 4.2 to 7.2 ns, its rank stage
+  at 3.9 to 5.5 ns and the running-list select at 2.4 to 5.3 ns (jets, taus,
+  e/γ), the calibration multiply at 5.9 ns, the jet pile-up and calibration
+  stages at 3.5 to 4.7 ns, three of the four e/γ window-sum stages at 2.4 to
+  2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
+  2.18 ns measured the same way. Those syntheses put a buffer after most
+  gates of a large module, so they overstate the logic, but no stage in this
+  list is shown to be under the reference. Registering every compare-exchange
+  level of the sorter gave a network stage of 3.73 ns for five more cycles and
+  was not taken. The 64 × 64 macro's own clock to output (5.7 ns with the
+  setup) is longer than the reference, and a flop now takes every calibration
+  and jet gain row before any logic reads it. The spy RAMs still feed logic
+  from the macro output.
+- `make pnr` has completed no block of the default build. Only the reference
+  stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
+  6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
+  of the blocks that were started: `tcj_spy` (20 macros, synthesized alone)
+  stopped in clock tree timing repair at −4.01 ns on a path from an input-spy
+  macro through the lane select to the `bus.rdata` output, the calibration
+  RAM banks (8 macros, synthesized alone) stopped in global routing with
+  overflow at −0.89 ns setup and 0.20 ns hold, `tcj_ctl` stopped in detailed
+  routing at −0.139 ns setup and 0.203 ns hold on the combinational path
+  `cfg.arm_orbit` to `cfg.swap`, and `tcj_rx` (48,500 cells after placement)
+  stopped in clock tree repair at −0.135 ns at `spy.crc_error[12]`. `tcj_tx` (11,909 cells) was still in detailed routing at this landing.
+  The misses of `tcj_spy`, the RAM banks and `tcj_ctl` are unit outputs driven
+  without a register from an SRAM output or an input, judged against the
+  chip's port budget of 5.0 ns in and 5.0 ns out. The other listed blocks
+  were not started for lack of time, and the smallest build of the tested
+  range was not synthesized.
+- `make netlist-test` fails. The default build synthesizes to
+  2.4 million cells, and Verilator was stopped at an 11 GB limit while still
+  reading the netlist, so no top-level test has run on it. The Icarus tests
+  (reset from unknown values, one-copy upset of four triplicated registers)
+  pass, but with the jet finder, clusterer, sums and sorters emptied and their
+  outputs tied low, because Icarus needs about 8 kB per cell. A synthesis of
+  the N_PHI 32 corner for these tests was started and stopped unfinished.
+- The block is large: 35.72 mm² of cells and macros in `make synth`. Most of it
+  is the jet finder's eta sums and seed test, the clusterer and the sums.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
   one window whose towers are not pairwise within h in eta and phi (a U) gives
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
-- In CI the spy and triplication tests run on the default build, and only
-  `spy_freeze_flags` also runs on the corner builds. The other spy and
-  triplication tests were run by hand once, with seed 1, on the N_ETA 16 and
-  64 builds (`build/top-eta16/Vtcj_tb +test=<name> +seed=1`), and passed.
-- The e/γ cluster trees were split over one more stage, which by a count of
-  the RTL adds about 750 flip-flops per slot (about 24,000 in the default
-  build). This is not measured.
+- Nothing checks at elaboration that each sorter's list is complete before
+  its frame words are read. By the package's schedule the jet list is ready 7
+  to 12 cycles ahead (N_PHI 128 is the tightest build). Only the scoreboard
+  and the framer's assertion at the frame end would catch a late list.
+- The shared e/γ window sums cost flip-flops. A generic Yosys count of
+  `tcj_egc` alone gives 732,200 cells and 56,500 flip-flops, against
+  1,188,600 cells and 51,700 flip-flops before. The extra flip-flops hold the
+  carry-save rows between stages and each slot's copy of the isolation
+  thresholds.
+- The e/γ unit test runs at 32 × 64, 32 × 128, 16 × 32 and 64 × 64, so the
+  exact N_ETA 16 (16 × 64) and N_PHI 32 (32 × 32) corner shapes are covered
+  only by the top-level corner builds.
+- The rule that an arm drops the rest of an older frame is tested by the spy
+  unit test (`rearm_mid_frame`) but has no assertion.
+- CI took 51 minutes on 8 cores in its last run, above the aim of half an
+  hour, while a synthesis and a layout shared the machine. The top-level
+  builds alone take 10 to 20 minutes each under that load. It was not
+  measured on an idle machine.
+- The last CI run failed `make coverage` on an exclusion whose function had
+  moved. The exclusions were corrected afterwards and the coverage report was
+  run again on that run's coverage data and passed (the figures above). The
+  whole CI was not run again after the correction.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
