@@ -28,13 +28,17 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   of exactly the minimum D_MIN that the map allows (16 in the default build).
   Shallow buffers are shift registers.
 - Calibration with dead-tower masks and per-eta, per-ET-bin gains in two RAM
-  banks with parity. Calibrated towers keep a 1/64 GeV LSB.
+  banks with parity. Calibrated towers keep a 1/64 GeV LSB. A flop takes
+  every calibration and jet gain row out of its RAM, and the rows are read one
+  cycle ahead, so the latency is unchanged.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
   and a jet calibration LUT. Seeds break ties by position, so a plateau whose
   towers lie pairwise within h in eta and in phi gives exactly one seed, also
   across phi zero.
 - e/γ and tau clusters with growth, H/E and shape cuts and annulus isolation.
+  The window box sums are formed once per strip for every slot, and each
+  annulus is the box less the cluster.
 - Exact total ET, HT, and MET and MHT through one shared pipelined CORDIC.
   The MET constants multiply the event's held column sums once, over eight
   cycles, and the MHT products use radix-4 digits of the phi tables.
