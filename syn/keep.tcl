@@ -1,7 +1,17 @@
 # Hierarchy kept through synthesis
 
+# List the modules of the design
+proc design_modules {} {
+  return [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
+}
+
+# Name a module's source, dropping its instance path
+proc source_of {module} {
+  return [lindex [split $module "\$"] 0]
+}
+
 # Give private names a per-module enumeration, so identical modules dump alike
-set modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
+set modules [design_modules]
 foreach module $modules {
   if {[string match tcj_* $module]} {
     yosys rename -enumerate =$module
@@ -15,7 +25,7 @@ foreach module $modules {
 # once their children have merged, so this repeats until nothing merges.
 set merged_total 0
 while 1 {
-  set modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
+  set modules [design_modules]
   array unset first_of
   set merges {}
   foreach module $modules {
@@ -25,7 +35,7 @@ while 1 {
     set text [tee -q -s result.string dump =$module]
     regsub -line {^module .*$} $text {} body
     regsub -line {^autoidx .*$} $body {} body
-    set key "[lindex [split $module "\$"] 0]|$body"
+    set key "[source_of $module]|$body"
     if {[info exists first_of($key)]} {
       lappend merges $module $first_of($key)
     } else {
@@ -44,11 +54,11 @@ while 1 {
 puts "keep: merged $merged_total modules into identical ones"
 
 # Name each remaining module after its source, numbering the variants
-set modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
+set modules [design_modules]
 array unset variants
 foreach module $modules {
   if {[string match tcj_* $module]} {
-    lappend variants([lindex [split $module "\$"] 0]) $module
+    lappend variants([source_of $module]) $module
   }
 }
 foreach base [array names variants] {
@@ -67,7 +77,7 @@ foreach base [array names variants] {
 }
 
 # Keep every module but the small arithmetic helpers, which flatten into their parents
-set modules [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"]
+set modules [design_modules]
 set flattened {tcj_csa tcj_egc_margin tcj_csr_cnt tcj_sum_cpa tcj_sum_marks tcj_ram_sp}
 foreach module $modules {
   regsub {_[0-9]+$} $module {} base
