@@ -587,6 +587,17 @@ int held_after_condition(const Bench& b) {
 
 void wait_markers_spy(Bench& b) { b.run_until_edge(b.next_marker_edge(b.edge()) + 1); }
 
+// Restore the orbit length and the banks that rst_n cleared, and realign
+void restore_after_rst_n(Bench& b, uint32_t length) {
+  b.apb_write(TCJ_ORBIT_LENGTH, length);
+  b.run(2);
+  b.schedule_resync(b.queued_edge() + 1);
+  b.run(4);
+  b.load_both_banks(b.random_image(b.rng, true));
+  b.clear_status();
+  wait_markers_spy(b);
+}
+
 // Frames seen, by event, for checks after the events have left the bench
 struct FrameLog {
   struct Entry {
@@ -1248,14 +1259,7 @@ void test_spy_resets(Bench& b) {
       expect_masked(b, TCJ_SPY_RECORD(s, 0), 0, TCJ_SPY_RECORD_VALID, "records invalid after rst_n");
     expect_masked(b, TCJ_IRQ_STATUS, 0, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN, "no spy status after rst_n");
 
-    // Restore the orbit and the banks
-    b.apb_write(TCJ_ORBIT_LENGTH, length);
-    b.run(2);
-    b.schedule_resync(b.queued_edge() + 1);
-    b.run(4);
-    b.load_both_banks(b.random_image(b.rng, true));
-    b.clear_status();
-    wait_markers_spy(b);
+    restore_after_rst_n(b, length);
 
     // Rows survive rst_n, so the loaded events play again
     if (round == 0) {
@@ -2025,14 +2029,7 @@ void test_play_frame_spy_cases(Bench& b) {
     expect_masked(b, TCJ_SPY_RECORD(s, 0), 0, TCJ_SPY_RECORD_VALID, "records invalid after rst_n");
   expect_masked(b, TCJ_IRQ_STATUS, 0, TCJ_IRQ_PLAY_DONE | TCJ_IRQ_SPY_FROZEN, "no spy status after rst_n");
 
-  // Restore the orbit and the banks
-  b.apb_write(TCJ_ORBIT_LENGTH, length);
-  b.run(2);
-  b.schedule_resync(b.queued_edge() + 1);
-  b.run(4);
-  b.load_both_banks(b.random_image(b.rng, true));
-  b.clear_status();
-  wait_markers_spy(b);
+  restore_after_rst_n(b, length);
   b.run_events(2);
 
   // The rows survive rst_n, so a played event is captured from them again
