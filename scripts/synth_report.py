@@ -270,6 +270,24 @@ def check_triplication(modules, library, elaborated, top, cache):
     return lines, passed
 
 
+# Name the register group of a pin: drop the pin, the flop suffix and every index
+def register_group(pin):
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    name = re.sub(r"\$_[A-Z0-9_]+$", "", name)
+    name = re.sub(r"/_\d+_", "/_*_", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
+
+
+# Fold endpoints into stages, from one register group to another
+def stage_groups(paths):
+    groups = {}
+    for path in paths:
+        key = (register_group(path["start"]), register_group(path["end"]))
+        count, worst = groups.get(key, (0, 0.0))
+        groups[key] = (count + 1, max(worst, path["delay"]))
+    return sorted(groups.items(), key=lambda item: -item[1][1])
+
+
 # Name the unit of a pin from its top-level instance
 def unit_of(pin):
     parts = pin.split("/")
@@ -392,9 +410,11 @@ def build_report(args):
         found = by_unit.get(name, [])
         if not found:
             continue
-        lines.append(f"{label}: {len(found)} endpoints over {limit:.3f} ns")
-        lines += format_table(["delay", "start point", "end point"],
-                              [[f"{p['delay']:.3f}", p["start"], p["end"]] for p in found])
+        groups = stage_groups(found)
+        lines.append(f"{label}: {len(found)} endpoints over {limit:.3f} ns in {len(groups)} stages")
+        lines += format_table(["worst delay", "endpoints", "start registers", "end registers"],
+                              [[f"{worst:.3f}", count, start, end]
+                               for (start, end), (count, worst) in groups])
         lines.append("")
 
     # Triplicated registers

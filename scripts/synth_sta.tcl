@@ -44,11 +44,13 @@ set period [get_property [get_clocks clk] period]
 # Buffer the nets that placement would buffer, when run in OpenROAD. Without
 # it a select that drives two thousand flops through one gate shows up as a
 # path of a hundred nanoseconds. No wire load is set, because nothing is placed,
-# and the fanout limit only guides this estimate.
+# and the fanout limit only guides this estimate. Plain repair_design left most
+# fanout violations of the unplaced netlist in place (1,112 buffers for 15,997
+# nets), so the pre-placement buffering is used.
 if {[info exists ::env(STA_REPAIR)] && $::env(STA_REPAIR) eq "1"} {
-  puts "synth_sta: buffering high-fanout nets with repair_design"
+  puts "synth_sta: buffering high-fanout nets with repair_design -pre_placement"
   set_max_fanout 32 [current_design]
-  repair_design
+  repair_design -pre_placement
 }
 
 # Summarize setup and hold
