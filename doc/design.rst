@@ -270,6 +270,16 @@ three.
 Jet and cluster arithmetic
 --------------------------
 
+The eta sums and the seed test do not decode the strip records in the cycle
+that uses them. They decode ``ctl_next``, the value that the record shift
+register takes at the next edge, and register every accumulator select, clear
+and ownership bit in copies of ``tcj_jet_copy``. One copy serves
+``SUM_COPY_COLS`` (two) phi columns of the eta sums or ``SEED_COPY_COLS``
+(16) columns of the seed test, so that no select bit drives more than about
+32 loads, where a single strip record bit drove about 1,600. Like
+``tcj_tmr_copy``, the copy module carries ``keep_hierarchy``, because Yosys
+would otherwise merge copies that share their input.
+
 The jet annulus is built from the window ring sums of its two outer strips and
 a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers
 the W window strips and the upper outer strip, and the lower outer strip adds

@@ -50,15 +50,21 @@ module tcj_jet
   end
 
   // Age the strip records
-  // ctl[k] holds the strip that was sampled k cycles ago.
+  // ctl[k] holds the strip that was sampled k cycles ago. The sums and the seed test
+  // decode ctl_next, the value ctl takes at the next edge, into copies of their selects.
   strip_ctl_t [CTL_DEPTH-1:0] ctl;
+  strip_ctl_t [CTL_DEPTH-1:0] ctl_next;
+
+  always_comb begin
+    ctl_next[0] = strip_ctl;
+    for (int k = 1; k < CTL_DEPTH; k++) ctl_next[k] = ctl[k-1];
+    if (clear) begin
+      for (int k = 0; k < CTL_DEPTH; k++) ctl_next[k].valid = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    ctl[0] <= strip_ctl;
-    for (int k = 1; k < CTL_DEPTH; k++) ctl[k] <= ctl[k-1];
-    if (clear) begin
-      for (int k = 0; k < CTL_DEPTH; k++) ctl[k].valid <= 1'b0;
-    end
+    ctl <= ctl_next;
   end
 
   // Split the tower fields
@@ -96,7 +102,7 @@ module tcj_jet
       .et(et),
       .ring_lo(ring_lo),
       .ring_hi(ring_hi),
-      .ctl(ctl),
+      .ctl_next(ctl_next),
       .sum_lo(sum_lo),
       .sum_hi(sum_hi),
       .annulus_lo(annulus_lo),
@@ -117,7 +123,7 @@ module tcj_jet
       .et(et),
       .sat(sat),
       .seed_thr(seed_thr),
-      .ctl(ctl),
+      .ctl_next(ctl_next),
       .seed(seed),
       .window_sat(window_sat)
   );

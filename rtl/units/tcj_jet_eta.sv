@@ -10,7 +10,7 @@ module tcj_jet_eta
     input hi_t [N_PHI-1:0] ring_hi,
     // verilator lint_off UNUSEDSIGNAL
     // Only some ages of the strip record are read here
-    input strip_ctl_t [CTL_DEPTH-1:0] ctl,
+    input strip_ctl_t [CTL_DEPTH-1:0] ctl_next,
     // verilator lint_on UNUSEDSIGNAL
     output lo_t [N_PHI-1:0] sum_lo,
     output hi_t [N_PHI-1:0] sum_hi,
@@ -19,6 +19,28 @@ module tcj_jet_eta
 );
 
   localparam int PairLine = WIN + 3;
+  localparam int Copies = (N_PHI + SUM_COPY_COLS - 1) / SUM_COPY_COLS;
+
+  typedef struct packed {
+    logic [1:0] side_enter;
+    logic [1:0] side_leave;
+    logic [1:0] side_clear_lo;
+    logic [1:0] side_clear_hi;
+    logic centre_sel_lo;
+    logic centre_sel_hi;
+    logic lower_lo;
+    logic lower_hi;
+    logic upper_lo;
+    logic upper_hi;
+    logic [1:0] enter_lo;
+    logic [1:0] leave_lo;
+    logic [1:0] enter_hi;
+    logic [1:0] leave_hi;
+    logic [1:0] clear_lo;
+    logic [1:0] clear_hi;
+    logic out_sel_lo;
+    logic out_sel_hi;
+  } select_t;
 
   function automatic logic owned(input strip_ctl_t record, input logic sel);
     // verilator lint_off UNUSEDSIGNAL
@@ -37,6 +59,45 @@ module tcj_jet_eta
     copy = record;
     return copy.valid && copy.first && (copy.sel == sel);
   endfunction
+
+  // Decode the selects a cycle ahead
+  // Each select is decoded from the strip record one age younger and registered in one
+  // copy per SUM_COPY_COLS columns, because a single flop drove about 1,600 loads.
+  select_t next_select;
+  select_t [Copies-1:0] select;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      next_select.side_enter[a] = owned(ctl_next[0], 1'(a));
+      next_select.side_leave[a] = owned(ctl_next[1+WIN], 1'(a));
+      next_select.side_clear_lo[a] = clears(ctl_next[1], 1'(a));
+      next_select.side_clear_hi[a] = clears(ctl_next[2], 1'(a));
+      next_select.enter_lo[a] = owned(ctl_next[3], 1'(a));
+      next_select.leave_lo[a] = owned(ctl_next[3+WIN], 1'(a));
+      next_select.enter_hi[a] = owned(ctl_next[4], 1'(a));
+      next_select.leave_hi[a] = owned(ctl_next[4+WIN], 1'(a));
+      next_select.clear_lo[a] = clears(ctl_next[4], 1'(a));
+      next_select.clear_hi[a] = clears(ctl_next[5], 1'(a));
+    end
+    next_select.centre_sel_lo = ctl_next[3+HALF].sel;
+    next_select.centre_sel_hi = ctl_next[4+HALF].sel;
+    next_select.lower_lo = owned(ctl_next[3+WIN], ctl_next[3+HALF].sel);
+    next_select.lower_hi = owned(ctl_next[4+WIN], ctl_next[4+HALF].sel);
+    next_select.upper_lo = owned(ctl_next[3], ctl_next[4+HALF].sel);
+    next_select.upper_hi = owned(ctl_next[4], ctl_next[5+HALF].sel);
+    next_select.out_sel_lo = ctl_next[5+HALF].sel;
+    next_select.out_sel_hi = ctl_next[6+HALF].sel;
+  end
+
+  for (genvar g = 0; g < Copies; g++) begin : g_copy
+    tcj_jet_copy #(
+        .WIDTH($bits(select_t))
+    ) u_copy (
+        .clk(clk),
+        .d  (next_select),
+        .q  (select[g])
+    );
+  end
 
   // Form the side pairs and delay lines
   lo_t [PairLine-1:0][N_PHI-1:0] side;
@@ -79,8 +140,10 @@ module tcj_jet_eta
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      side_enter[a] = owned(ctl[0], 1'(a)) ? side[0] : '0;
-      side_leave[a] = owned(ctl[1+WIN], 1'(a)) ? side[WIN+1] : '0;
+      for (int p = 0; p < N_PHI; p++) begin
+        side_enter[a][p] = select[p/SUM_COPY_COLS].side_enter[a] ? side[0][p] : '0;
+        side_leave[a][p] = select[p/SUM_COPY_COLS].side_leave[a] ? side[WIN+1][p] : '0;
+      end
     end
   end
 
@@ -109,8 +172,8 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        {side_acc_carry[a][p], side_acc_lo[a][p]} <= (LO_W + 1)
-            '(clears(ctl[1], 1'(a)) ? '0 : side_acc_lo[a][p]) + (LO_W + 1)'(side_term_lo[a][p]);
+        {side_acc_carry[a][p], side_acc_lo[a][p]} <= (LO_W + 1)'(select[p/SUM_COPY_COLS].side_clear_lo[a]
+            ? '0 : side_acc_lo[a][p]) + (LO_W + 1)'(side_term_lo[a][p]);
       end
     end
   end
@@ -118,8 +181,8 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        side_acc_hi[a][p] <= (clears(ctl[2], 1'(a)) ? '0 : side_acc_hi[a][p]) + side_term_hi[a][p] +
-            HI_W'(side_acc_carry[a][p]);
+        side_acc_hi[a][p] <= (select[p/SUM_COPY_COLS].side_clear_hi[a] ? '0 : side_acc_hi[a][p])
+            + side_term_hi[a][p] + HI_W'(side_acc_carry[a][p]);
       end
     end
   end
@@ -138,24 +201,16 @@ module tcj_jet_eta
   end
 
   // Add the lower outer strip
-  lo_t [N_PHI-1:0] base_lo;
+  lo_t  [N_PHI-1:0] base_lo;
   logic [N_PHI-1:0] base_carry;
-  hi_t [N_PHI-1:0] base_hi;
-  logic centre_sel_lo;
-  logic centre_sel_hi;
-  logic lower_owned_lo;
-  logic lower_owned_hi;
-
-  assign centre_sel_lo  = ctl[3+HALF].sel;
-  assign centre_sel_hi  = ctl[4+HALF].sel;
-  assign lower_owned_lo = owned(ctl[3+WIN], centre_sel_lo);
-  assign lower_owned_hi = owned(ctl[4+WIN], centre_sel_hi);
+  hi_t  [N_PHI-1:0] base_hi;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
-      {base_carry[p], base_lo[p]} <= (LO_W + 1)'(side_acc_lo[centre_sel_lo][p])
-          + (LO_W + 1)'(lower_owned_lo ? lower_lo[p] : '0);
-      base_hi[p] <= side_acc_hi[centre_sel_hi][p] + (lower_owned_hi ? lower_hi[p] : '0) + HI_W'(base_carry[p]);
+      {base_carry[p], base_lo[p]} <= (LO_W + 1)'(side_acc_lo[select[p/SUM_COPY_COLS].centre_sel_lo][p])
+          + (LO_W + 1)'(select[p/SUM_COPY_COLS].lower_lo ? lower_lo[p] : '0);
+      base_hi[p] <= side_acc_hi[select[p/SUM_COPY_COLS].centre_sel_hi][p] + (select[p/SUM_COPY_COLS].lower_hi ? lower_hi[p] : '0)
+          + HI_W'(base_carry[p]);
     end
   end
 
@@ -163,17 +218,12 @@ module tcj_jet_eta
   // The upper outer strip is sampled one cycle after the window, so its ring sum is read
   // directly, and its side pair is already in the side accumulator.
   logic [N_PHI-1:0] annulus_carry;
-  logic upper_owned_lo;
-  logic upper_owned_hi;
-
-  assign upper_owned_lo = owned(ctl[3], ctl[4+HALF].sel);
-  assign upper_owned_hi = owned(ctl[4], ctl[5+HALF].sel);
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
       {annulus_carry[p], annulus_lo[p]} <= (LO_W + 1)'(base_lo[p])
-          + (LO_W + 1)'(upper_owned_lo ? ring_lo[p] : '0);
-      annulus_hi[p] <= base_hi[p] + (upper_owned_hi ? ring_hi[p] : '0) + HI_W'(annulus_carry[p]);
+          + (LO_W + 1)'(select[p/SUM_COPY_COLS].upper_lo ? ring_lo[p] : '0);
+      annulus_hi[p] <= base_hi[p] + (select[p/SUM_COPY_COLS].upper_hi ? ring_hi[p] : '0) + HI_W'(annulus_carry[p]);
     end
   end
 
@@ -189,10 +239,12 @@ module tcj_jet_eta
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      enter_lo[a] = owned(ctl[3], 1'(a)) ? ring_lo_at[0] : '0;
-      leave_lo[a] = owned(ctl[3+WIN], 1'(a)) ? ring_lo_at[WIN] : '0;
-      enter_hi[a] = owned(ctl[4], 1'(a)) ? ring_hi_at[0] : '0;
-      leave_hi[a] = owned(ctl[4+WIN], 1'(a)) ? ring_hi_at[WIN] : '0;
+      for (int p = 0; p < N_PHI; p++) begin
+        enter_lo[a][p] = select[p/SUM_COPY_COLS].enter_lo[a] ? ring_lo_at[0][p] : '0;
+        leave_lo[a][p] = select[p/SUM_COPY_COLS].leave_lo[a] ? ring_lo_at[WIN][p] : '0;
+        enter_hi[a][p] = select[p/SUM_COPY_COLS].enter_hi[a] ? ring_hi_at[0][p] : '0;
+        leave_hi[a][p] = select[p/SUM_COPY_COLS].leave_hi[a] ? ring_hi_at[WIN][p] : '0;
+      end
     end
   end
 
@@ -221,8 +273,8 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        {acc_carry[a][p], acc_lo[a][p]} <= (LO_W + 1)'(clears(ctl[4], 1'(a)) ? '0 : acc_lo[a][p]) +
-            (LO_W + 1)'(term_lo[a][p]);
+        {acc_carry[a][p], acc_lo[a][p]} <= (LO_W + 1)'(select[p/SUM_COPY_COLS].clear_lo[a]
+            ? '0 : acc_lo[a][p]) + (LO_W + 1)'(term_lo[a][p]);
       end
     end
   end
@@ -230,14 +282,18 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        acc_hi[a][p] <= (clears(ctl[5], 1'(a)) ? '0 : acc_hi[a][p]) + term_hi[a][p] +
-            HI_W'(acc_carry[a][p]);
+        acc_hi[a][p] <= (select[p/SUM_COPY_COLS].clear_hi[a] ? '0 : acc_hi[a][p]) + term_hi[a][p]
+            + HI_W'(acc_carry[a][p]);
       end
     end
   end
 
   // Select the centre's accumulator
-  assign sum_lo = acc_lo[ctl[5+HALF].sel];
-  assign sum_hi = acc_hi[ctl[6+HALF].sel];
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      sum_lo[p] = acc_lo[select[p/SUM_COPY_COLS].out_sel_lo][p];
+      sum_hi[p] = acc_hi[select[p/SUM_COPY_COLS].out_sel_hi][p];
+    end
+  end
 
 endmodule

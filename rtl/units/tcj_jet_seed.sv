@@ -10,13 +10,14 @@ module tcj_jet_seed
     input logic [N_BANKS-1:0][15:0] seed_thr,
     // verilator lint_off UNUSEDSIGNAL
     // Only some ages of the strip record are read here
-    input strip_ctl_t [CTL_DEPTH-1:0] ctl,
+    input strip_ctl_t [CTL_DEPTH-1:0] ctl_next,
     // verilator lint_on UNUSEDSIGNAL
     output logic [N_PHI-1:0] seed,
     output logic [N_PHI-1:0] window_sat
 );
 
   localparam int Span = 2 * HALF + 1;
+  localparam int Copies = (N_PHI + SEED_COPY_COLS - 1) / SEED_COPY_COLS;
 
   typedef logic [CET_W-1:0] et_t;
 
@@ -32,6 +33,36 @@ module tcj_jet_seed
     copy = record;
     return copy.valid && (copy.sel == sel);
   endfunction
+
+  // Decode the selects a cycle ahead
+  // The threshold, the centre valid and the strip ownership are registered in one copy
+  // per SEED_COPY_COLS columns to bound their fanout.
+  typedef struct packed {
+    logic [15:0] thr;
+    logic centre_valid;
+    logic [Span-1:0] strip_owned;
+  } select_t;
+
+  select_t next_select;
+  select_t [Copies-1:0] select;
+
+  always_comb begin
+    next_select.thr = seed_thr[ctl_next[2].bank];
+    next_select.centre_valid = ctl_next[3+HALF].valid;
+    for (int j = 0; j < Span; j++) begin
+      next_select.strip_owned[j] = owned(ctl_next[3+j], ctl_next[3+HALF].sel);
+    end
+  end
+
+  for (genvar g = 0; g < Copies; g++) begin : g_copy
+    tcj_jet_copy #(
+        .WIDTH($bits(select_t))
+    ) u_copy (
+        .clk(clk),
+        .d  (next_select),
+        .q  (select[g])
+    );
+  end
 
   // Compare pairs and equal neighbours
   // A closed ring always has its lowest tower below phi h, so only those towers are compared
@@ -117,13 +148,10 @@ module tcj_jet_seed
   end
 
   // Test within the strip
-  et_t [N_PHI-1:0] full_max;
+  et_t  [N_PHI-1:0] full_max;
   logic [N_PHI-1:0] own_ok;
-  et_t [N_PHI-1:0] et_3;
+  et_t  [N_PHI-1:0] et_3;
   logic [N_PHI-1:0] ring_sat_3;
-  logic [15:0] thr_2;
-
-  assign thr_2 = seed_thr[ctl[2].bank];
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
@@ -134,7 +162,7 @@ module tcj_jet_seed
       endcase
       own_ok[p] <= (et_2[p] >= right_max[p])
           && (closure_2[p] ? (et_2[p] >= left_max[p]) : (et_2[p] > left_max[p]))
-          && (16'(et_2[p]) >= thr_2) && (et_2[p] != '0);
+          && (16'(et_2[p]) >= select[p/SEED_COPY_COLS].thr) && (et_2[p] != '0);
     end
     et_3 <= et_2;
     ring_sat_3 <= ring_sat_2;
@@ -163,14 +191,8 @@ module tcj_jet_seed
 
   // Test across the strips
   // Strips of another event count as zero.
-  logic centre_valid;
-  logic centre_sel;
-  logic [Span-1:0] strip_owned;
-  et_t [Span-1:0][N_PHI-1:0] strip_max;
+  et_t  [Span-1:0][N_PHI-1:0] strip_max;
   logic [Span-1:0][N_PHI-1:0] strip_sat;
-
-  assign centre_valid = ctl[3+HALF].valid;
-  assign centre_sel   = ctl[3+HALF].sel;
 
   always_comb begin
     strip_max[0] = full_max;
@@ -179,14 +201,15 @@ module tcj_jet_seed
       strip_max[j] = full_max_q[j];
       strip_sat[j] = ring_sat_q[j];
     end
-    for (int j = 0; j < Span; j++) strip_owned[j] = owned(ctl[3+j], centre_sel);
   end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
+      logic [Span-1:0] strip_owned;
       logic beats;
       logic any_sat;
-      beats   = centre_valid && own_ok_q[HALF][p];
+      strip_owned = select[p/SEED_COPY_COLS].strip_owned;
+      beats = select[p/SEED_COPY_COLS].centre_valid && own_ok_q[HALF][p];
       any_sat = 1'b0;
       for (int j = 0; j < Span; j++) begin
         if (j < HALF) beats &= !strip_owned[j] || (et_q[HALF][p] >= strip_max[j][p]);
