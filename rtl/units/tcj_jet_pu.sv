@@ -23,13 +23,13 @@ module tcj_jet_pu
 );
 
   localparam int Rows = K_DIGITS + 1;
-  localparam int Levels = 3;
+  localparam int Levels = 4;
   localparam logic [9:0] RoundUp = 10'd255;
 
   typedef booth_t [K_DIGITS-1:0] digits_t;
 
-  if (csa_rows_after(Rows, Levels) != 3) begin : g_rows_check
-    $error("tcj_jet_pu: carry-save tree does not end in three rows");
+  if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
+    $error("tcj_jet_pu: carry-save tree does not end in two rows");
   end
   if (pileup_k_max() >= (1 << K_W)) begin : g_k_check
     $error("tcj_jet_pu: pile-up scale does not fit K_W bits");
@@ -86,13 +86,15 @@ module tcj_jet_pu
   end
 
   // Compact the low slices
+  // Each slot takes its own copy of the digits, cleared where it has no seed, so that no
+  // register drives the partial products of every slot.
   logic [N_JET_SLOTS-1:0][3:0] pick;
   logic [N_JET_SLOTS-1:0] valid_1;
   logic [N_JET_SLOTS-1:0][1:0] offset_1;
   logic [N_JET_SLOTS-1:0] sat_1;
   lo_t [N_JET_SLOTS-1:0] sum_lo_1;
   lo_t [N_JET_SLOTS-1:0] annulus_lo_1;
-  digits_t digits_1;
+  digits_t [N_JET_SLOTS-1:0] digits_1;
   logic [9:0] low_1;
 
   always_ff @(posedge clk) begin
@@ -119,26 +121,27 @@ module tcj_jet_pu
       sum_lo_1[j] <= sum_pick;
       annulus_lo_1[j] <= annulus_pick;
       pick[j] <= seed_q[4*j+:4];
+      digits_1[j] <= (|seed_q[4*j+:4]) ? DigitTable[ctl[5+HALF].eta] : '0;
     end
-    digits_1 <= DigitTable[ctl[5+HALF].eta];
     low_1 <= LowTable[ctl[5+HALF].eta];
   end
 
-  // Compact the high slices
-  // Each slot takes its own copy of the digits, cleared where it has no seed, so that no
-  // register drives the partial products of every slot.
+  // Compact the high slices and select the partial products
+  // A row is kept as its selected and complemented multiple of A and its sign, which
+  // also fills the bits below and above it. The next stage is then a carry-save tree alone.
   logic [N_JET_SLOTS-1:0] valid_2;
   logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
   logic [N_JET_SLOTS-1:0][E_W-1:0] sum_2;
-  logic [N_JET_SLOTS-1:0][E_W-1:0] annulus_2;
-  digits_t [N_JET_SLOTS-1:0] digits_2;
+  logic [N_JET_SLOTS-1:0][K_DIGITS-1:0][E_W:0] part_2;
+  logic [N_JET_SLOTS-1:0][K_DIGITS-1:0] negative_2;
   logic [9:0] low_2;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
       hi_t sum_pick;
       hi_t annulus_pick;
+      logic [E_W-1:0] annulus;
       sum_pick = '0;
       annulus_pick = '0;
       for (int i = 0; i < 4; i++) begin
@@ -147,36 +150,39 @@ module tcj_jet_pu
           annulus_pick |= annulus_hi[4*j+i];
         end
       end
+      annulus = {annulus_pick, annulus_lo_1[j]};
+      for (int i = 0; i < K_DIGITS; i++) begin
+        logic [E_W:0] magnitude;
+        magnitude = digits_1[j][i].twice ? {annulus, 1'b0} : digits_1[j][i].once ? {1'b0, annulus} : '0;
+        part_2[j][i] <= digits_1[j][i].negative ? ~magnitude : magnitude;
+        negative_2[j][i] <= digits_1[j][i].negative;
+      end
       sum_2[j] <= {sum_pick, sum_lo_1[j]};
-      annulus_2[j] <= {annulus_pick, annulus_lo_1[j]};
     end
     valid_2 <= valid_1;
     offset_2 <= offset_1;
     sat_2 <= sat_1;
-    for (int j = 0; j < N_JET_SLOTS; j++) digits_2[j] <= valid_1[j] ? digits_1 : '0;
     low_2 <= low_1;
   end
 
-  // Reduce 1024 S + 255 - A K to three rows
+  // Reduce 1024 S + 255 - A K to two rows
   // E = 4 S - ((A K) >> 8) is taken as (1024 S + 255 - A K) >> 8, which needs no
   // separate floor. A negative digit complements its whole row, and the low constant
-  // carries the ones that this leaves out. The last carry-save level is left to the
-  // next stage, in front of the low add.
-  logic [N_JET_SLOTS-1:0][2:0][Q_W-1:0] triple_3;
+  // carries the ones that this leaves out.
+  logic [N_JET_SLOTS-1:0][1:0][Q_W-1:0] pair_3;
   logic [N_JET_SLOTS-1:0] valid_3;
   logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_product
     logic [Rows-1:0][Q_W-1:0] rows;
-    logic [2:0][Q_W-1:0] reduced;
+    logic [1:0][Q_W-1:0] reduced;
 
     always_comb begin
       for (int i = 0; i < K_DIGITS; i++) begin
-        logic [Q_W-1:0] magnitude;
-        magnitude = digits_2[j][i].twice ? Q_W'(annulus_2[j]) << (2 * i + 1)
-            : digits_2[j][i].once ? Q_W'(annulus_2[j]) << (2 * i) : '0;
-        rows[i] = digits_2[j][i].negative ? ~magnitude : magnitude;
+        logic [Q_W-1:0] fill;
+        fill = negative_2[j][i] ? Q_W'((1 << (2 * i)) - 1) : '0;
+        rows[i] = (Q_W'({{(Q_W - E_W - 1) {negative_2[j][i]}}, part_2[j][i]}) << (2 * i)) | fill;
       end
       rows[K_DIGITS] = {sum_2[j], low_2};
     end
@@ -191,7 +197,7 @@ module tcj_jet_pu
     );
 
     always_ff @(posedge clk) begin
-      triple_3[j] <= reduced;
+      pair_3[j] <= reduced;
     end
   end
 
@@ -201,7 +207,7 @@ module tcj_jet_pu
     sat_3 <= sat_2;
   end
 
-  // Compress to two rows and add the low slice
+  // Add the low slice
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] sum_4;
   logic [N_JET_SLOTS-1:0][Q_W-1:LO_W] carry_4;
   logic [N_JET_SLOTS-1:0] low_carry_4;
@@ -218,15 +224,7 @@ module tcj_jet_pu
     // verilator lint_on UNUSEDSIGNAL
     logic low_carry;
 
-    tcj_csa #(
-        .N_IN  (3),
-        .WIDTH (Q_W),
-        .LEVELS(1)
-    ) u_last (
-        .rows(triple_3[j]),
-        .reduced(pair)
-    );
-
+    assign pair = pair_3[j];
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
 
     always_ff @(posedge clk) begin
