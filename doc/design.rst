@@ -288,12 +288,15 @@ maxima of the runs of h towers on either side of a centre from one array,
 because the left run of one centre is the right run of another.
 
 The jet pile-up product A · K uses the radix-4 Booth digits of −K, which a
-constant table gives per eta row. Seven digit rows and the row of 1024 · S with
-the rounding constant reduce to three rows in three carry-save levels. The
-next stage holds the fourth level and the low 16-bit add. The calibration
-product E · g recodes the gain in radix 4. Its top digit is 0 or 1, and that
-row carries the rounding term 2^14, as (E + 16) · 2^10 or alone, so six rows
-reduce to three in two levels. The stage after that holds the third level,
+constant table gives per eta row. The stage that compacts the high slices also
+selects and complements each slot's seven digit rows, and keeps each row as a
+25-bit multiple of A and its sign. The next stage is a carry-save tree alone,
+which reduces those rows and the row of 1024 · S with the rounding constant to
+two rows in four levels, and the stage after it holds only the low 16-bit add.
+The calibration product E · g recodes all 16 gains of the row while the bins
+are found, so each slot registers the digits of its gain. Its top digit is 0
+or 1, and that row carries the rounding term 2^14, as (E + 16) · 2^10 or
+alone, so six rows reduce to two in three levels. The stage after that holds
 the low add and the middle slice for both values of the low carry, so the
 output stage only selects, tests the overflow, zeroes a negative E and
 saturates. A carry in enters an add as a forced low bit of both operands, so

@@ -20,22 +20,41 @@ module tcj_jet_cal
 );
 
   localparam int Rows = GAIN_DIGITS;
-  localparam int Levels = 2;
+  localparam int Levels = 3;
   localparam int RoundBit = 14;
   localparam int ResultLsb = 15;
   localparam int TopShift = 2 * (GAIN_DIGITS - 1);
 
-  if (csa_rows_after(Rows, Levels) != 3) begin : g_rows_check
-    $error("tcj_jet_cal: carry-save tree does not end in three rows");
+  if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
+    $error("tcj_jet_cal: carry-save tree does not end in two rows");
   end
   if (GAIN_W % 2 != 0 || RoundBit < TopShift) begin : g_gain_check
     $error("tcj_jet_cal: the top gain digit must be 0 or 1 and clear the rounding bit");
   end
 
+  typedef booth_t [GAIN_DIGITS-1:0] digits_t;
+
+  // Recode a gain as radix-4 digits
+  function automatic digits_t gain_digits(input logic [GAIN_W-1:0] gain);
+    logic [2*GAIN_DIGITS:0] bits;
+    digits_t digits;
+    bits = {(2 * GAIN_DIGITS - GAIN_W)'(0), gain, 1'b0};
+    for (int i = 0; i < GAIN_DIGITS; i++) digits[i] = booth_digit(bits[2*i+:3]);
+    return digits;
+  endfunction
+
+  // Recode every gain of the row
+  // The row is recoded while the bins are found, so that the product stage starts from digits.
+  digits_t [N_BINS-1:0] row_digits;
+
+  always_comb begin
+    for (int b = 0; b < N_BINS; b++) row_digits[b] = gain_digits(gain_row[b]);
+  end
+
   // Select the gain of each slot's bin
   // E + 16 is formed here so that the top row can carry the rounding term. E stays
   // below 2^24 - 16 for every window size, so the sum does not wrap.
-  logic [N_JET_SLOTS-1:0][GAIN_W-1:0] gain_1;
+  digits_t [N_JET_SLOTS-1:0] digits_1;
   logic [N_JET_SLOTS-1:0][E_W-1:0] et_1;
   logic [N_JET_SLOTS-1:0][E_W-1:0] et_up_1;
   logic [N_JET_SLOTS-1:0] valid_1;
@@ -45,8 +64,8 @@ module tcj_jet_cal
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
-      gain_1[j]  <= gain_bad ? GAIN_UNITY : gain_row[jet_bin(slot_et[j][E_W-1:8])];
-      et_up_1[j] <= slot_et[j] + E_W'(1 << (RoundBit - TopShift));
+      digits_1[j] <= gain_bad ? gain_digits(GAIN_UNITY) : row_digits[jet_bin(slot_et[j][E_W-1:8])];
+      et_up_1[j]  <= slot_et[j] + E_W'(1 << (RoundBit - TopShift));
     end
     et_1 <= slot_et;
     valid_1 <= slot_valid;
@@ -55,27 +74,24 @@ module tcj_jet_cal
     negative_1 <= slot_negative;
   end
 
-  // Reduce E g + 2^14 to three rows
+  // Reduce E g + 2^14 to two rows
   // Radix-4 digits of the gain, each complemented over its own bits, put their
   // correction into the next row. The top digit is 0 or 1, and its row is either
-  // (E + 16) << 10 or the rounding term alone. The last carry-save level is left
-  // to the next stage, in front of its adds.
-  logic [N_JET_SLOTS-1:0][2:0][PROD_W-1:0] triple_2;
+  // (E + 16) << 10 or the rounding term alone.
+  logic [N_JET_SLOTS-1:0][1:0][PROD_W-1:0] pair_2;
   logic [N_JET_SLOTS-1:0] valid_2;
   logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
   logic [N_JET_SLOTS-1:0] negative_2;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_product
-    logic [2*GAIN_DIGITS:0] gain_bits;
-    booth_t [GAIN_DIGITS-1:0] digit;
+    digits_t digit;
     logic [Rows-1:0][PROD_W-1:0] rows;
-    logic [2:0][PROD_W-1:0] reduced;
+    logic [1:0][PROD_W-1:0] reduced;
 
-    assign gain_bits = {(2 * GAIN_DIGITS - GAIN_W)'(0), gain_1[j], 1'b0};
+    assign digit = digits_1[j];
 
     always_comb begin
-      for (int i = 0; i < GAIN_DIGITS; i++) digit[i] = booth_digit(gain_bits[2*i+:3]);
       for (int i = 0; i < GAIN_DIGITS - 1; i++) begin
         logic [PROD_W-1:0] magnitude;
         magnitude = digit[i].twice ? PROD_W'(et_1[j]) << 1 : digit[i].once ? PROD_W'(et_1[j]) : '0;
@@ -96,7 +112,7 @@ module tcj_jet_cal
     );
 
     always_ff @(posedge clk) begin
-      triple_2[j] <= reduced;
+      pair_2[j] <= reduced;
     end
   end
 
@@ -107,7 +123,7 @@ module tcj_jet_cal
     negative_2 <= negative_1;
   end
 
-  // Compress to two rows, add the low slice and both choices of the middle slice
+  // Add the low slice and both choices of the middle slice
   // The middle slice is summed for a low carry of 0 and of 1, so that the output stage
   // only selects, tests the overflow and saturates.
   logic [N_JET_SLOTS-1:0] low_carry_3;
@@ -135,14 +151,7 @@ module tcj_jet_cal
     logic unused_force;
     // verilator lint_on UNUSEDSIGNAL
 
-    tcj_csa #(
-        .N_IN  (3),
-        .WIDTH (PROD_W),
-        .LEVELS(1)
-    ) u_last (
-        .rows(triple_2[j]),
-        .reduced(pair)
-    );
+    assign pair = pair_2[j];
 
     // Sum bits 30 to 16 with their carry into bit 31, and bits 33 to 31 apart
     assign {low_carry, low} = (LO_W + 1)'(pair[0][LO_W-1:0]) + (LO_W + 1)'(pair[1][LO_W-1:0]);
