@@ -227,7 +227,7 @@ test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` with no negative slack and the block does not yet close
 timing at 80 MHz.
 
-- Timing at 80 MHz is not met. The timed netlist is the first synthesis of this setup, made on the design before the shared e/γ window sums, the sums' column products, the registered RAM outputs and the registered sorter merge decisions. Its worst register-to-register path runs from the jet finder's stage control (`u_jet/ctl`) into the eta sums, through nets of about 1,600 loads. The timing of the current netlist in OpenROAD with the fanout limit of 32 was not finished before this landing. The first synthesis of this
+- Timing at 80 MHz is not met. The timed netlist is the first synthesis of this setup, made on the design before the shared e/γ window sums, the sums' column products, the registered RAM outputs and the registered sorter merge decisions. Its worst register-to-register path runs from the jet finder's stage control (`u_jet/ctl`) into the eta sums, through nets of about 1,600 loads. The jet finder now decodes those selects one cycle ahead into registered copies (`tcj_jet_copy`) of about 32 loads each, with the latency unchanged, but no netlist of that RTL has been synthesized or timed. The timing of the current netlist in OpenROAD with the fanout limit of 32 was not finished before this landing. The first synthesis of this
   setup, on the design before the shared e/γ window sums and the sums' column
   products, gave −113.857 ns at the slow corner without buffering and
   −41.233 ns after `repair_design` without a fanout limit (hold −0.567 ns).
@@ -241,7 +241,11 @@ timing at 80 MHz.
   2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
   2.18 ns measured the same way. Those syntheses put a buffer after most
   gates of a large module, so they overstate the logic, but no stage in this
-  list is shown to be under the reference. Registering every compare-exchange
+  list is shown to be under the reference. The jet pile-up product has
+  since moved its row select into the stage before and ends in two rows, and
+  the jet gain row is recoded before its bin select, so the pile-up product
+  stage holds carry-save levels alone and the adds after both products hold
+  no carry-save level. Those stages have not been synthesized again. Registering every compare-exchange
   level of the sorter gave a network stage of 3.73 ns for five more cycles and
   was not taken. The 64 × 64 macro's own clock to output (5.7 ns with the
   setup) is longer than the reference, and a flop now takes every calibration
