@@ -326,5 +326,24 @@ package tcj_pkg;
   localparam int T_JET_LAST = T_LAST_STRIP + JET_LAT;
   localparam int T_MHT = T_JET_LAST + MHT_LAT;
   localparam int T_EGC_LAST = T_LAST_STRIP + EGC_LAT;
+  localparam int T_EG_LIST = T_EGC_LAST + sort_lat(N_EG_SLOTS);
+  localparam int T_TAU_LIST = T_EGC_LAST + sort_lat(N_TAU_SLOTS);
+  localparam int T_JET_LIST = T_JET_LAST + sort_lat(N_JET_SLOTS);
+
+  // Edge at which the framer registers the first frame word that carries
+  // a given object. Objects go e/gamma first, then taus, then jets.
+  function automatic int frame_read_edge(input int first_object);
+    return FRAME_L - TX_LAT + first_object / OBJ_PER_WORD;
+  endfunction
+
+  // Cycles a list waits in its ring before the frame reads it. A list is in
+  // time at zero, because the ring is written one edge before that read.
+  function automatic int list_spare(input int ready, input int first_object);
+    return frame_read_edge(first_object) - 1 - ready;
+  endfunction
+
+  localparam int EG_LIST_SPARE = list_spare(T_EG_LIST, 0);
+  localparam int TAU_LIST_SPARE = list_spare(T_TAU_LIST, N_EG);
+  localparam int JET_LIST_SPARE = list_spare(T_JET_LIST, N_EG + N_TAU);
 
 endpackage

@@ -32,14 +32,25 @@ module tcj_tx
     return 1 << $clog2(depth);
   endfunction
 
-  localparam int EgReady = T_EGC_LAST + sort_lat(N_EG_SLOTS);
-  localparam int TauReady = T_EGC_LAST + sort_lat(N_TAU_SLOTS);
-  localparam int JetReady = T_JET_LAST + sort_lat(N_JET_SLOTS);
-  localparam int EgDepth = ring_depth(EgReady);
-  localparam int TauDepth = ring_depth(TauReady);
-  localparam int JetDepth = ring_depth(JetReady);
+  localparam int EgDepth = ring_depth(T_EG_LIST);
+  localparam int TauDepth = ring_depth(T_TAU_LIST);
+  localparam int JetDepth = ring_depth(T_JET_LIST);
   localparam int MetDepth = ring_depth(T_LAST_STRIP);
   localparam int MhtDepth = ring_depth(T_MHT);
+
+  // Stop when a sorted list would reach its ring after the frame reads it
+  if (EG_LIST_SPARE < 0) begin : g_eg_late
+    $error("tcj_tx: e/gamma list ready at edge %0d, its first frame word is read at %0d",
+           T_EG_LIST, frame_read_edge(0));
+  end
+  if (TAU_LIST_SPARE < 0) begin : g_tau_late
+    $error("tcj_tx: tau list ready at edge %0d, its first frame word is read at %0d",
+           T_TAU_LIST, frame_read_edge(N_EG));
+  end
+  if (JET_LIST_SPARE < 0) begin : g_jet_late
+    $error("tcj_tx: jet list ready at edge %0d, its first frame word is read at %0d",
+           T_JET_LIST, frame_read_edge(N_EG + N_TAU));
+  end
 
   typedef struct packed {
     logic [SUM_ET_W-1:0] et_total;
