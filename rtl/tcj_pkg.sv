@@ -294,8 +294,10 @@ package tcj_pkg;
   localparam int EGC_BOX5_W = egc_sum_w(25);
   localparam int EGC_BOX7_W = egc_sum_w(35);
 
+  // One network stage per compare-exchange level, then the compare, count
+  // and merge stages
   function automatic int sort_lat(input int n_slots);
-    return (bitonic_stages(n_slots) + 1) / 2 + 3;
+    return bitonic_stages(n_slots) + 3;
   endfunction
 
   // Energy sums: product tree stages, carry-select adds, feeds to the CORDIC.

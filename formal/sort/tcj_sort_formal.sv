@@ -269,14 +269,16 @@ module tcj_sort_formal
       end
 
       // The pipeline markers follow the delay line
-      assert (u_sort.in_valid == line[0].valid);
-      if (line[0].valid)
-        assert (u_sort.in_first == line[0].first && u_sort.in_last == line[0].last);
       for (int k = 0; k < NetStages; k++) begin
-        assert (u_sort.pipe_valid[k] == line[k+1].valid);
-        if (line[k+1].valid) begin
-          assert (u_sort.pipe_first[k] == line[k+1].first && u_sort.pipe_last[k] == line[k+1].last);
+        assert (u_sort.pipe_valid[k] == line[k].valid);
+        if (line[k].valid) begin
+          assert (u_sort.pipe_first[k] == line[k].first && u_sort.pipe_last[k] == line[k].last);
         end
+      end
+      assert (u_sort.next_valid == line[NetStages].valid);
+      if (line[NetStages].valid) begin
+        assert (u_sort.next_first == line[NetStages].first &&
+                u_sort.next_last == line[NetStages].last);
       end
       assert (u_sort.sorted_valid == line[Flight-1].valid);
       if (line[Flight-1].valid) assert (u_sort.sorted_last == line[Flight-1].last);

@@ -28,36 +28,13 @@ module tcj_sort
 
   assign clear = !rst_n || cfg.soft_rst;
 
-  // Input register, empty slots zeroed, one eta per centre
-  logic in_valid;
-  logic in_first;
-  logic in_last;
-  logic [TAG_W-1:0] in_tag;
-  logic [ETA_BITS-1:0] in_eta;
+  // Sort the centre, empty slots zeroed, one eta per centre
   tcj_sort_pkg::strip_slot_t in_slot[N_SLOT];
+  tcj_sort_pkg::strip_slot_t net_out[ NKeep];
 
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      in_valid <= 1'b0;
-    end else begin
-      in_valid <= cand.valid;
-    end
+  for (genvar s = 0; s < N_SLOT; s++) begin : g_in
+    assign in_slot[s] = tcj_sort_pkg::to_strip(cand.slot[s]);
   end
-
-  always_ff @(posedge clk) begin
-    if (cand.valid) begin
-      in_first <= cand.first;
-      in_last  <= cand.last;
-      in_tag   <= cand.tag;
-      in_eta   <= cand.centre;
-      for (int s = 0; s < N_SLOT; s++) begin
-        in_slot[s] <= tcj_sort_pkg::to_strip(cand.slot[s]);
-      end
-    end
-  end
-
-  // Sort the centre
-  tcj_sort_pkg::strip_slot_t net_out[NKeep];
 
   tcj_sort_net #(
       .N_IN  (N_SLOT),
@@ -79,16 +56,16 @@ module tcj_sort
     if (clear) begin
       for (int l = 0; l < NetStages; l++) pipe_valid[l] <= 1'b0;
     end else begin
-      pipe_valid[0] <= in_valid;
+      pipe_valid[0] <= cand.valid;
       for (int l = 1; l < NetStages; l++) pipe_valid[l] <= pipe_valid[l-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    pipe_first[0] <= in_first;
-    pipe_last[0]  <= in_last;
-    pipe_tag[0]   <= in_tag;
-    pipe_eta[0]   <= in_eta;
+    pipe_first[0] <= cand.first;
+    pipe_last[0]  <= cand.last;
+    pipe_tag[0]   <= cand.tag;
+    pipe_eta[0]   <= cand.centre;
     for (int l = 1; l < NetStages; l++) begin
       pipe_first[l] <= pipe_first[l-1];
       pipe_last[l]  <= pipe_last[l-1];
@@ -97,36 +74,50 @@ module tcj_sort
     end
   end
 
-  // Compare each centre one cycle ahead of its merge
-  slot_t next[NKeep];
-
-  for (genvar k = 0; k < NKeep; k++) begin : g_next
-    assign next[k] = tcj_sort_pkg::with_eta(net_out[k], pipe_eta[NetStages-1]);
-  end
+  // Hold each centre for two more stages. The merge compares it with the
+  // running list two cycles ahead and counts its rank one cycle ahead.
+  logic next_valid;
+  logic next_first;
+  logic next_last;
+  logic [TAG_W-1:0] next_tag;
+  logic [ETA_BITS-1:0] next_eta;
+  tcj_sort_pkg::strip_slot_t next_q[NKeep];
 
   logic sorted_valid;
   logic sorted_last;
   logic [TAG_W-1:0] sorted_tag;
   logic [ETA_BITS-1:0] sorted_eta;
   tcj_sort_pkg::strip_slot_t sorted_q[NKeep];
-  slot_t sorted[NKeep];
 
   always_ff @(posedge clk) begin
     if (clear) begin
+      next_valid   <= 1'b0;
       sorted_valid <= 1'b0;
     end else begin
-      sorted_valid <= pipe_valid[NetStages-1];
+      next_valid   <= pipe_valid[NetStages-1];
+      sorted_valid <= next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    sorted_last <= pipe_last[NetStages-1];
-    sorted_tag  <= pipe_tag[NetStages-1];
-    sorted_eta  <= pipe_eta[NetStages-1];
-    sorted_q    <= net_out;
+    next_first  <= pipe_first[NetStages-1];
+    next_last   <= pipe_last[NetStages-1];
+    next_tag    <= pipe_tag[NetStages-1];
+    next_eta    <= pipe_eta[NetStages-1];
+    next_q      <= net_out;
+    sorted_last <= next_last;
+    sorted_tag  <= next_tag;
+    sorted_eta  <= next_eta;
+    sorted_q    <= next_q;
   end
 
+  slot_t ahead [NKeep];
+  slot_t next  [NKeep];
+  slot_t sorted[NKeep];
+
   for (genvar k = 0; k < NKeep; k++) begin : g_attach
+    assign ahead[k]  = tcj_sort_pkg::with_eta(net_out[k], pipe_eta[NetStages-1]);
+    assign next[k]   = tcj_sort_pkg::with_eta(next_q[k], next_eta);
     assign sorted[k] = tcj_sort_pkg::with_eta(sorted_q[k], sorted_eta);
   end
 
@@ -142,7 +133,7 @@ module tcj_sort
   logic close;
 
   assign open_after  = sorted_valid ? (absorb && !sorted_last) : open;
-  assign absorb_next = pipe_valid[NetStages-1] && (pipe_first[NetStages-1] || open_after);
+  assign absorb_next = next_valid && (next_first || open_after);
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -153,8 +144,8 @@ module tcj_sort
     end else begin
       open <= open_after;
       absorb <= absorb_next;
-      restart <= absorb_next && pipe_first[NetStages-1];
-      close <= absorb_next && pipe_last[NetStages-1];
+      restart <= absorb_next && next_first;
+      close <= absorb_next && next_last;
     end
   end
 
@@ -164,9 +155,21 @@ module tcj_sort
   slot_t fresh[N_OUT];
   logic keep_run;
   logic keep_add;
+  logic keep_run_previous;
+  logic keep_add_previous;
 
   assign keep_run = !restart;
   assign keep_add = absorb;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      keep_run_previous <= 1'b1;
+      keep_add_previous <= 1'b0;
+    end else begin
+      keep_run_previous <= keep_run;
+      keep_add_previous <= keep_add;
+    end
+  end
 
   tcj_sort_merge #(
       .N_RUN(N_OUT),
@@ -176,8 +179,11 @@ module tcj_sort
       .run(running),
       .add(sorted),
       .next(next),
+      .ahead(ahead),
       .keep_run(keep_run),
       .keep_add(keep_add),
+      .keep_run_previous(keep_run_previous),
+      .keep_add_previous(keep_add_previous),
       .merged(merged)
   );
 

@@ -10,8 +10,11 @@ module tcj_sort_merge
     input slot_t run[N_RUN],
     input slot_t add[N_ADD],
     input slot_t next[N_ADD],
+    input slot_t ahead[N_ADD],
     input logic keep_run,
     input logic keep_add,
+    input logic keep_run_previous,
+    input logic keep_add_previous,
     output slot_t merged[N_RUN]
 );
 
@@ -22,10 +25,27 @@ module tcj_sort_merge
   logic [N_ADD+1:0] run_rank[N_RUN];
   logic [N_RUN+1:0] add_rank[N_ADD];
 
-  // Compare the next centre one cycle ahead. The next running list is the
-  // top N_RUN of the kept entries of both lists, so the number of its entries
-  // above a candidate is the sum of the two kept counts, capped. Bit m of the
-  // sum is set when some split of m is covered by both thermometer codes.
+  // Compare the centre two merges ahead with the running list and with both
+  // centres merged before it. The list it meets is the top N_RUN of the kept
+  // entries of those three, so the number of its entries above a candidate
+  // is the sum of the three kept counts, capped.
+  logic above_run[N_ADD][N_RUN];
+  logic above_add[N_ADD][N_ADD];
+  logic above_next[N_ADD][N_ADD];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_ADD; j++) begin
+      for (int i = 0; i < N_RUN; i++)
+      above_run[j][i] <= tcj_sort_pkg::ranks_above(run[i], ahead[j]);
+      for (int k = 0; k < N_ADD; k++) begin
+        above_add[j][k]  <= tcj_sort_pkg::ranks_above(add[k], ahead[j]);
+        above_next[j][k] <= tcj_sort_pkg::ranks_above(next[k], ahead[j]);
+      end
+    end
+  end
+
+  // Count the kept entries above each candidate. Bit m of a sum is set when
+  // some split of m is covered by the thermometer codes it adds.
   logic [N_RUN:0] next_count[N_ADD];
   logic add_above_q[N_RUN][N_ADD];
 
@@ -33,23 +53,35 @@ module tcj_sort_merge
     for (int j = 0; j < N_ADD; j++) begin
       logic [N_RUN:0] run_count;
       logic [N_ADD:0] add_count;
+      logic [N_ADD:0] near_count;
+      logic [N_RUN:0] far_count;
 
       run_count = '0;
       run_count[0] = 1'b1;
       for (int i = 0; i < N_RUN; i++) begin
-        run_count[i+1] = keep_run && tcj_sort_pkg::ranks_above(run[i], next[j]);
+        run_count[i+1] = keep_run_previous && keep_run && above_run[j][i];
       end
       add_count = '0;
       add_count[0] = 1'b1;
+      near_count = '0;
+      near_count[0] = 1'b1;
       for (int k = 0; k < N_ADD; k++) begin
-        add_count[k+1] = keep_add && tcj_sort_pkg::ranks_above(add[k], next[j]);
+        add_count[k+1]  = keep_add_previous && keep_run && above_add[j][k];
+        near_count[k+1] = keep_add && above_next[j][k];
       end
 
-      // Add the counts
+      // Add the running list and the older centre, then the newer centre
+      far_count = '0;
+      for (int m = 0; m <= N_RUN; m++) begin
+        for (int i = 0; i <= m; i++) begin
+          if (m - i <= N_ADD) far_count[m] = far_count[m] | (run_count[i] & add_count[m-i]);
+        end
+      end
       next_count[j] = '0;
       for (int m = 0; m <= N_RUN; m++) begin
         for (int i = 0; i <= m; i++) begin
-          if (m - i <= N_ADD) next_count[j][m] = next_count[j][m] | (run_count[i] & add_count[m-i]);
+          if (m - i <= N_ADD)
+            next_count[j][m] = next_count[j][m] | (far_count[i] & near_count[m-i]);
         end
       end
     end

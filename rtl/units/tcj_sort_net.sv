@@ -70,62 +70,22 @@ module tcj_sort_net
     end
   end
 
-  // Two compare-exchange levels per stage, registered after every even level
-  // and after the last. Pruned outputs are tied to zero and nothing reads
-  // them, so synthesis drops their logic and registers.
+  // One compare-exchange level per stage. The first level sits in the input
+  // stage. Pruned outputs are tied to zero and nothing reads them, so
+  // synthesis drops their logic and registers.
   for (genvar l = 1; l <= Levels; l++) begin : g_level
     localparam int Block = block_size(l);
     localparam int Distance = distance_of(l);
     localparam wire_mask_t Live = live_outputs(l);
-    localparam bit Second = (l % 2 == 0);
 
     strip_slot_t prev[Width];
     strip_slot_t next[Width];
     strip_slot_t q[Width];
-    wire_mask_t take_lower;
 
     if (l == 1) begin : g_first
       assign prev = level_in;
     end else begin : g_next
       assign prev = g_level[l-1].q;
-    end
-
-    // The second level of a stage does not compare the first level's outputs.
-    // It compares the stage inputs that can reach each side and picks the
-    // result with the first level's selects, so both compares run in parallel.
-    wire_mask_t paired_above;
-
-    if (Second) begin : g_paired
-      localparam logic [WireBits-1:0] FirstBit = WireBits'(distance_of(l - 1));
-      localparam logic [WireBits-1:0] PairBit = WireBits'(Distance);
-
-      always_comb begin
-        for (int w = 0; w < Width; w++) begin
-          logic [WireBits-1:0] upper;
-          logic [WireBits-1:0] lower;
-          logic [1:0][WireBits-1:0] upper_source;
-          logic [1:0][WireBits-1:0] lower_source;
-          logic [3:0] source_above;
-
-          upper = WireBits'(w) & ~PairBit;
-          lower = WireBits'(w) | PairBit;
-          upper_source[0] = upper & ~FirstBit;
-          upper_source[1] = upper | FirstBit;
-          lower_source[0] = lower & ~FirstBit;
-          lower_source[1] = lower | FirstBit;
-          for (int a = 0; a < 2; a++) begin
-            for (int b = 0; b < 2; b++) begin
-              source_above[2*a+b] = strip_above(g_level[l-1].prev[lower_source[a]],
-                                                g_level[l-1].prev[upper_source[b]]);
-            end
-          end
-          paired_above[w] = source_above[{
-            g_level[l-1].take_lower[lower], g_level[l-1].take_lower[upper]
-          }];
-        end
-      end
-    end else begin : g_single
-      assign paired_above = '0;
     end
 
     // Exchange each pair, higher key to the upper wire in descending blocks
@@ -134,27 +94,22 @@ module tcj_sort_net
         logic [WireBits-1:0] upper;
         logic [WireBits-1:0] lower;
         logic take_higher;
-        logic lower_above;
+        logic take_lower;
 
         upper = WireBits'(w & ~Distance);
         lower = WireBits'(w | Distance);
         take_higher = ((w & Block) == 0) == (w == int'(upper));
-        lower_above = Second ? paired_above[w] : strip_above(prev[lower], prev[upper]);
-        take_lower[w] = lower_above == take_higher;
+        take_lower = strip_above(prev[lower], prev[upper]) == take_higher;
         if (Live[w]) begin
-          next[w] = take_lower[w] ? prev[lower] : prev[upper];
+          next[w] = take_lower ? prev[lower] : prev[upper];
         end else begin
           next[w] = '0;
         end
       end
     end
 
-    if (Second || l == Levels) begin : g_register
-      always_ff @(posedge clk) begin
-        q <= next;
-      end
-    end else begin : g_pass
-      assign q = next;
+    always_ff @(posedge clk) begin
+      q <= next;
     end
   end
 

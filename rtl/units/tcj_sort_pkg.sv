@@ -66,12 +66,13 @@ package tcj_sort_pkg;
     return slot;
   endfunction
 
-  // Network stages of n inputs, two compare-exchange levels per stage
+  // Network stages of n inputs, one compare-exchange level per stage with
+  // the first level in the input stage
   function automatic int net_stages(input int n);
-    return (bitonic_stages(n) + 1) / 2;
+    return bitonic_stages(n);
   endfunction
 
-  // Input register, network, rank stage and merge
+  // Network, compare, count and merge stages
   function automatic int sort_latency(input int n);
     return net_stages(n) + 3;
   endfunction

@@ -23,7 +23,7 @@ test-sort: $(SORT_BUILD)/tb/Vtb_sort
 	$(SORT_BUILD)/tb/Vtb_sort +verilator+rand+reset+2 +verilator+seed+11
 
 # TICKCOUNT is waived because the sequence forms of the top-N properties
-# look back one sorter latency, up to 23 cycles. Loops stay rolled and the
+# look back one sorter latency, up to 24 cycles. Loops stay rolled and the
 # C++ is built at -O1 to keep the compile of eleven sorters short.
 $(SORT_BUILD)/tb/Vtb_sort: $(SORT_SOURCES) dv/unit/sort/test.mk
 	@mkdir -p $(SORT_BUILD)/tb
