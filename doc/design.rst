@@ -57,9 +57,10 @@ Units
        pipelined vectoring CORDIC for MET and MHT
      - MHT 21 after the last jet centre
    * - tcj_sort
-     - per-centre bitonic network with two compare-exchange levels per stage,
-       a rank stage and a one-cycle merge into the running top-N list
-     - ceil(levels / 2) + 3
+     - per-centre bitonic network with one compare-exchange level per stage,
+       compare and count stages and a one-cycle merge into the running top-N
+       list
+     - levels + 3
    * - tcj_tx
      - holding rings by event tag, frame assembly, lane CRCs, registered
        outputs
@@ -107,50 +108,54 @@ Sorter
 ------
 
 A centre's candidates enter a bitonic network padded to a power of two, with
-the outputs that cannot reach the top N pruned. The network registers every
-second compare-exchange level and takes ceil(levels / 2) stages. The second
-level of a stage does not wait for the first level's outputs. It compares the
-stage inputs that can reach each of its wires and picks the result with the
-first level's selects, so both compares of a stage run in parallel. Every
-candidate of a centre has the centre's eta, so the network sorts on valid, ET
-and phi and carries the eta once per centre.
+the outputs that cannot reach the top N pruned. Every compare-exchange level
+is a stage of its own, and the first level sits in the input stage, so the
+network takes as many stages as it has levels. Every candidate of a centre has
+the centre's eta, so the network sorts on valid, ET and phi and carries the eta
+once per centre.
 
-The rank stage compares the sorted centre, one cycle before its merge, with
-the running list and with the centre ahead of it. The list that the centre
-will meet is the top N of those two, so the number of its entries above a
-candidate is the sum of both counts, capped at N. The merge then places every
-entry from the registered counts, which keeps the running-list loop to a
-select and a multiplexer and absorbs one centre every cycle.
+The merge keeps the running-list loop to a select. Two cycles before a
+centre's merge, its entries are compared with the running list and with both
+centres that are merged before it. The list that the centre will meet is the
+top N of the kept entries of those three, so the number of its entries above a
+candidate is the sum of the three kept counts, capped at N. The counts are
+added as thermometer codes one cycle before the merge, and the merge places
+every entry from the registered result. Compare, count and select therefore
+each take one stage, and one centre is absorbed every cycle.
 
 Whether a centre is absorbed, restarts the list or closes the event is decided
-while the centre is in the last network stage, from its markers and the event
-state that the centre ahead of it leaves. The three decisions are registered
-with the sorted centre, so the enables and selects of the running list and the
-list handover start at flops.
+one cycle before its merge, from its markers and the event state that the
+centre ahead of it leaves. The three decisions are registered with the sorted
+centre, so the enables and selects of the running list and the list handover
+start at flops. The count stage uses the decisions of the two merges before
+the centre's own to drop the entries that a restart discards.
 
 .. list-table:: Sorter latency
    :header-rows: 1
 
    * - Slots
      - Levels
-     - Stages
      - Latency
    * - 8
      - 6
-     - 3
-     - 6
+     - 9
    * - 16
      - 10
-     - 5
-     - 8
+     - 13
    * - 32
      - 15
-     - 8
-     - 11
+     - 18
    * - 64
      - 21
-     - 11
-     - 14
+     - 24
+
+Each list waits in its ring in ``tcj_tx`` until the framer reads the first
+frame word that carries one of its entries. The list must be written no later
+than the edge before that read. ``tcj_pkg`` computes the spare cycles of each
+list, and ``tcj_tx`` stops elaboration when one of them is negative, so
+``make lint`` fails on any build whose lists are late. The jet list of the
+N_PHI 128 build has no spare cycle, and the e/γ list of that build has one.
+
 Spy and playback
 ----------------
 

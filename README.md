@@ -42,8 +42,10 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 - Exact total ET, HT, and MET and MHT through one shared pipelined CORDIC.
   The MET constants multiply the event's held column sums once, over eight
   cycles, and the MHT products use radix-4 digits of the phi tables.
-- Per-centre bitonic sorting with two compare-exchange levels per stage and a
-  rank stage, merged into running top-N lists in one cycle.
+- Per-centre bitonic sorting with one compare-exchange level per stage and
+  separate compare and count stages, merged into running top-N lists in one
+  cycle. Elaboration stops when a list would reach the framer after its
+  first frame word is read.
 - A fixed frame slot with tag-indexed holding rings and a CRC-16 per lane.
 - APB4 registers with armed two-bank updates that switch at a named orbit.
 - Configuration held in three copies under continuous majority voting. An
@@ -234,16 +236,20 @@ timing at 80 MHz.
   Hold before the clock tree is built is not a sign-off figure, because the
   flow repairs hold after clock tree synthesis.
 - The stage rule does not hold. On that first netlist, 81,799 endpoints are slower than the 2.181 ns reference stage at the slow corner (unbuffered), 14,400 of them beyond the clock period, nearly all in the jet finder's eta sums and the input spy. Unit syntheses outside
-  `make synth` put the sorter's network stage at 4.2 to 7.2 ns, its rank stage
-  at 3.9 to 5.5 ns and the running-list select at 2.4 to 5.3 ns (jets, taus,
-  e/γ), the calibration multiply at 5.9 ns, the jet pile-up and calibration
+  `make synth` put the calibration multiply at 5.9 ns, the jet pile-up and calibration
   stages at 3.5 to 4.7 ns, three of the four e/γ window-sum stages at 2.4 to
   2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
   2.18 ns measured the same way. Those syntheses put a buffer after most
   gates of a large module, so they overstate the logic, but no stage in this
-  list is shown to be under the reference. Registering every compare-exchange
-  level of the sorter gave a network stage of 3.73 ns for five more cycles and
-  was not taken. The 64 × 64 macro's own clock to output (5.7 ns with the
+  list is shown to be under the reference. On the buffered slow-corner timing of the netlist made before the sorter
+  registered every compare-exchange level (`make synth`), the sorters' slowest
+  endpoints were network stages of two levels at 3.0 to 4.1 ns, rank stages at
+  2.8 to 3.3 ns, the running-list select at 2.5 ns and their valid flops at 2.2
+  to 2.3 ns from the soft-reset voter. The network now has one level per stage
+  and the rank stage is split into a compare and a count stage, but the
+  sorters have not been synthesized or timed since. The running-list select is
+  unchanged, and its slowest path starts at the absorb and restart flops,
+  which drive the enable and the restart multiplexer of every list bit. The 64 × 64 macro's own clock to output (5.7 ns with the
   setup) is longer than the reference, and a flop now takes every calibration
   and jet gain row before any logic reads it. The spy RAMs still feed logic
   from the macro output.
@@ -277,10 +283,6 @@ timing at 80 MHz.
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
-- Nothing checks at elaboration that each sorter's list is complete before
-  its frame words are read. By the package's schedule the jet list is ready 7
-  to 12 cycles ahead (N_PHI 128 is the tightest build). Only the scoreboard
-  and the framer's assertion at the frame end would catch a late list.
 - The shared e/γ window sums cost flip-flops. A generic Yosys count of
   `tcj_egc` alone gives 732,200 cells and 56,500 flip-flops, against
   1,188,600 cells and 51,700 flip-flops before. The extra flip-flops hold the
