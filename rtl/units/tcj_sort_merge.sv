@@ -35,8 +35,9 @@ module tcj_sort_merge
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_ADD; j++) begin
-      for (int i = 0; i < N_RUN; i++)
-      above_run[j][i] <= tcj_sort_pkg::ranks_above(run[i], ahead[j]);
+      for (int i = 0; i < N_RUN; i++) begin
+        above_run[j][i] <= tcj_sort_pkg::ranks_above(run[i], ahead[j]);
+      end
       for (int k = 0; k < N_ADD; k++) begin
         above_add[j][k]  <= tcj_sort_pkg::ranks_above(add[k], ahead[j]);
         above_next[j][k] <= tcj_sort_pkg::ranks_above(next[k], ahead[j]);
