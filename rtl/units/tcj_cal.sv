@@ -30,33 +30,35 @@ module tcj_cal
     logic [CET_W-1:0] carry;
   } carry_save_t;
 
+  typedef logic [2:0][CET_W-1:0] rows_t;
+
   function automatic carry_save_t compress(input logic [CET_W-1:0] a, input logic [CET_W-1:0] b,
                                            input logic [CET_W-1:0] c);
     return '{sum: a ^ b ^ c, carry: ((a & b) | (a & c) | (b & c)) << 1};
   endfunction
 
-  // (e * g + 8) >> 4 from the radix-4 digits of g, each selecting 0, e, 2e or
-  // 3e. The bits below 4 are summed apart and only their carry enters the
-  // rows, so the final add is CET_W bits wide after three compressor levels.
-  function automatic logic [CET_W-1:0] gain_product(
-      input logic [RAW_ET_W-1:0] e, input logic [TripleW-1:0] triple, input logic [GAIN_W-1:0] g);
-    logic [Digits:0][CET_W-1:0] rows;
+  // Partial products of (e * g + 8) >> 4, reduced to three rows
+  // Each radix-4 digit of g selects 0, e, 2e or 3e. The bits below 4 are
+  // summed apart, and their carry (at most 2) fills the free low bits of the
+  // top digit's row, so only the CET_W bits of the result are ever added.
+  function automatic rows_t gain_rows(input logic [RAW_ET_W-1:0] e,
+                                      input logic [TripleW-1:0] triple,
+                                      input logic [GAIN_W-1:0] g);
     logic [Digits-1:0][TripleW-1:0] multiple;
+    logic [Digits-1:0][CET_W-1:0] row;
     logic [LowW-1:0] low;
-    carry_save_t [3:0] level;
+    carry_save_t [1:0] level;
 
     for (int k = 0; k < Digits; k++) begin
       multiple[k] = g[2*k+1] ? (g[2*k] ? triple : TripleW'(e) << 1) : (g[2*k] ? TripleW'(e) : '0);
-      rows[k] = CET_W'((ProductW'(multiple[k]) << (2 * k)) >> RoundBits);
+      row[k] = CET_W'((ProductW'(multiple[k]) << (2 * k)) >> RoundBits);
     end
     low = LowW'(RoundHalf) + LowW'(multiple[0][RoundBits-1:0]) + (LowW'(multiple[1][1:0]) << 2);
-    rows[Digits] = CET_W'(low >> RoundBits);
+    row[Digits-1] = row[Digits-1] | CET_W'(low >> RoundBits);
 
-    level[0] = compress(rows[0], rows[1], rows[2]);
-    level[1] = compress(rows[3], rows[4], rows[5]);
-    level[2] = compress(level[0].sum, level[0].carry, level[1].sum);
-    level[3] = compress(level[2].sum, level[2].carry, level[1].carry);
-    return level[3].sum + level[3].carry;
+    level[0] = compress(row[0], row[1], row[2]);
+    level[1] = compress(level[0].sum, level[0].carry, row[3]);
+    return {level[1].sum, level[1].carry, row[4]};
   endfunction
 
   logic clear;
@@ -139,12 +141,14 @@ module tcj_cal
       .ram(ram)
   );
 
-  // Register the incoming strip
+  // Register the incoming strip with its one-hot ET bin and 3 * ET
   logic in_first;
   logic in_last;
   logic [TAG_W-1:0] in_tag;
   raw_tower_t [N_PHI-1:0] in_tower;
-  logic [N_PHI-1:0][BIN_W-1:0] in_bin;
+  logic [N_PHI-1:0][N_BINS-1:0] in_bin;
+  logic [N_PHI-1:0][TripleW-1:0] in_triple;
+  logic [N_PHI-1:0] in_sat;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -165,24 +169,45 @@ module tcj_cal
     in_tag   <= raw.tag;
     in_bank  <= raw.bank;
     in_tower <= raw.tower;
-    for (int p = 0; p < N_PHI; p++) in_bin[p] <= et_bin(raw.tower[p].et);
+    for (int p = 0; p < N_PHI; p++) begin
+      in_bin[p] <= N_BINS'(1) << et_bin(raw.tower[p].et);
+      in_triple[p] <= TripleW'(raw.tower[p].et) + (TripleW'(raw.tower[p].et) << 1);
+      in_sat[p] <= raw.tower[p].et == RAW_ET_SAT;
+    end
   end
 
-  // Select each tower's gain, apply the fallback and the mask, triple the ET
-  // A parity error selects unity gain, and a masked tower enters the multiply
-  // as zero, so the output stage holds the product alone.
+  // Apply the parity fallback to the row
+  // A parity error selects unity gain and no mask. A masked tower takes a
+  // gain of zero, so its product is zero without a select after the adder.
+  logic [N_PHI-1:0] row_mask;
+  logic [N_BINS-1:0][GAIN_W-1:0] row_gain;
+
+  assign row_mask = rd_parity_err ? '0 : rd_mask;
+
+  always_comb begin
+    for (int b = 0; b < N_BINS; b++) row_gain[b] = rd_parity_err ? GAIN_UNITY : rd_gain[b];
+  end
+
+  // Select each tower's gain and reduce its partial products to three rows
   logic prod_valid;
   logic prod_first;
   logic prod_last;
   logic [ETA_BITS-1:0] prod_eta;
   logic [TAG_W-1:0] prod_tag;
   logic prod_bank;
-  raw_tower_t [N_PHI-1:0] prod_tower;
-  logic [N_PHI-1:0][GAIN_W-1:0] prod_gain;
-  logic [N_PHI-1:0][TripleW-1:0] prod_triple;
-  logic [N_PHI-1:0] masked;
+  logic [N_PHI-1:0] prod_sat;
+  logic [N_PHI-1:0] prod_em;
+  logic [N_PHI-1:0][HOE_W-1:0] prod_hoe;
+  rows_t [N_PHI-1:0] prod_rows;
+  logic [N_PHI-1:0][GAIN_W-1:0] gain;
 
-  assign masked = rd_parity_err ? '0 : rd_mask;
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      gain[p] = '0;
+      for (int b = 0; b < N_BINS; b++) gain[p] = gain[p] | (in_bin[p][b] ? row_gain[b] : '0);
+      if (row_mask[p]) gain[p] = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -199,9 +224,10 @@ module tcj_cal
     prod_tag   <= in_tag;
     prod_bank  <= in_bank;
     for (int p = 0; p < N_PHI; p++) begin
-      prod_tower[p] <= masked[p] ? '0 : in_tower[p];
-      prod_gain[p] <= rd_parity_err ? GAIN_UNITY : rd_gain[in_bin[p]];
-      prod_triple[p] <= masked[p] ? '0 : TripleW'(in_tower[p].et) + (TripleW'(in_tower[p].et) << 1);
+      prod_sat[p]  <= in_sat[p] && !row_mask[p];
+      prod_em[p]   <= in_tower[p].em && !row_mask[p];
+      prod_hoe[p]  <= row_mask[p] ? '0 : in_tower[p].hoe;
+      prod_rows[p] <= gain_rows(in_tower[p].et, in_triple[p], gain[p]);
     end
   end
 
@@ -224,7 +250,27 @@ module tcj_cal
 
   assign flag.flags = flags_t'(1) << FLAG_CAL_PARITY;
 
-  // Multiply
+  // Give every tower its own copy of the output enable
+  logic [N_PHI-1:0] out_enable;
+
+  tcj_sum_copies #(
+      .COPIES(N_PHI)
+  ) u_out_enable (
+      .clk  (clk),
+      .clear(clear),
+      .d    (in_valid),
+      .q    (out_enable)
+  );
+
+  // Add the last three rows
+  carry_save_t [N_PHI-1:0] last_level;
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      last_level[p] = compress(prod_rows[p][0], prod_rows[p][1], prod_rows[p][2]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (clear) begin
       strip.valid <= 1'b0;
@@ -240,11 +286,16 @@ module tcj_cal
       strip.eta   <= prod_eta;
       strip.tag   <= prod_tag;
       strip.bank  <= prod_bank;
-      for (int p = 0; p < N_PHI; p++) begin
-        strip.tower[p].sat <= prod_tower[p].et == RAW_ET_SAT;
-        strip.tower[p].em  <= prod_tower[p].em;
-        strip.tower[p].hoe <= prod_tower[p].hoe;
-        strip.tower[p].et  <= gain_product(prod_tower[p].et, prod_triple[p], prod_gain[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      if (out_enable[p]) begin
+        strip.tower[p].sat <= prod_sat[p];
+        strip.tower[p].em  <= prod_em[p];
+        strip.tower[p].hoe <= prod_hoe[p];
+        strip.tower[p].et  <= last_level[p].sum + last_level[p].carry;
       end
     end
   end
