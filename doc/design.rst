@@ -431,10 +431,11 @@ digits. A slot holds phi 4s to 4s + 3 only, so each digit's selects (ET,
 twice ET, negated) are fixed functions of the two low phi bits, and the
 selection stage registers them. Each slot gives eight rows of ET times a digit from −2 to 2,
 inverted for a negative digit, and one row of the ones that complete those
-negations. The rows of all slots are reduced together over ``SUM_TREE_LAT``
-stages of equal depth, four carry-save levels in the default build and at
-most five, and end at two or three rows, so the accumulator loop over the
-centres holds three carry-save levels and a select.
+negations. The rows of all slots are reduced together to three rows over
+``SUM_TREE_LAT`` stages of at most five carry-save levels. The first stage
+also forms the rows, so it takes the fewest levels (three, then four and four
+in the default build). The accumulator loop over the centres adds the three
+tree rows to the running pair in three carry-save levels behind a select.
 
 The path from the last jet centre to the MHT output group is as follows.
 

@@ -8,6 +8,7 @@ module tcj_csa
     parameter  int WIDTH        = 16,
     parameter  int LEVELS       = csa_levels(N_IN),
     parameter  int STAGE_LEVELS = 0,
+    parameter  int FIRST_LEVELS = STAGE_LEVELS,
     localparam int N_OUT        = csa_rows_after(N_IN, LEVELS)
 ) (
     input logic clk = 1'b0,
@@ -16,12 +17,12 @@ module tcj_csa
     output logic [N_OUT-1:0][WIDTH-1:0] reduced
 );
 
-  if (STAGE_LEVELS < 0) begin : g_check_stage
-    $error("tcj_csa STAGE_LEVELS %0d is negative", STAGE_LEVELS);
+  if (STAGE_LEVELS < 0 || FIRST_LEVELS < 0 || FIRST_LEVELS > STAGE_LEVELS) begin : g_check_stage
+    $error("tcj_csa stage levels %0d and %0d are out of range", FIRST_LEVELS, STAGE_LEVELS);
   end
 
   // Sink the clock and enable of a purely combinational tree
-  if (STAGE_LEVELS == 0 || LEVELS < STAGE_LEVELS) begin : g_comb
+  if (STAGE_LEVELS == 0 || LEVELS < FIRST_LEVELS || FIRST_LEVELS == 0) begin : g_comb
     logic unused;
     assign unused = &{1'b0, clk, en};
   end
@@ -55,8 +56,9 @@ module tcj_csa
         assign level_out[2*Groups+r] = g_level[l-1].row[3*Groups+r];
       end
 
-      // Register every STAGE_LEVELS-th level
-      if (STAGE_LEVELS > 0 && l % STAGE_LEVELS == 0) begin : g_stage
+      // Register level FIRST_LEVELS and every STAGE_LEVELS-th level after it
+      if (FIRST_LEVELS > 0 && l >= FIRST_LEVELS && (l - FIRST_LEVELS) % STAGE_LEVELS == 0)
+      begin : g_stage
         always_ff @(posedge clk) begin
           if (en) row <= level_out;
         end

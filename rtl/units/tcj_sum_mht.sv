@@ -151,15 +151,18 @@ module tcj_sum_mht
   end
 
   // Reduce the partial products of every slot over a pipelined tree of
-  // SUM_TREE_LAT equal stages, down to two or three rows. Each slot gives one
-  // row per radix-4 digit of its table entry and a row of the digit signs.
+  // SUM_TREE_LAT stages, down to three rows. Each slot gives one row per
+  // radix-4 digit of its table entry and a row of the digit signs. The first
+  // stage also forms the rows, so it takes the fewest levels.
   localparam int Rows = Slots * (Digits + 1);
   localparam int TreeLat = SUM_TREE_LAT;
-  localparam int TreeStage = (csa_levels(Rows) + TreeLat - 2) / TreeLat;
-  localparam int TreeLevels = TreeStage * TreeLat;
+  localparam int TreeLevels = csa_levels(Rows) - 1;
+  localparam int TreeStage = (TreeLevels + TreeLat - 1) / TreeLat;
+  localparam int TreeFirst = TreeLevels - (TreeLat - 1) * TreeStage;
   localparam int TreeOut = csa_rows_after(Rows, TreeLevels);
 
-  if (TreeStage > SUM_CSA_MAX || TreeOut > 3 || TreeLat < 2) begin : g_check_tree
+  if (TreeStage > SUM_CSA_MAX || TreeFirst < 1 || TreeOut != 3 || TreeLat < 2)
+  begin : g_check_tree
     $error("tcj_sum_mht product tree needs %0d levels per stage", TreeStage);
   end
 
@@ -214,7 +217,8 @@ module tcj_sum_mht
       .N_IN        (Rows),
       .WIDTH       (VEC_W),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(TreeStage)
+      .STAGE_LEVELS(TreeStage),
+      .FIRST_LEVELS(TreeFirst)
   ) u_tree_x (
       .clk    (clk),
       .rows   (rows_x),
@@ -225,7 +229,8 @@ module tcj_sum_mht
       .N_IN        (Rows),
       .WIDTH       (VEC_W),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(TreeStage)
+      .STAGE_LEVELS(TreeStage),
+      .FIRST_LEVELS(TreeFirst)
   ) u_tree_y (
       .clk    (clk),
       .rows   (rows_y),
@@ -236,7 +241,8 @@ module tcj_sum_mht
       .N_IN        (Slots),
       .WIDTH       (HtW),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(TreeStage)
+      .STAGE_LEVELS(TreeStage),
+      .FIRST_LEVELS(TreeFirst)
   ) u_tree_ht (
       .clk    (clk),
       .rows   (rows_ht),
