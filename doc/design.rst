@@ -293,12 +293,15 @@ The jet latency stays at h + 15.
 The tower calibration registers each tower's ET bin in one-hot form and three
 times its ET in the first stage. The second stage selects the gain with an
 AND-OR over the bins, forms the five radix-4 digit rows of E · g and reduces
-them to three in two carry-save levels. A row with bad parity selects the unity
-gain, and a masked tower takes a gain of zero, so its product is zero with no
-select after the adder. The bits below the rounding point are summed apart in
-the same stage, and their carry (at most two) fills the empty low bits of the
-top digit's row. The third stage holds the last carry-save level and one
-15-bit add, and each tower's output register has its own copy of the enable.
+them to three in two carry-save levels. A masked tower takes a gain of zero,
+so its product is zero with no select after the adder. The bits below the
+rounding point are summed apart in the same stage, and their carry (at most
+two) fills the empty low bits of the top digit's row. The third stage holds
+the last carry-save level and one 15-bit add. The row's parity check ends late
+in the second stage, so the products are formed from the stored gains and
+mask, and a row with bad parity selects the unity-gain product E · 32 after
+the add. Each tower's output register has its own copy of the enable and of
+that select.
 
 The clusterer keeps the last five strips in a tower shift register. When strip
 c + 2 enters, entries 0 to 4 hold the window rows of centre c, and the seed

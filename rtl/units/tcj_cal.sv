@@ -176,19 +176,10 @@ module tcj_cal
     end
   end
 
-  // Apply the parity fallback to the row
-  // A parity error selects unity gain and no mask. A masked tower takes a
-  // gain of zero, so its product is zero without a select after the adder.
-  logic [N_PHI-1:0] row_mask;
-  logic [N_BINS-1:0][GAIN_W-1:0] row_gain;
-
-  assign row_mask = rd_parity_err ? '0 : rd_mask;
-
-  always_comb begin
-    for (int b = 0; b < N_BINS; b++) row_gain[b] = rd_parity_err ? GAIN_UNITY : rd_gain[b];
-  end
-
   // Select each tower's gain and reduce its partial products to three rows
+  // The parity check of the row ends late in this stage, so the products
+  // are formed from the stored gains and mask, and the output stage selects
+  // the unity-gain product after the add.
   logic prod_valid;
   logic prod_first;
   logic prod_last;
@@ -198,14 +189,18 @@ module tcj_cal
   logic [N_PHI-1:0] prod_sat;
   logic [N_PHI-1:0] prod_em;
   logic [N_PHI-1:0][HOE_W-1:0] prod_hoe;
+  logic [N_PHI-1:0][RAW_ET_W-1:0] prod_et;
   rows_t [N_PHI-1:0] prod_rows;
   logic [N_PHI-1:0][GAIN_W-1:0] gain;
+  logic [N_PHI-1:0] row_mask;
+
+  assign row_mask = rd_parity_err ? '0 : rd_mask;
 
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
       gain[p] = '0;
-      for (int b = 0; b < N_BINS; b++) gain[p] = gain[p] | (in_bin[p][b] ? row_gain[b] : '0);
-      if (row_mask[p]) gain[p] = '0;
+      for (int b = 0; b < N_BINS; b++) gain[p] = gain[p] | (in_bin[p][b] ? rd_gain[b] : '0);
+      if (rd_mask[p]) gain[p] = '0;
     end
   end
 
@@ -227,6 +222,7 @@ module tcj_cal
       prod_sat[p]  <= in_sat[p] && !row_mask[p];
       prod_em[p]   <= in_tower[p].em && !row_mask[p];
       prod_hoe[p]  <= row_mask[p] ? '0 : in_tower[p].hoe;
+      prod_et[p]   <= in_tower[p].et;
       prod_rows[p] <= gain_rows(in_tower[p].et, in_triple[p], gain[p]);
     end
   end
@@ -250,8 +246,9 @@ module tcj_cal
 
   assign flag.flags = flags_t'(1) << FLAG_CAL_PARITY;
 
-  // Give every tower its own copy of the output enable
+  // Give every tower its own copy of the output enable and the fallback
   logic [N_PHI-1:0] out_enable;
+  logic [N_PHI-1:0] fallback;
 
   tcj_sum_copies #(
       .COPIES(N_PHI)
@@ -262,12 +259,23 @@ module tcj_cal
       .q    (out_enable)
   );
 
-  // Add the last three rows
+  tcj_sum_copies #(
+      .COPIES(N_PHI)
+  ) u_fallback (
+      .clk  (clk),
+      .clear(clear),
+      .d    (rd_parity_err),
+      .q    (fallback)
+  );
+
+  // Add the last three rows, or take the unity-gain product of a bad row
   carry_save_t [N_PHI-1:0] last_level;
+  logic [N_PHI-1:0][CET_W-1:0] unity;
 
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
       last_level[p] = compress(prod_rows[p][0], prod_rows[p][1], prod_rows[p][2]);
+      unity[p] = CET_W'((ProductW'(prod_et[p]) << GAIN_FRAC) >> RoundBits);
     end
   end
 
@@ -295,7 +303,7 @@ module tcj_cal
         strip.tower[p].sat <= prod_sat[p];
         strip.tower[p].em  <= prod_em[p];
         strip.tower[p].hoe <= prod_hoe[p];
-        strip.tower[p].et  <= last_level[p].sum + last_level[p].carry;
+        strip.tower[p].et  <= fallback[p] ? unity[p] : last_level[p].sum + last_level[p].carry;
       end
     end
   end
