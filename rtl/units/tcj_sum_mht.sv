@@ -100,13 +100,14 @@ module tcj_sum_mht
   logic sel_sat;
   logic [Slots-1:0] pass;
   logic [Slots-1:0][Picks-1:0] pick;
-  logic [OBJ_ET_W-1:0] ht_thr;
+  logic [Slots-1:0][N_BANKS-1:0] above;
 
-  assign ht_thr = thr[jet_bank].ht_thr;
-
+  // Compare with the thresholds of both banks, so that the bank bit of the
+  // centre selects one result per slot rather than every threshold bit
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      pass[s] = jet_slot[s].valid && (jet_slot[s].obj.et >= ht_thr);
+      for (int b = 0; b < N_BANKS; b++) above[s][b] = jet_slot[s].obj.et >= thr[b].ht_thr;
+      pass[s] = jet_slot[s].valid && above[s][jet_bank];
       pick[s] = pass[s] ? Picks'(1) << jet_slot[s].obj.phi[1:0] : '0;
     end
   end
