@@ -300,8 +300,9 @@ two) fills the empty low bits of the top digit's row. The third stage holds
 the last carry-save level and one 15-bit add. The row's parity check ends late
 in the second stage, so the products are formed from the stored gains and
 mask, and a row with bad parity selects the unity-gain product E · 32 after
-the add. Each tower's output register has its own copy of the enable and of
-that select.
+the add and unmasks the tower's other fields there. Each tower's output
+register has its own copy of the enable, and every eight towers share a copy
+of the parity select.
 
 The clusterer keeps the last five strips in a tower shift register. When strip
 c + 2 enters, entries 0 to 4 hold the window rows of centre c, and the seed

@@ -189,12 +189,10 @@ module tcj_cal
   logic [N_PHI-1:0] prod_sat;
   logic [N_PHI-1:0] prod_em;
   logic [N_PHI-1:0][HOE_W-1:0] prod_hoe;
+  logic [N_PHI-1:0] prod_mask;
   logic [N_PHI-1:0][RAW_ET_W-1:0] prod_et;
   rows_t [N_PHI-1:0] prod_rows;
   logic [N_PHI-1:0][GAIN_W-1:0] gain;
-  logic [N_PHI-1:0] row_mask;
-
-  assign row_mask = rd_parity_err ? '0 : rd_mask;
 
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
@@ -219,9 +217,10 @@ module tcj_cal
     prod_tag   <= in_tag;
     prod_bank  <= in_bank;
     for (int p = 0; p < N_PHI; p++) begin
-      prod_sat[p]  <= in_sat[p] && !row_mask[p];
-      prod_em[p]   <= in_tower[p].em && !row_mask[p];
-      prod_hoe[p]  <= row_mask[p] ? '0 : in_tower[p].hoe;
+      prod_sat[p]  <= in_sat[p];
+      prod_em[p]   <= in_tower[p].em;
+      prod_hoe[p]  <= in_tower[p].hoe;
+      prod_mask[p] <= rd_mask[p];
       prod_et[p]   <= in_tower[p].et;
       prod_rows[p] <= gain_rows(in_tower[p].et, in_triple[p], gain[p]);
     end
@@ -246,9 +245,12 @@ module tcj_cal
 
   assign flag.flags = flags_t'(1) << FLAG_CAL_PARITY;
 
-  // Give every tower its own copy of the output enable and the fallback
+  // Give every tower its own copy of the output enable, and every group of
+  // eight towers a copy of the fallback, which selects only after the add
+  localparam int FallbackGroup = 8;
+
   logic [N_PHI-1:0] out_enable;
-  logic [N_PHI-1:0] fallback;
+  logic [N_PHI/FallbackGroup-1:0] fallback;
 
   tcj_sum_copies #(
       .COPIES(N_PHI)
@@ -260,7 +262,7 @@ module tcj_cal
   );
 
   tcj_sum_copies #(
-      .COPIES(N_PHI)
+      .COPIES(N_PHI / FallbackGroup)
   ) u_fallback (
       .clk  (clk),
       .clear(clear),
@@ -269,13 +271,18 @@ module tcj_cal
   );
 
   // Add the last three rows, or take the unity-gain product of a bad row
+  // A bad row also masks no tower.
   carry_save_t [N_PHI-1:0] last_level;
   logic [N_PHI-1:0][CET_W-1:0] unity;
+  logic [N_PHI-1:0] bad_row;
+  logic [N_PHI-1:0] zeroed;
 
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
       last_level[p] = compress(prod_rows[p][0], prod_rows[p][1], prod_rows[p][2]);
       unity[p] = CET_W'((ProductW'(prod_et[p]) << GAIN_FRAC) >> RoundBits);
+      bad_row[p] = fallback[p/FallbackGroup];
+      zeroed[p] = prod_mask[p] && !bad_row[p];
     end
   end
 
@@ -300,10 +307,10 @@ module tcj_cal
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
       if (out_enable[p]) begin
-        strip.tower[p].sat <= prod_sat[p];
-        strip.tower[p].em  <= prod_em[p];
-        strip.tower[p].hoe <= prod_hoe[p];
-        strip.tower[p].et  <= fallback[p] ? unity[p] : last_level[p].sum + last_level[p].carry;
+        strip.tower[p].sat <= prod_sat[p] && !zeroed[p];
+        strip.tower[p].em  <= prod_em[p] && !zeroed[p];
+        strip.tower[p].hoe <= zeroed[p] ? '0 : prod_hoe[p];
+        strip.tower[p].et  <= bad_row[p] ? unity[p] : last_level[p].sum + last_level[p].carry;
       end
     end
   end
