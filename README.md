@@ -236,7 +236,7 @@ timing at 80 MHz.
 - The stage rule does not hold. On that first netlist, 81,799 endpoints are slower than the 2.181 ns reference stage at the slow corner (unbuffered), 14,400 of them beyond the clock period, nearly all in the jet finder's eta sums and the input spy. Unit syntheses outside
   `make synth` put the sorter's network stage at 4.2 to 7.2 ns, its rank stage
   at 3.9 to 5.5 ns and the running-list select at 2.4 to 5.3 ns (jets, taus,
-  e/γ), the calibration multiply at 5.9 ns, the jet pile-up and calibration
+  e/γ), the calibration multiply at 5.9 ns (before the split described below), the jet pile-up and calibration
   stages at 3.5 to 4.7 ns, three of the four e/γ window-sum stages at 2.4 to
   2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
   2.18 ns measured the same way. Those syntheses put a buffer after most
@@ -247,6 +247,23 @@ timing at 80 MHz.
   setup) is longer than the reference, and a flop now takes every calibration
   and jet gain row before any logic reads it. The spy RAMs still feed logic
   from the macro output.
+- The calibration and the sums are still above the reference stage. The
+  calibration multiply is now split over its second and third stages, with
+  the parity fallback and the mask fallback applied after the add, and the
+  MHT product tree starts with its shortest stage. A synthesis of `tcj_cal`
+  alone with the flow settings of `make synth` (a wrapper around the unit,
+  not a make target, timed with `scripts/synth_sta.tcl` at the slow corner)
+  gives 3.9 ns for the output stage, which was 5.6 ns in the full netlist of
+  `make synth`. The second stage takes 5.0 ns, about 1.2 ns of it in buffering
+  the bank select of `tcj_lut_banks` before the first gate, and the row's
+  parity tree reaches the fallback copies in 4.8 ns. The longest stage of the
+  unit is the gain RAM's clock to output into its read register (5.7 ns). The
+  first stage ends at the reorderer's combinational output, which the unit
+  alone does not time. In the full netlist the sums' slowest stages are the
+  carry-select slices of the MET and MHT adds (3.8 to 4.1 ns), the first MHT
+  tree stage (4.2 ns, before the tree was rebalanced) and the MET column
+  accumulators and multiplier tree (3.5 to 3.8 ns), and no CORDIC stage is
+  over 2.9 ns. The sums were not synthesized again after their changes.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
