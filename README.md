@@ -263,7 +263,10 @@ timing at 80 MHz.
   carry-select slices of the MET and MHT adds (3.8 to 4.1 ns), the first MHT
   tree stage (4.2 ns, before the tree was rebalanced) and the MET column
   accumulators and multiplier tree (3.5 to 3.8 ns), and no CORDIC stage is
-  over 2.9 ns. The sums were not synthesized again after their changes.
+  over 2.9 ns. The sums were not synthesized again after their changes. The
+  calibration split costs about 3,300 flip-flops (one-hot bins, 3 · E and the
+  three product rows of every tower, counted from the register widths), and
+  `make synth` was not run again to count them.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
