@@ -308,10 +308,19 @@ saturates. A carry in enters an add as a forced low bit of both operands, so
 that every add of these stages is a single two-input add.
 The jet latency stays at h + 15.
 
-The tower calibration selects each tower's gain in its second stage and
-applies the parity fallback and the mask there as well. A row with bad parity
-selects the unity gain, and a masked tower enters the product as zero, so the
-third stage holds only the radix-4 product and its final add.
+The tower calibration registers each tower's ET bin in one-hot form and three
+times its ET in the first stage. The second stage selects the gain with an
+AND-OR over the bins, forms the five radix-4 digit rows of E · g and reduces
+them to three in two carry-save levels. A masked tower takes a gain of zero,
+so its product is zero with no select after the adder. The bits below the
+rounding point are summed apart in the same stage, and their carry (at most
+two) fills the empty low bits of the top digit's row. The third stage holds
+the last carry-save level and one 15-bit add. The row's parity check ends late
+in the second stage, so the products are formed from the stored gains and
+mask, and a row with bad parity selects the unity-gain product E · 32 after
+the add and unmasks the tower's other fields there. Each tower's output
+register has its own copy of the enable, and every eight towers share a copy
+of the parity select.
 
 The clusterer keeps the last five strips in a tower shift register. When strip
 c + 2 enters, entries 0 to 4 hold the window rows of centre c, and the seed
@@ -442,12 +451,15 @@ of the N_ETA cycles between two events.
 MHT multiplies each jet slot's ET by the table entry of its phi in radix-4
 digits. A slot holds phi 4s to 4s + 3 only, so each digit's selects (ET,
 twice ET, negated) are fixed functions of the two low phi bits, and the
-selection stage registers them. Each slot gives eight rows of ET times a digit from −2 to 2,
+selection stage registers them. Each slot's ET is compared with the HT
+thresholds of both banks, and the centre's bank bit selects one result per
+slot. Each slot gives eight rows of ET times a digit from −2 to 2,
 inverted for a negative digit, and one row of the ones that complete those
-negations. The rows of all slots are reduced together over ``SUM_TREE_LAT``
-stages of equal depth, four carry-save levels in the default build and at
-most five, and end at two or three rows, so the accumulator loop over the
-centres holds three carry-save levels and a select.
+negations. The rows of all slots are reduced together to three rows over
+``SUM_TREE_LAT`` stages of at most five carry-save levels. The first stage
+also forms the rows, so it takes the fewest levels (three, then four and four
+in the default build). The accumulator loop over the centres adds the three
+tree rows to the running pair in three carry-save levels behind a select.
 
 The path from the last jet centre to the MHT output group is as follows.
 
