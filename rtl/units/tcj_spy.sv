@@ -344,6 +344,7 @@ module tcj_spy
 
   // Playback
   logic play_read;
+  logic playing_next;
   logic [SPY_ROW_W-1:0] play_row;
 
   tcj_spy_play u_play (
@@ -356,11 +357,33 @@ module tcj_spy
       .ev_start(timing.ev_start),
       .last_word(lane.valid && lane.last),
       .playing(playing),
+      .playing_next(playing_next),
       .play(lane.play),
       .read(play_read),
       .read_row(play_row),
       .done(bus.play_done_event)
   );
+
+  // Predict a served window read one edge before it acts
+  // The RAM is read in the request cycle, so that a flop takes the macro
+  // output before the answer. The refusal rules see the state after this
+  // edge, which is the state the access acts on.
+  logic [3:0] early_page;
+  logic early_aligned;
+  logic [6:0] early_frame_row;
+  logic armed_next;
+  logic early_in;
+  logic early_frame;
+
+  assign early_page = bus.addr[AddrW-1:PAGE_LSB];
+  assign early_aligned = bus.addr[1:0] == 2'b00;
+  assign early_frame_row = bus.addr[11:5];
+  assign armed_next = arming || (armed && !freeze);
+  assign early_in = bus.req && !bus.we && early_aligned && (early_page == PAGE_SPY_IN)
+      && !bus.addr[11] && !armed_next && !playing_next;
+  assign early_frame = bus.req && !bus.we && early_aligned && (early_page == PAGE_SPY_FRAME)
+      && (int'(early_frame_row) < FRAME_ROWS) && (int'(early_frame_row[2:0]) < FRAME_WORDS)
+      && !armed_next;
 
   // Buffers
   logic in_capture;
@@ -379,13 +402,16 @@ module tcj_spy
       .play_read(play_read),
       .play_row(play_row),
       .play_word(lane.play_word),
-      .access(in_access),
-      .access_we(req_we),
-      .access_lane(lane_select),
-      .access_row(req_addr[10:3]),
-      .access_half(req_addr[2]),
-      .access_wdata(req_wdata),
-      .access_rdata(in_rdata)
+      .early_read(early_in),
+      .early_lane(lane_select),
+      .early_row(bus.addr[10:3]),
+      .early_half(bus.addr[2]),
+      .early_rdata(in_rdata),
+      .write(in_access && req_we),
+      .write_lane(lane_select),
+      .write_row(req_addr[10:3]),
+      .write_half(req_addr[2]),
+      .write_data(req_wdata)
   );
 
   tcj_spy_frame u_frame (
@@ -405,15 +431,17 @@ module tcj_spy
       .done_bunch(done_bunch),
       .done_orbit(done_orbit),
       .done_flags(done_flags),
-      .access(frame_access),
-      .access_we(req_we),
-      .access_row(FRAME_ROW_W'(frame_row_full)),
-      .access_word(req_addr[4:2]),
-      .access_wdata(req_wdata),
-      .access_rdata(frame_rdata)
+      .early_read(early_frame),
+      .early_row(FRAME_ROW_W'(early_frame_row)),
+      .early_word(bus.addr[4:2]),
+      .early_rdata(frame_rdata),
+      .write(frame_access && req_we),
+      .write_row(FRAME_ROW_W'(frame_row_full)),
+      .write_word(req_addr[4:2]),
+      .write_data(req_wdata)
   );
 
-  // Answer one edge after acting
+  // Answer one edge after acting, from flops only
   logic ack;
   logic ack_error;
   logic [31:0] ack_rdata;

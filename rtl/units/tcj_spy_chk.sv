@@ -2,6 +2,7 @@
 
 module tcj_spy_chk
   import tcj_pkg::*;
+  import tcj_spy_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -24,8 +25,19 @@ module tcj_spy_chk
     input logic capture,
     input logic play_read,
     input logic in_access,
+    input logic access_we,
+    input logic early_in,
+    input logic early_frame,
+    input logic capture_now,
+    input logic play_now,
     input logic frame_store,
+    input logic frame_store_now,
+    input logic frame_deferred,
+    input logic [FRAME_ROW_W-1:0] frame_sample_row,
+    input logic [OUT_W-1:0] frame_sample_data,
     input logic frame_access,
+    input logic tx_valid,
+    input logic tx_first,
     input logic frame_done,
     input logic play_done,
     input logic freeze_request,
@@ -91,10 +103,48 @@ module tcj_spy_chk
 
   // Keep every RAM port to one user
   a_in_port_one_user :
-  assert property ($onehot0({capture, play_read, in_access}));
+  assert property ($onehot0({capture_now, play_now, early_in, in_access && access_we}));
 
   a_frame_port_one_user :
-  assert property (!(frame_store && frame_access));
+  assert property ($onehot0({frame_store_now, frame_deferred, early_frame,
+                             frame_access && access_we}));
+
+  // Read the window one edge before exactly the reads that are served
+  a_early_in_served :
+  assert property (early_in |=> in_access && !access_we);
+
+  a_in_read_early :
+  assert property (in_access && !access_we |-> $past(early_in));
+
+  a_early_frame_served :
+  assert property (early_frame |=> frame_access && !access_we);
+
+  a_frame_read_early :
+  assert property (frame_access && !access_we |-> $past(early_frame));
+
+  // Meet a window read only where the dropped or moved write allows it
+  a_capture_meets_read_at_freeze :
+  assert property (capture && early_in |-> freeze);
+
+  a_store_meets_read_at_freeze :
+  assert property (frame_store && early_frame |-> freeze);
+
+  a_deferred_word_held :
+  assert property (frame_deferred |-> $stable(frame_sample_row) && $stable(frame_sample_data));
+
+  // Drop the rest of a frame that was on the lanes at an arm
+  logic first_since_arm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || arm || arm_frame) begin
+      first_since_arm <= 1'b0;
+    end else if (tx_valid && tx_first) begin
+      first_since_arm <= 1'b1;
+    end
+  end
+
+  a_arm_drops_older_frame :
+  assert property (frame_store |-> first_since_arm);
 
   a_capture_armed :
   assert property (capture |-> armed);
@@ -183,8 +233,19 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .capture(u_in.capture),
     .play_read(play_read),
     .in_access(in_access),
+    .access_we(req_we),
+    .early_in(early_in),
+    .early_frame(early_frame),
+    .capture_now(u_in.capture_now),
+    .play_now(u_in.play_now),
     .frame_store(u_frame.store),
+    .frame_store_now(u_frame.store_now),
+    .frame_deferred(u_frame.deferred),
+    .frame_sample_row(u_frame.sample_row),
+    .frame_sample_data(u_frame.sample_data),
     .frame_access(frame_access),
+    .tx_valid(tx_valid),
+    .tx_first(tx_first),
     .frame_done(frame_done),
     .play_done(bus.play_done_event),
     .freeze_request(freeze_request),

@@ -25,13 +25,17 @@ module tcj_spy_frame
     output logic [ORBIT_W-1:0] done_orbit,
     output flags_t done_flags,
 
-    // Window access
-    input logic access,
-    input logic access_we,
-    input logic [FRAME_ROW_W-1:0] access_row,
-    input logic [FRAME_WORD_W-1:0] access_word,
-    input logic [31:0] access_wdata,
-    output logic [31:0] access_rdata
+    // Window read, issued one edge before the access acts
+    input logic early_read,
+    input logic [FRAME_ROW_W-1:0] early_row,
+    input logic [FRAME_WORD_W-1:0] early_word,
+    output logic [31:0] early_rdata,
+
+    // Window write, at the acting edge
+    input logic write,
+    input logic [FRAME_ROW_W-1:0] write_row,
+    input logic [FRAME_WORD_W-1:0] write_word,
+    input logic [31:0] write_data
 );
 
   localparam int Words = OUT_W / 32;
@@ -78,11 +82,31 @@ module tcj_spy_frame
   assign done_orbit = sample_data[FRAME_ORBIT_LSB+:ORBIT_W];
   assign done_flags = sample_data[FRAME_FLAGS_LSB+:FLAG_W];
 
+  // Move a store that meets a window read to the next edge
+  // A served read can only meet the store of the last word of the frame that
+  // freezes the buffer, and nothing is stored after it, so the port is free
+  // one edge later. The sample registers hold the word until then, because
+  // frames are several cycles apart.
+  logic store_now;
+  logic deferred;
+  logic write_row_now;
+
+  assign store_now = store && !early_read;
+  assign write_row_now = store_now || deferred;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deferred <= 1'b0;
+    end else begin
+      deferred <= store && early_read;
+    end
+  end
+
   logic [OUT_W-1:0] rdata;
-  logic [OUT_W-1:0] access_mask;
+  logic [OUT_W-1:0] write_mask;
 
   for (genvar w = 0; w < Words; w++) begin : g_mask
-    assign access_mask[32*w+:32] = {32{access_word == FRAME_WORD_W'(w)}};
+    assign write_mask[32*w+:32] = {32{write_word == FRAME_WORD_W'(w)}};
   end
 
   tcj_ram_sp #(
@@ -90,21 +114,43 @@ module tcj_spy_frame
       .WIDTH(OUT_W)
   ) u_ram (
       .clk(clk),
-      .en(store || access),
-      .we(store || (access && access_we)),
-      .addr(store ? sample_row : access_row),
-      .wdata(store ? sample_data : {Words{access_wdata}}),
-      .wmask(store ? '1 : access_mask),
+      .en(early_read || write_row_now || write),
+      .we(write_row_now || write),
+      .addr(early_read ? early_row : write_row_now ? sample_row : write_row),
+      .wdata(write_row_now ? sample_data : {Words{write_data}}),
+      .wmask(write_row_now ? '1 : write_mask),
       .rdata(rdata)
   );
 
-  // Return the word read last
-  logic [FRAME_WORD_W-1:0] read_word;
+  // Take the read row into a flop after the RAM
+  logic read_done;
+  logic [OUT_W-1:0] read_row;
 
   always_ff @(posedge clk) begin
-    if (access) read_word <= access_word;
+    if (!rst_n) begin
+      read_done <= 1'b0;
+    end else begin
+      read_done <= early_read;
+    end
   end
 
-  assign access_rdata = rdata[32*read_word+:32];
+  always_ff @(posedge clk) begin
+    if (read_done) read_row <= rdata;
+  end
+
+  // Return the word read, or the word of a store moved past the read
+  logic [FRAME_WORD_W-1:0] read_word;
+  logic bypass;
+  logic [31:0] bypass_data;
+
+  always_ff @(posedge clk) begin
+    if (early_read) begin
+      read_word <= early_word;
+      bypass <= store && (sample_row == early_row);
+      bypass_data <= sample_data[32*early_word+:32];
+    end
+  end
+
+  assign early_rdata = bypass ? bypass_data : read_row[32*read_word+:32];
 
 endmodule

@@ -17,73 +17,88 @@ module tcj_spy_in
     input logic [SPY_ROW_W-1:0] play_row,
     output lane_word_t [N_LANES-1:0] play_word,
 
-    // Window access to one lane
-    input logic access,
-    input logic access_we,
-    input logic [LANE_BITS-1:0] access_lane,
-    input logic [SPY_ROW_W-1:0] access_row,
-    input logic access_half,
-    input logic [31:0] access_wdata,
-    output logic [31:0] access_rdata
+    // Window read of one lane, issued one edge before the access acts
+    input logic early_read,
+    input logic [LANE_BITS-1:0] early_lane,
+    input logic [SPY_ROW_W-1:0] early_row,
+    input logic early_half,
+    output logic [31:0] early_rdata,
+
+    // Window write to one lane, at the acting edge
+    input logic write,
+    input logic [LANE_BITS-1:0] write_lane,
+    input logic [SPY_ROW_W-1:0] write_row,
+    input logic write_half,
+    input logic [31:0] write_data
 );
 
   localparam int HalfW = LANE_W / 2;
 
   lane_word_t [N_LANES-1:0] rdata;
 
-  // Share each lane's port between capture, playback and the window, which
-  // the spy state keeps apart
+  // Give the window read the port. It only meets a capture at a freeze edge,
+  // which writes a row of a slot that keeps an invalid record, and a playback
+  // read at the edge where playback ends, so both are dropped.
+  logic capture_now;
+  logic play_now;
   logic [SPY_ROW_W-1:0] addr;
-  lane_word_t access_mask;
+  lane_word_t write_mask;
 
-  assign addr = capture ? capture_row : play_read ? play_row : access_row;
-  assign access_mask = access_half ? {{HalfW{1'b1}}, {HalfW{1'b0}}} : {{HalfW{1'b0}}, {HalfW{1'b1}}};
+  assign capture_now = capture && !early_read;
+  assign play_now = play_read && !early_read;
+  assign addr = early_read ? early_row : capture ? capture_row : play_read ? play_row : write_row;
+  assign write_mask = write_half ? {{HalfW{1'b1}}, {HalfW{1'b0}}} : {{HalfW{1'b0}}, {HalfW{1'b1}}};
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
-    logic hit;
+    logic read_hit;
+    logic write_hit;
 
-    assign hit = access && (access_lane == LANE_BITS'(l));
+    assign read_hit  = early_read && (early_lane == LANE_BITS'(l));
+    assign write_hit = write && (write_lane == LANE_BITS'(l));
 
     tcj_ram_sp #(
         .DEPTH(SPY_ROWS),
         .WIDTH(LANE_W)
     ) u_ram (
         .clk(clk),
-        .en(capture || play_read || hit),
-        .we(capture || (hit && access_we)),
+        .en(capture_now || play_now || read_hit || write_hit),
+        .we(capture_now || write_hit),
         .addr(addr),
-        .wdata(capture ? capture_word[l] : {access_wdata, access_wdata}),
-        .wmask(capture ? '1 : access_mask),
+        .wdata(capture_now ? capture_word[l] : {write_data, write_data}),
+        .wmask(capture_now ? '1 : write_mask),
         .rdata(rdata[l])
     );
   end
 
-  // Hold each played word in a register after the RAM
-  logic play_load;
+  // Take every read word into a flop after the RAM
+  // Played words and window reads share these flops, because the window is
+  // refused while playback runs.
+  logic read_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      play_load <= 1'b0;
+      read_done <= 1'b0;
     end else begin
-      play_load <= play_read;
+      read_done <= play_now || early_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (play_load) play_word <= rdata;
+    if (read_done) play_word <= rdata;
   end
 
-  // Return the half word of the lane read last
+  // Select the half word of the lane read last
   logic [LANE_BITS-1:0] read_lane;
   logic read_half;
 
   always_ff @(posedge clk) begin
-    if (access) begin
-      read_lane <= access_lane;
-      read_half <= access_half;
+    if (early_read) begin
+      read_lane <= early_lane;
+      read_half <= early_half;
     end
   end
 
-  assign access_rdata = read_half ? rdata[read_lane][LANE_W-1:HalfW] : rdata[read_lane][HalfW-1:0];
+  assign early_rdata = read_half ? play_word[read_lane][LANE_W-1:HalfW]
+      : play_word[read_lane][HalfW-1:0];
 
 endmodule

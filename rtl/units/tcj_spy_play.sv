@@ -16,6 +16,7 @@ module tcj_spy_play
     input logic last_word,
 
     output logic playing,
+    output logic playing_next,
     output logic play,
     output logic read,
     output logic [SPY_ROW_W-1:0] read_row,
@@ -162,6 +163,7 @@ module tcj_spy_play
   end
 
   assign playing = state != IDLE;
+  assign playing_next = rst_n && !soft_rst && (start || (playing && !finish));
   assign play = state == ACTIVE;
 
 endmodule
