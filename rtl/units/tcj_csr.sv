@@ -51,6 +51,37 @@ module tcj_csr
   logic [N_LANES-1:0] lane_crc_sticky;
   logic [IRQ_W-1:0] irq_status;
 
+  // Register the request in the setup phase
+  // Every access phase then works from flops, so no APB output depends on an
+  // APB input but for the reset gate. The protocol holds the request stable
+  // through the access phase, so the registered copy is the one the access
+  // acts on.
+  logic setup;
+  logic access;
+  logic [15:0] req_addr;
+  logic req_write;
+  logic [31:0] req_wdata;
+  logic [3:0] req_strb;
+
+  assign setup = psel && !penable;
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      req_addr  <= paddr;
+      req_write <= pwrite;
+      req_wdata <= pwdata;
+      req_strb  <= pstrb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access <= 1'b0;
+    end else begin
+      access <= setup || (access && !pready);
+    end
+  end
+
   // Decode the address
   logic [3:0] page;
   logic [9:0] word;
@@ -65,9 +96,9 @@ module tcj_csr
   logic [LANE_BITS-1:0] lane_index;
   logic [THR_INDEX_W-1:0] thr_index;
 
-  assign page = paddr[APB_ADDR_W-1:PAGE_LSB];
-  assign word = paddr[PAGE_LSB-1:2];
-  assign aligned = paddr[1:0] == 2'b00;
+  assign page = req_addr[APB_ADDR_W-1:PAGE_LSB];
+  assign word = req_addr[PAGE_LSB-1:2];
+  assign aligned = req_addr[1:0] == 2'b00;
   assign is_reg_page = page == PAGE_REGS;
   assign is_cal_page = page == PAGE_CAL_ROW;
   assign is_jet_page = page == PAGE_JET_ROW;
@@ -88,12 +119,12 @@ module tcj_csr
   logic cal_hit;
   logic jet_hit;
 
-  assign cal_row_full = {1'b0, paddr[PAGE_LSB-1:CAL_ROW_SHIFT]};
-  assign jet_row_full = {1'b0, paddr[PAGE_LSB-1:JET_ROW_SHIFT]};
+  assign cal_row_full = {1'b0, req_addr[PAGE_LSB-1:CAL_ROW_SHIFT]};
+  assign jet_row_full = {1'b0, req_addr[PAGE_LSB-1:JET_ROW_SHIFT]};
   assign cal_row = cal_ram.ROW_W'(cal_row_full);
   assign jet_row = jet_ram.ROW_W'(jet_row_full);
-  assign cal_word = paddr[CAL_ROW_SHIFT-1:2];
-  assign jet_word = {1'b0, paddr[JET_ROW_SHIFT-1:2]};
+  assign cal_word = req_addr[CAL_ROW_SHIFT-1:2];
+  assign jet_word = {1'b0, req_addr[JET_ROW_SHIFT-1:2]};
   assign cal_hit = aligned && is_cal_page && (int'(cal_row_full) < N_ETA)
       && (int'(cal_word) < CalWords);
   assign jet_hit = aligned && is_jet_page && (int'(jet_row_full) < N_ETA)
@@ -103,14 +134,12 @@ module tcj_csr
   logic [31:0] byte_mask;
   logic [31:0] set_bits;
 
-  assign byte_mask = strobe_mask(pstrb);
-  assign set_bits  = pwdata & byte_mask;
+  assign byte_mask = strobe_mask(req_strb);
+  assign set_bits  = req_wdata & byte_mask;
 
   // ARM: the lower slices settle in the setup phase, the upper ones in the
   // access phase. arm_ahead_low holds ARM - O for the orbit after the setup
   // edge, O being the orbit counter before it plus its advance at that edge.
-  logic setup;
-  logic [ORBIT_W-1:0] arm_merged;
   logic [HalfW-1:0] arm_merged_low;
   logic [HalfW-1:0] arm_merged_high;
   logic [HalfW:0] arm_ahead_low;
@@ -120,10 +149,8 @@ module tcj_csr
   logic [ORBIT_W-1:0] arm_minus_one;
   logic arm_in_future;
 
-  assign setup = psel && !penable;
-  assign arm_merged = merge_bytes(arm_orbit, byte_mask, pwdata);
-  assign arm_merged_low = arm_merged[HalfW-1:0];
-  assign arm_merged_high = arm_merged[ORBIT_W-1:HalfW];
+  assign arm_merged_low = HalfW'(merge_bytes(arm_orbit, strobe_mask(pstrb), pwdata));
+  assign arm_merged_high = HalfW'(merge_bytes(arm_orbit, byte_mask, req_wdata) >> HalfW);
 
   always_ff @(posedge clk) begin
     if (setup) begin
@@ -152,7 +179,6 @@ module tcj_csr
   end
 
   // Access phase
-  logic access;
   logic ram_busy;
   logic ram_is_jet;
   logic first_cycle;
@@ -168,14 +194,13 @@ module tcj_csr
   logic [31:0] merged;
   logic writable;
 
-  assign access = psel && penable;
   assign first_cycle = access && !ram_busy && !spy_busy;
   assign ram_page = is_cal_page || is_jet_page;
-  assign ram_error = !(cal_hit || jet_hit) || idle_locked || (pwrite && pstrb != 4'hF);
+  assign ram_error = !(cal_hit || jet_hit) || idle_locked || (req_write && req_strb != 4'hF);
   assign ram_start = first_cycle && ram_page && !ram_error;
   assign spy_start = first_cycle && is_spy_page;
   assign reg_done = first_cycle && !ram_start && !spy_start;
-  assign reg_write = reg_done && !reg_error && pwrite;
+  assign reg_write = reg_done && !reg_error && req_write;
 
   // Look up the register, its read value and its write checks
   always_comb begin
@@ -191,9 +216,9 @@ module tcj_csr
       reg_rdata = lane_counter[lane_index];
     end else if (is_thr_idle) begin
       reg_rdata = thr_read(thr[!live_bank], thr_index);
-      merged = merge_bytes(reg_rdata, byte_mask, pwdata);
+      merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
       writable = 1'b1;
-      reg_error = pwrite && idle_locked;
+      reg_error = req_write && idle_locked;
     end else if (is_thr_live) begin
       reg_rdata = thr_read(thr[live_bank], thr_index);
     end else if (word >= 10'(WORD_CNT0) && word < 10'(WORD_CNT0 + N_COUNTERS)) begin
@@ -204,7 +229,7 @@ module tcj_csr
         10'(WORD_BUILD): reg_rdata = BuildValue;
         10'(WORD_CTRL): begin
           reg_rdata[CTRL_PARITY_TEST] = parity_test;
-          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_STATUS): begin
@@ -215,23 +240,23 @@ module tcj_csr
         end
         10'(WORD_ORBIT_LENGTH): begin
           reg_rdata[BUNCH_W-1:0] = orbit_length;
-          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
-          reg_error = pwrite && merged[BUNCH_W-1:0] < BUNCH_W'(ORBIT_LENGTH_MIN);
+          reg_error = req_write && merged[BUNCH_W-1:0] < BUNCH_W'(ORBIT_LENGTH_MIN);
         end
         10'(WORD_SLOT): begin
           reg_rdata[ROT_BITS-1:0] = slot;
-          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
-          reg_error = pwrite && merged >= 32'(N_ROT);
+          reg_error = req_write && merged >= 32'(N_ROT);
         end
         10'(WORD_BUNCH): reg_rdata[BUNCH_W-1:0] = status.bunch;
         10'(WORD_ORBIT): reg_rdata = status.orbit;
         10'(WORD_ARM): begin
           reg_rdata = arm_orbit;
-          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
-          reg_error = pwrite && (idle_locked || !arm_in_future);
+          reg_error = req_write && (idle_locked || !arm_in_future);
         end
         10'(WORD_ARM_CANCEL): writable = 1'b1;
         10'(WORD_IRQ_STATUS): begin
@@ -240,7 +265,7 @@ module tcj_csr
         end
         10'(WORD_IRQ_ENABLE): begin
           reg_rdata[IRQ_W-1:0] = irq_enable;
-          merged = merge_bytes(reg_rdata, byte_mask, pwdata);
+          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = status.lane_locked;
@@ -256,7 +281,7 @@ module tcj_csr
         default: reg_error = 1'b1;
       endcase
     end
-    if (pwrite && !writable) reg_error = 1'b1;
+    if (req_write && !writable) reg_error = 1'b1;
   end
 
   // Decode the write strobes
@@ -382,16 +407,16 @@ module tcj_csr
   end
 
   assign cal_ram.req = rst_n && ram_start && is_cal_page;
-  assign cal_ram.we = pwrite;
+  assign cal_ram.we = req_write;
   assign cal_ram.row = cal_row;
   assign cal_ram.word = cal_word;
-  assign cal_ram.wdata = pwdata;
+  assign cal_ram.wdata = req_wdata;
 
   assign jet_ram.req = rst_n && ram_start && is_jet_page;
-  assign jet_ram.we = pwrite;
+  assign jet_ram.we = req_write;
   assign jet_ram.row = jet_row;
   assign jet_ram.word = jet_word;
-  assign jet_ram.wdata = pwdata;
+  assign jet_ram.wdata = req_wdata;
 
   // Forward the spy pages, holding the transfer until the spy answers
   always_ff @(posedge clk) begin
@@ -405,10 +430,10 @@ module tcj_csr
   end
 
   assign spy.req = rst_n && spy_start;
-  assign spy.we = pwrite;
-  assign spy.addr = paddr;
-  assign spy.wdata = pwdata;
-  assign spy.strb = pstrb;
+  assign spy.we = req_write;
+  assign spy.addr = req_addr;
+  assign spy.wdata = req_wdata;
+  assign spy.strb = req_strb;
 
   // Answer the transfer
   logic ram_ack;
@@ -424,15 +449,15 @@ module tcj_csr
     if (rst_n && access) begin
       if (ram_busy) begin
         pready = ram_ack;
-        if (ram_ack && !pwrite) prdata = ram_rdata;
+        if (ram_ack && !req_write) prdata = ram_rdata;
       end else if (spy_busy || spy_start) begin
         pready  = spy_busy && spy.ack;
         pslverr = pready && spy.err;
-        if (pready && !pwrite && !pslverr) prdata = spy.rdata;
+        if (pready && !req_write && !pslverr) prdata = spy.rdata;
       end else if (!ram_start) begin
         pready  = 1'b1;
         pslverr = ram_page || reg_error;
-        if (!pwrite && !pslverr) prdata = reg_rdata;
+        if (!req_write && !pslverr) prdata = reg_rdata;
       end
     end
   end
