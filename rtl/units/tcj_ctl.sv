@@ -319,20 +319,23 @@ module tcj_ctl
     if (|done_hit) frame_done_bank <= record[done_hit_tag].bank;
   end
 
-  // Register the status pulses
+  // Register the status pulses and the swap report
   logic marker_out;
   logic marker_err_out;
   logic slot_drop_out;
+  logic swap_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       marker_out <= 1'b0;
       marker_err_out <= 1'b0;
       slot_drop_out <= 1'b0;
+      swap_out <= 1'b0;
     end else begin
       marker_out <= marker;
       marker_err_out <= marker_error;
       slot_drop_out <= slot_drop;
+      swap_out <= swap;
     end
   end
 
@@ -348,7 +351,7 @@ module tcj_ctl
   assign timing.frame_orbit = frame_orbit;
   assign timing.frame_flags = frame_flags;
 
-  assign cfg.swap = swap;
+  assign cfg.swap = swap_out;
   assign cfg.frame_done = frame_done;
   assign cfg.frame_done_bank = frame_done_bank;
 

@@ -74,7 +74,7 @@ bind tcj_ctl tcj_ctl_chk u_chk (
     .frame_start(timing.frame_start),
     .frame_tag(timing.frame_tag),
     .frame_done(cfg.frame_done),
-    .swap(cfg.swap),
+    .swap(swap),
     .orbit_advance(status.orbit_advance),
     .rx_post(rx_flag.valid),
     .rx_post_tag(rx_flag.tag),

@@ -66,6 +66,7 @@ module tcj_ctl_tb;
   int m_tag;
   bit m_live_bank;
   bit m_arm_pending;
+  bit last_swap;
   bit [31:0] m_arm_orbit;
 
   // Expected pulses by edge
@@ -203,8 +204,9 @@ module tcj_ctl_tb;
       drop_after(now, 1);
       if (checking) begin
         expect_eq("orbit_advance", status.orbit_advance, 0);
-        expect_eq("swap", cfg.swap, 0);
+        expect_eq("swap", cfg.swap, last_swap);
       end
+      last_swap = 0;
       return;
     end
 
@@ -281,7 +283,8 @@ module tcj_ctl_tb;
     end
 
     expect_eq("orbit_advance", status.orbit_advance, advance);
-    expect_eq("swap", cfg.swap, swap);
+    expect_eq("swap one edge later", cfg.swap, last_swap);
+    last_swap = swap;
 
     if (in_resync) begin
       m_rotation = 0;
