@@ -133,11 +133,8 @@ module tcj_lut_banks
   // Decode the datapath row
   assign dp_row = bank_rdata[data_bank];
 
-  logic [MASK_WORDS+GainWords-1:0] word_bad;
-
   for (genvar w = 0; w < MASK_WORDS; w++) begin : g_rd_mask_word
     assign rd_mask[w*MaskDataW+:MaskDataW] = dp_row[w*MaskSlotW+:MaskDataW];
-    assign word_bad[w] = ^dp_row[w*MaskSlotW+:MaskSlotW];
   end
 
   if (MASK_WORDS == 0) begin : g_no_mask
@@ -147,10 +144,28 @@ module tcj_lut_banks
   for (genvar m = 0; m < GainWords; m++) begin : g_rd_gain_word
     assign rd_gain[2*m] = dp_row[GainBase+m*GainSlotW+:GAIN_W];
     assign rd_gain[2*m+1] = dp_row[GainBase+m*GainSlotW+GAIN_W+:GAIN_W];
-    assign word_bad[MASK_WORDS+m] = ^dp_row[GainBase+m*GainSlotW+:GainSlotW];
   end
 
-  assign rd_parity_err = |word_bad;
+  // Check the parity of both banks and select one
+  // Each bank's check runs on its own registered row, so only the bank
+  // select lies between the unit's data_bank input and rd_parity_err.
+  logic [N_BANKS-1:0] bank_parity_err;
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_parity
+    logic [MASK_WORDS+GainWords-1:0] word_bad;
+
+    for (genvar w = 0; w < MASK_WORDS; w++) begin : g_mask_word
+      assign word_bad[w] = ^bank_rdata[b][w*MaskSlotW+:MaskSlotW];
+    end
+
+    for (genvar m = 0; m < GainWords; m++) begin : g_gain_word
+      assign word_bad[MASK_WORDS+m] = ^bank_rdata[b][GainBase+m*GainSlotW+:GainSlotW];
+    end
+
+    assign bank_parity_err[b] = |word_bad;
+  end
+
+  assign rd_parity_err = bank_parity_err[data_bank];
 
   // Answer APB two cycles after the request, from the registered read data
   logic [1:0] apb_pend;
