@@ -3,7 +3,8 @@
 interface tcj_spy_lane_if;
   import tcj_pkg::*;
 
-  // Words as the datapath takes them, with the lane masks of the event
+  // Live words as the datapath takes them, with the lane masks of the event
+  // and the CRC result one edge after the last word
   logic valid;
   logic last;
   logic [ETA_BITS-1:0] index;

@@ -171,9 +171,12 @@ module tcj_rx
   assign spy.valid = reading;
   assign spy.last = last_word;
   assign spy.index = index;
-  assign spy.word = taken;
+  // Give the spy the lane words and the registered CRC result, so that no spy
+  // output depends on the playback inputs or waits on the CRC tree. Input
+  // capture and playback never run together.
+  assign spy.word = word;
   assign spy.masked = masked;
-  assign spy.crc_error = crc_error;
+  assign spy.crc_error = crc_pulse;
 
   assign status.lane_locked = locked;
   assign status.lane_fail = fail_pulse;

@@ -18,6 +18,7 @@ module tcj_spy_record
     input logic lane_last,
     input logic lane_play,
     input logic [N_LANES-1:0] lane_masked,
+    // CRC result, one edge after the last word
     input logic [N_LANES-1:0] lane_crc_error,
     output logic capturing,
     output logic [SPY_SLOT_W-1:0] capture_slot,
@@ -95,8 +96,26 @@ module tcj_spy_record
   // Fill the record fields as they become known. A played event keeps zero
   // lane bits, because its words never came from the lanes.
   logic masks_now;
+  logic crc_now;
+  logic crc_play;
+  logic [SPY_SLOT_W-1:0] crc_slot;
 
   assign masks_now = armed && capturing && lane_valid && lane_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_now <= 1'b0;
+    end else begin
+      crc_now <= masks_now && !arm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (masks_now) begin
+      crc_play <= lane_play;
+      crc_slot <= capture_slot;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (allocate) begin
@@ -105,7 +124,9 @@ module tcj_spy_record
     end
     if (masks_now) begin
       record[capture_slot].masked <= lane_play ? '0 : lane_masked;
-      record[capture_slot].crc_error <= lane_play ? '0 : lane_crc_error;
+    end
+    if (crc_now) begin
+      record[crc_slot].crc_error <= crc_play ? '0 : lane_crc_error;
     end
     if (frame_done) begin
       record[done_slot].bunch <= done_bunch;

@@ -145,8 +145,14 @@ module tcj_spy_tb;
         lane.last = (t - ek(k) - 2) == N_ETA - 1;
         for (int l = 0; l < N_LANES; l++) lane.word[l] = word_of(k, l, int'(t - ek(k) - 2));
         lane.masked = masked_of(k);
-        lane.crc_error = lane.last ? crc_of(k) : '0;
         if (lane.play) lane.word = lane.play_word;
+      end
+
+      // CRC result one edge after the last word, as rx registers it
+      k = int'((t - 3 - base) / N_ETA);
+      if (t >= base + 3 && (t - ek(k) - 3) == N_ETA - 1 && !dropped(k, t)
+          && !(soft_edge >= 0 && ek(k) == soft_edge)) begin
+        lane.crc_error = crc_of(k);
       end
       for (int j = 0; j < (L + F) / N_ETA + 2; j++) begin
         k = int'((t - base) / N_ETA) - j;
