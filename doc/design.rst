@@ -157,7 +157,9 @@ Spy and playback
 The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
 spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
 request, acts on it one edge later and answers one edge after that, so every
-spy access has two wait states. Its settings (lane select, freeze condition,
+spy access has two wait states. A window read that will be served reads its
+RAM already in the request cycle, so that a flop takes the macro output and
+the answer comes from flops only. Its settings (lane select, freeze condition,
 flag mask and playback settings) sit in ``tcj_tmr`` registers, and the OR of
 their mismatch outputs goes back to the csr. The unit is split into these
 parts:
@@ -175,9 +177,11 @@ parts:
        frames, record fields and VALID bits, last completed slot
    * - tcj_spy_in
      - one ``tcj_ram_sp`` of 256 × 64 per lane, port mux between capture,
-       playback and the window, played-word registers
+       playback and the window, read register shared by playback and the
+       window
    * - tcj_spy_frame
-     - frame sample register, one ``tcj_ram_sp`` of 8E × 256, window port
+     - frame sample register, one ``tcj_ram_sp`` of 8E × 256, read
+       register, window port
    * - tcj_spy_play
      - playback state machine, row walk, event and pass counts
 
@@ -188,8 +192,10 @@ of 64-bit macros: 64 × 64 for N_ETA 32 and 64 (64 and 32 rows) and
 rows in both buffers, so a row address is the slot concatenated with the word
 index, with no multiply.
 
-Capture writes the lane word that ``tcj_rx`` hands to the reorderer in the
-cycle it is taken, so the capture adds no register on the lane path. The frame
+Capture writes the live lane word that ``tcj_rx`` hands to the reorderer in
+the cycle it is taken, so the capture adds no register on the lane path. The
+lane CRC results reach the record one edge after the last word, from the
+register that also drives the CRC status pulses. The frame
 spy samples ``tx_data`` and writes it one edge later, and the freeze compare
 reads the flags, bunch and orbit from that sample register. Testing the sent
 frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
@@ -205,15 +211,23 @@ before it is taken. The played event's flag post from ``tcj_rx`` carries
 FLAG_PLAYBACK and no lane flags, and reaches the event record in ``tcj_ctl``
 through the existing flag post, so ``tcj_ctl`` needs no change for it.
 
-The single RAM port of each buffer is never contended. Capture writes the
-input rows only while armed by ARM, playback reads them only while not armed
-by ARM, and the windows are refused while armed (and SPY_IN also while
-playing). After ARM_FRAME the frame spy captures as after ARM while the input
+The single RAM port of each buffer is shared without a stall. Capture writes
+the input rows only while armed by ARM, playback reads them only while not
+armed by ARM, and the windows are refused while armed (and SPY_IN also while
+playing). The early window read tests the refusal rules on the state after
+its edge, so it reads exactly when the access will be served. It can meet
+another user only at that edge. A capture write at a freeze edge belongs to a
+slot whose record stays invalid, so it is dropped. The frame store at a
+freeze edge is the frozen event's last word, so it moves one edge later,
+when the port is free, and a read of that row returns the stored word from
+the sample register. A playback read at the edge where playback ends is
+never used, so it is dropped. After ARM_FRAME the frame spy captures as after ARM while the input
 rows are left to playback, and a played event's record gets zero lane bits
 from the played flag at its last word. The bound checker ``tcj_spy_chk``
 asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
-the START and ARM_FRAME refusals and that playback switches only at event
-boundaries.
+the START and ARM_FRAME refusals, that playback switches only at event
+boundaries, and that after an arm no frame word is stored before the first
+word of a new frame.
 ``make test-spy`` runs the unit testbench in ``dv/unit/spy`` on the N_ETA 32,
 16 and 64 builds (``SPY_BUILDS=phi32`` or ``phi128`` selects the lane-count
 corners). It checks the registers, the refusals, captured rows, frames and
@@ -237,12 +251,58 @@ IHP SG13G2 single-port macros (64 × 64 up to 64 rows, 256 × 64 up to 256).
 Any other array, and every array in simulation, uses the behavioural model,
 which synthesizes to flops. A 64 × 64 macro takes about the area of 1,000
 flops, so a half-full macro still costs less than the flops it replaces.
+A flop takes every macro output before any logic reads it.
+
+Unit outputs
+------------
+
+Each unit is laid out alone against the chip's port budget in
+``syn/tcj_top.sdc`` (5.0 ns of input delay and 5.0 ns of output delay at
+80 MHz), so a unit output comes from a flop wherever the schedule allows it.
+``tcj_ctl`` reports the bank swap on ``cfg.swap`` one edge after it swaps,
+because only checkers read it and ``tcj_csr`` swaps on its own compare.
+``tcj_lut_banks`` checks the parity of both banks' registered rows and
+selects the result. ``tcj_tx`` drives only flops. The paths below still
+run from a unit input to a unit output without a register, each through a
+few gates, because a register there would add a cycle that the schedule or
+the APB timing does not have.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Input
+     - Reason
+   * - tcj_csr
+     - pready, pslverr, prdata
+     - rst_n, the spy and RAM owners' answers, ``status``
+     - registers answer with no wait state, windows in the owner's answer
+       cycle
+   * - tcj_csr
+     - pslverr of an ARM write
+     - ``status.orbit_advance``
+     - the ARM check uses the orbit after the completing edge
+   * - tcj_ctl
+     - ``status.orbit_advance``
+     - bx_strobe, orbit_marker
+     - the csr's ARM check and swap need the advance of the same edge
+   * - tcj_lut_banks
+     - rd_mask, rd_gain, rd_parity_err
+     - data_bank
+     - the calibration takes the row in the cycle its bank is known
+   * - tcj_rx
+     - ``arrival.tower``
+     - ``spy.play``, ``spy.play_word``
+     - the playback mux sits on the lane path, whose latency is fixed
 
 Register block
 --------------
 
-``tcj_csr`` decodes the page from paddr[15:12]. Page 0 holds the registers,
-which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
+``tcj_csr`` registers paddr, pwrite, pwdata and pstrb in the setup phase and
+decodes the access phase from those flops, so the APB outputs depend on no
+APB input but for the gate of rst_n. It decodes the page from paddr[15:12].
+Page 0 holds the registers, which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
 pages 3 to 15 belong to ``tcj_spy``. An access to a window or a spy page
 sends one request in its first access cycle, on ``tcj_ram_if`` or on
 ``tcj_spy_bus_if``, and holds pready low until the owner acknowledges, so at

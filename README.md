@@ -30,7 +30,9 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 - Calibration with dead-tower masks and per-eta, per-ET-bin gains in two RAM
   banks with parity. Calibrated towers keep a 1/64 GeV LSB. A flop takes
   every calibration and jet gain row out of its RAM, and the rows are read one
-  cycle ahead, so the latency is unchanged.
+  cycle ahead, so the latency is unchanged. The spy buffers are registered
+  the same way, and a spy window read is issued one cycle ahead, so its wait
+  states are unchanged.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
   and a jet calibration LUT. Seeds break ties by position, so a plateau whose
@@ -244,9 +246,9 @@ timing at 80 MHz.
   list is shown to be under the reference. Registering every compare-exchange
   level of the sorter gave a network stage of 3.73 ns for five more cycles and
   was not taken. The 64 × 64 macro's own clock to output (5.7 ns with the
-  setup) is longer than the reference, and a flop now takes every calibration
-  and jet gain row before any logic reads it. The spy RAMs still feed logic
-  from the macro output.
+  setup) is longer than the reference, so a flop now takes every macro output
+  (calibration and jet gain rows and both spy buffers) before any logic reads
+  it.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
@@ -260,7 +262,15 @@ timing at 80 MHz.
   stopped in clock tree repair at −0.135 ns at `spy.crc_error[12]`. `tcj_tx` (11,909 cells) was still in detailed routing at this landing.
   The misses of `tcj_spy`, the RAM banks and `tcj_ctl` are unit outputs driven
   without a register from an SRAM output or an input, judged against the
-  chip's port budget of 5.0 ns in and 5.0 ns out. The other listed blocks
+  chip's port budget of 5.0 ns in and 5.0 ns out. The RTL was changed after
+  these runs: the spy answers from flops that take its RAM outputs,
+  `tcj_lut_banks` checks parity on each bank's registered row before the bank
+  select, `tcj_ctl` reports the swap from a flop, `tcj_rx` gives the spy a
+  registered CRC result, and `tcj_csr` decodes each access from the request
+  it registers in the setup phase. The paths that still run from a unit input
+  to a unit output are listed in the design description (section "Unit
+  outputs"). Neither `make synth` nor `make pnr` has been run on this RTL, so
+  whether these blocks now close is not known. The other listed blocks
   were not started for lack of time, and the smallest build of the tested
   range was not synthesized.
 - `make netlist-test` fails. The default build synthesizes to
@@ -289,8 +299,6 @@ timing at 80 MHz.
 - The e/γ unit test runs at 32 × 64, 32 × 128, 16 × 32 and 64 × 64, so the
   exact N_ETA 16 (16 × 64) and N_PHI 32 (32 × 32) corner shapes are covered
   only by the top-level corner builds.
-- The rule that an arm drops the rest of an older frame is tested by the spy
-  unit test (`rearm_mid_frame`) but has no assertion.
 - CI took 51 minutes on 8 cores in its last run, above the aim of half an
   hour, while a synthesis and a layout shared the machine. The top-level
   builds alone take 10 to 20 minutes each under that load. It was not
