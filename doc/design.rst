@@ -235,7 +235,9 @@ records after software, flag and bunch freezes, soft resets at and after an
 event start, and the played words, the first played event and the end edge of
 playback for START, STOP and a soft reset against its own model of the
 specification. It also captures played and live frames after ARM_FRAME, with a
-freeze, a soft reset and rst_n during playback.
+freeze, a soft reset and rst_n during playback, and requests window reads in
+the cycle of a flag freeze, while the capture and the frame store still use
+the RAM ports.
 
 Pipeline rules
 --------------

@@ -231,6 +231,48 @@
     check_held(kf, (kf + 1 < E - (L + F - 1) / N_ETA) ? kf + 1 : E - (L + F - 1) / N_ETA);
   endtask
 
+  // Request a window read in the cycle that ends at the flag freeze edge, when
+  // the capture and the frame store still use the RAM ports
+  task automatic test_read_at_freeze(input int kind);
+    logic [OUT_W-1:0] d;
+    lane_word_t w;
+    longint target;
+    int kf;
+    kf = 12;
+    case (kind)
+      0: $display("test read_at_freeze: read of the frame row stored at the freeze edge");
+      1: $display("test read_at_freeze: read of another frame row at the freeze edge");
+      default: $display("test read_at_freeze: read of an input row at the freeze edge");
+    endcase
+    restart();
+    write_ok(SpyFlagMask, 1 << 2);
+    arm_capture(5);
+    flag_of[kf] = FLAG_W'(1 << 2);
+    target = ek(kf) + L + F;
+    do @(negedge clk); while (now + 2 < target);
+    case (kind)
+      0: begin
+        access(1'b0, frame_addr(8 * slot_of(kf) + F - 1, 1), '0);
+        d = frame_of(kf, F - 1);
+        expect_eq("frame word stored at the freeze edge", bus_rdata, d[63:32]);
+      end
+      1: begin
+        access(1'b0, frame_addr(8 * slot_of(kf), 0), '0);
+        d = frame_of(kf, 0);
+        expect_eq("frame word 0 read at the freeze edge", bus_rdata, d[31:0]);
+      end
+      default: begin
+        access(1'b0, in_addr(slot_of(kf) * N_ETA + 3, 1), '0);
+        w = word_of(kf, 0, 3);
+        expect_eq("input word read at the freeze edge", bus_rdata, w[63:32]);
+      end
+    endcase
+    expect_eq("read requested at the freeze edge", bus_a - 2, target);
+    expect_eq("read served", bus_err, 0);
+    expect_eq("flag freeze edge", freeze_edge, target);
+    check_held(kf, (kf + 1 < E - (L + F - 1) / N_ETA) ? kf + 1 : E - (L + F - 1) / N_ETA);
+  endtask
+
   task automatic test_bunch_freeze(input int kb);
     $display("test bunch_freeze: bunch %0d with orbit", bunch_of(kb));
     restart();
@@ -574,6 +616,7 @@
     test_flag_freeze(12, 2);
     test_flag_freeze(4, 3);
     test_bunch_freeze(10);
+    for (int kind = 0; kind < 3; kind++) test_read_at_freeze(kind);
     test_soft_reset_capture(11);
     test_soft_reset_capture(1);
     test_soft_reset_capture(0);
