@@ -10,6 +10,7 @@
 #include "tcj_evgen.h"
 #include "tcj_regs.h"
 #include "tcj_tests.h"
+#include "tcj_upset.h"
 
 namespace tcjtb {
 
@@ -2051,6 +2052,248 @@ void test_play_frame_spy_cases(Bench& b) {
   b.drain();
 }
 
+
+// Spy settings held in three copies
+
+struct TableEntry {
+  const char* instance;
+  uint32_t addr;
+  int width;
+};
+
+int bits_of(int count) {
+  int bits = 0;
+  while ((1 << bits) < count) ++bits;
+  return bits;
+}
+
+// Triplicated registers of the specification's table, with their widths in this build
+std::vector<TableEntry> specified_registers(const Bench& b) {
+  const int slot_w = bits_of(b.build.n_eta / 2);
+  return {{"u_csr.u_cfg.u_tmr_parity_test", TCJ_CTRL, 1},
+          {"u_csr.u_cfg.u_tmr_orbit_length", TCJ_ORBIT_LENGTH, 12},
+          {"u_csr.u_cfg.u_tmr_slot", TCJ_SLOT, slot_w},
+          {"u_csr.u_cfg.u_tmr_irq_enable", TCJ_IRQ_ENABLE, 11},
+          {"u_csr.u_cfg.g_bank[0].u_tmr_thr", 0, 132},
+          {"u_csr.u_cfg.g_bank[1].u_tmr_thr", 0, 132},
+          {"u_csr.u_cfg.u_tmr_live_bank", 0, 1},
+          {"u_csr.u_cfg.u_tmr_bank_state", 0, 2},
+          {"u_csr.u_cfg.u_tmr_arm_orbit", TCJ_ARM, 32},
+          {"u_csr.u_cfg.u_tmr_arm_before", 0, 32},
+          {"u_csr.u_cfg.u_tmr_refill_seen", 0, 2},
+          {"u_csr.u_tmr_soft_reset", 0, 1},
+          {"u_ctl.u_tmr_last_bunch", 0, 12},
+          {"u_ctl.u_tmr_half_bunch", 0, 12},
+          {"u_ctl.u_tmr_slot", 0, slot_w}};
+}
+
+std::vector<TableEntry> spy_settings(const Bench& b) {
+  return {{"u_spy.u_lane_select", TCJ_SPY_LANE, bits_of(b.n_lanes)},
+          {"u_spy.u_cond", TCJ_SPY_COND, 14},
+          {"u_spy.u_cond_orbit", TCJ_SPY_COND_ORBIT, 32},
+          {"u_spy.u_flag_mask", TCJ_SPY_FLAG_MASK, 16},
+          {"u_spy.u_play_cfg", TCJ_PLAY_CFG, 29}};
+}
+
+// Read CNT_TMR, IRQ_STATUS.TMR and irq once the count has settled, then clear TMR
+void expect_tmr_counted(Bench& b, const std::string& what) {
+  b.run(3);
+  expect_masked(b, TCJ_CNT_TMR, b.counter(TCJ_CNT_TMR), 0xFFFFFFFFu, what + ": CNT_TMR");
+  expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_TMR, TCJ_IRQ_TMR, what + ": IRQ_STATUS.TMR");
+  b.check(b.irq_pin(), what + ": irq high with IRQ_ENABLE.TMR");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_TMR);
+  b.run(2);
+  b.check(!b.irq_pin(), what + ": irq low after TMR is cleared");
+}
+
+// Write one copy to a wrong value before every edge while the hold is on, counting each cycle
+struct CopyHold {
+  std::vector<std::pair<CopyRegister, std::vector<uint32_t>>> copies;
+  void install(Bench& b) {
+    b.before_edge = [this, &b](uint64_t at) {
+      for (auto& copy : copies) copy.first.write(copy.second);
+      if (!copies.empty()) b.count_copy_mismatch(at);
+    };
+  }
+  void release(Bench& b) {
+    b.before_edge = nullptr;
+    copies.clear();
+  }
+};
+
+std::vector<uint32_t> inverted(const CopyRegister& copy) {
+  std::vector<uint32_t> words = copy.read();
+  for (auto& word : words) word = ~word;
+  if (copy.width() % 32) words.back() &= (1u << (copy.width() % 32)) - 1;
+  return words;
+}
+
+void test_tmr_spy_settings(Bench& b) {
+  standard_spy_start(b, 400, true);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_TMR);
+  b.run_events(3);
+
+  // Compare the triplicated registers in the design with the specification's table
+  std::vector<TableEntry> table = specified_registers(b);
+  const std::vector<TableEntry> settings = spy_settings(b);
+  table.insert(table.end(), settings.begin(), settings.end());
+  std::vector<FoundRegister> found = find_triplicated();
+  b.note("%zu triplicated registers found, %zu in the specification", found.size(), table.size());
+  for (const TableEntry& entry : table) {
+    auto match = std::find_if(found.begin(), found.end(),
+                              [&](const FoundRegister& f) { return f.instance == entry.instance; });
+    b.check(match != found.end(), std::string(entry.instance) + ": copies present");
+    if (match != found.end())
+      b.check(match->width == entry.width, std::string(entry.instance) + ": width " + std::to_string(match->width) +
+                                               ", specification gives " + std::to_string(entry.width));
+  }
+  for (const FoundRegister& f : found) {
+    bool listed = std::any_of(table.begin(), table.end(),
+                              [&](const TableEntry& entry) { return f.instance == entry.instance; });
+    b.check(listed, f.instance + ": triplicated register missing from the specification's table");
+  }
+
+  // Write every spy setting to a random value
+  uint32_t values[5];
+  values[0] = static_cast<uint32_t>(b.rng() % b.n_lanes);
+  values[1] = TCJ_SPY_COND_BUNCH(b.rng()) | (b.rng() & (TCJ_SPY_COND_BUNCH_EN | TCJ_SPY_COND_ORBIT_EN));
+  values[2] = static_cast<uint32_t>(b.rng());
+  values[3] = static_cast<uint32_t>(b.rng()) & 0xFFFFu;
+  values[4] = TCJ_PLAY_CFG_VALUE(b.rng() & 0xFF, 1 + b.rng() % spy.held_events, b.rng() & 0xFFFF);
+  for (int i = 0; i < 5; ++i) spy_write(b, settings[i].addr, values[i]);
+  b.run(4);
+
+  // Upset one bit of one copy of each setting, with the spy idle
+  for (int i = 0; i < 5; ++i) {
+    Triplicated reg(settings[i].instance);
+    int copy = static_cast<int>(b.rng() % 3);
+    int bit = static_cast<int>(b.rng() % reg.width());
+    std::vector<uint32_t> before = reg.value();
+    b.check(reg.agree(), std::string(settings[i].instance) + ": copies agree before the upset");
+    b.note("flip copy %d bit %d of %s", copy, bit, settings[i].instance);
+    reg.copies[copy].flip(bit);
+    b.count_copy_mismatch(b.edge());
+    b.step();
+    b.check(reg.agree() && reg.value() == before,
+            std::string(settings[i].instance) + ": every copy back at " + hex_words(before) + ", copies " +
+                hex_words(reg.copies[0].read()) + " " + hex_words(reg.copies[1].read()) + " " +
+                hex_words(reg.copies[2].read()));
+    expect_masked(b, settings[i].addr, values[i], 0xFFFFFFFFu, std::string(settings[i].instance) + " read back");
+    expect_tmr_counted(b, settings[i].instance);
+  }
+
+  // The same bit in two copies wins, for the settings whose copy holds the register as read
+  for (int i : {0, 2, 3}) {
+    Triplicated reg(settings[i].instance);
+    int bit = static_cast<int>(b.rng() % reg.width());
+    b.note("flip bit %d of %s in copies 0 and 2", bit, settings[i].instance);
+    reg.copies[0].flip(bit);
+    reg.copies[2].flip(bit);
+    b.count_copy_mismatch(b.edge());
+    b.step();
+    values[i] ^= 1u << bit;
+    if (i == 0) spy.lane_select = values[i];
+    if (i == 2) spy.cond_orbit = values[i];
+    if (i == 3) spy.flag_mask = values[i];
+    b.check(reg.agree() && reg.value()[0] == values[i],
+            std::string(settings[i].instance) + ": the third copy takes the upset bit");
+    expect_masked(b, settings[i].addr, values[i], 0xFFFFFFFFu,
+                  std::string(settings[i].instance) + " read back with the upset bit");
+    expect_tmr_counted(b, std::string(settings[i].instance) + " in two copies");
+  }
+
+  // Armed with no condition, one copy of SPY_COND matches a frame and one of SPY_FLAG_MASK holds every flag
+  spy_write(b, TCJ_SPY_COND, 0);
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  arm(b);
+  b.run_events(2);
+  Triplicated cond(settings[1].instance);
+  Triplicated mask(settings[3].instance);
+  CopyHold hold;
+  for (int copy = 0; copy < 3; ++copy) {
+    long k = b.next_event_index() - 1;
+    const Event* e = b.event(k);
+    b.check(e != nullptr, "an event in flight for the condition upset");
+    if (!e) break;
+    uint64_t test_edge = e->edge + b.build.frame_l() + b.build.frame_words();
+    uint32_t packed = (1u << 12) | e->bunch;
+    b.note("copy %d of SPY_COND holds bunch %u with BUNCH_EN until the freeze test of event %ld at edge %llu", copy,
+           e->bunch, k, static_cast<unsigned long long>(test_edge));
+    hold.copies.push_back({cond.copies[copy], {packed}});
+    hold.copies.push_back({mask.copies[(copy + 1) % 3], {0xFFFFu}});
+    hold.install(b);
+    b.run_until_edge(test_edge + 2);
+    hold.release(b);
+    b.step();
+    b.check(cond.agree() && cond.value()[0] == 0 && mask.agree() && mask.value()[0] == 0,
+            "condition and flag mask copies restored");
+    b.check(!spy.frozen, "the model stays armed");
+    expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FROZEN,
+                  "SPY_STATUS armed after a one-copy match");
+  }
+  expect_tmr_counted(b, "condition copies held through freeze tests");
+
+  // Freeze by hand and compare what was captured under the upsets
+  spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+  b.run(4);
+  b.check(spy.frozen && spy.held, "manual freeze holds events");
+  b.drain();
+  read_back(b, spy, "capture under copy upsets");
+
+  // Read input rows with one copy of SPY_LANE on another lane
+  Triplicated lane_select(settings[0].instance);
+  int lane = spy.lane_select % b.n_lanes;
+  int other_copy = static_cast<int>(b.rng() % 3);
+  hold.copies.push_back({lane_select.copies[other_copy], {static_cast<uint32_t>((lane + 1) % b.n_lanes)}});
+  hold.install(b);
+  int first_row = spy.held_slot * b.build.n_eta;
+  long rows_read = 0;
+  for (int j = 0; j < b.build.n_eta; j += 7) {
+    int row = first_row + j;
+    if (spy.row_known[lane][row] != 3) continue;
+    expect_masked(b, TCJ_SPY_IN(row, 0), static_cast<uint32_t>(spy.rows[lane][row]), 0xFFFFFFFFu,
+                  "SPY_IN low word with a SPY_LANE copy upset");
+    expect_masked(b, TCJ_SPY_IN(row, 1), static_cast<uint32_t>(spy.rows[lane][row] >> 32), 0xFFFFFFFFu,
+                  "SPY_IN high word with a SPY_LANE copy upset");
+    ++rows_read;
+  }
+  hold.release(b);
+  b.step();
+  b.check(rows_read > 0, "input rows read under the SPY_LANE upset");
+  expect_tmr_counted(b, "SPY_LANE copy held through window reads");
+
+  // Play the held events with one copy of PLAY_CFG inverted throughout
+  int held_count = 0;
+  for (auto& slot : spy.slots) held_count += slot.valid;
+  int events = std::min(held_count, 3);
+  int first = (spy.held_slot - events + 1 + spy.held_events) % spy.held_events;
+  FrameLog log;
+  log.install(b);
+  configure_playback(b, first * b.build.n_eta, events, 1);
+  ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+  Triplicated play_cfg(settings[4].instance);
+  hold.copies.push_back({play_cfg.copies[static_cast<int>(b.rng() % 3)], inverted(play_cfg.copies[0])});
+  hold.install(b);
+  b.note("PLAY_CFG copy inverted while %d events play", events);
+  b.run_events(events + 2);
+  hold.release(b);
+  b.step();
+  b.drain();
+  auto started = log.started_between(start.edge, b.edge());
+  std::vector<long> expected(started.begin(), started.begin() + std::min<size_t>(started.size(), events));
+  b.check(static_cast<int>(expected.size()) == events && spy.played_events == expected &&
+              log.played_between(0, b.edge()) == expected,
+          "exactly the configured events played under the PLAY_CFG upset");
+  b.check(log.off_slot == 0, "every frame on its slot");
+  expect_masked(b, TCJ_SPY_STATUS, 0, TCJ_SPY_STATUS_PLAYING, "playback ended");
+  expect_tmr_counted(b, "PLAY_CFG copy held through playback");
+  b.run_events(3);
+  b.drain();
+  b.note("%ld frames checked, CNT_TMR %u", b.frames_checked(), b.counter(TCJ_CNT_TMR));
+}
+
 }  // namespace
 
 const std::map<std::string, TestFunction>& spy_test_table() {
@@ -2066,6 +2309,7 @@ const std::map<std::string, TestFunction>& spy_test_table() {
       {"play_dead_time", test_play_dead_time},
       {"play_frame_spy", test_play_frame_spy},
       {"play_frame_spy_cases", test_play_frame_spy_cases},
+      {"tmr_spy_settings", test_tmr_spy_settings},
   };
   return table;
 }

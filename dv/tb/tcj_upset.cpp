@@ -3,6 +3,7 @@
 #include "tcj_upset.h"
 
 #include <cstdio>
+#include <set>
 #include <stdexcept>
 
 #include "vpi_user.h"
@@ -55,6 +56,40 @@ Triplicated::Triplicated(const std::string& name)
 bool Triplicated::agree() const {
   std::vector<uint32_t> first = copies[0].read();
   return copies[1].read() == first && copies[2].read() == first;
+}
+
+namespace {
+
+const std::string kTopScope = "tcj_top";
+
+// Walk instances and generate blocks, and keep every scope whose first copy holds q
+void walk(vpiHandle scope, std::set<std::string>& seen, std::vector<FoundRegister>& found) {
+  for (PLI_INT32 kind : {vpiModule, vpiInternalScope}) {
+    vpiHandle children = vpi_iterate(kind, scope);
+    if (!children) continue;
+    while (vpiHandle child = vpi_scan(children)) {
+      const char* full = vpi_get_str(vpiFullName, child);
+      std::string name = full ? full : "";
+      if (!seen.insert(name).second) continue;
+      std::string q = "TOP." + name + ".g_copy[0].u_copy.q";
+      vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(q.c_str()), nullptr);
+      if (handle && name.compare(0, kTopScope.size() + 1, kTopScope + ".") == 0)
+        found.push_back({name.substr(kTopScope.size() + 1), static_cast<int>(vpi_get(vpiSize, handle))});
+      walk(child, seen, found);
+    }
+  }
+}
+
+}  // namespace
+
+std::vector<FoundRegister> find_triplicated() {
+  std::vector<FoundRegister> found;
+  std::string path = "TOP." + kTopScope;
+  vpiHandle top = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+  if (!top) throw std::runtime_error("scope " + path + " not found");
+  std::set<std::string> seen;
+  walk(top, seen, found);
+  return found;
 }
 
 bool bit_of(const std::vector<uint32_t>& words, int bit) { return (words[bit / 32] >> (bit % 32)) & 1; }

@@ -36,6 +36,13 @@ struct Triplicated {
   std::vector<uint32_t> value() const { return copies[0].read(); }
 };
 
+// Every triplicated register under tcj_top, found by its copy instances, with its width
+struct FoundRegister {
+  std::string instance;
+  int width = 0;
+};
+std::vector<FoundRegister> find_triplicated();
+
 bool bit_of(const std::vector<uint32_t>& words, int bit);
 std::string hex_words(const std::vector<uint32_t>& words);
 
