@@ -258,7 +258,9 @@ voted state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
 ``tcj_ctl`` keeps the live orbit length and slot the same way. The mismatch
 outputs of the csr's copies and the spy unit's are ORed, sampled like a unit
 event and counted in CNT_TMR. In the default build the triplicated state is
-390 bits held in 1,170 flip-flops.
+485 bits held in 1,455 flip-flops, 95 of the bits in the spy settings. The
+``tmr_spy_settings`` test of ``make test-top`` finds every copy instance and
+checks its width against the specification.
 
 Synthesis would merge the three copies, because their inputs are equal, and
 reduce the voter to a wire. ``tcj_tmr_copy`` therefore carries

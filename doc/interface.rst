@@ -1439,6 +1439,26 @@ same reset value.
      - ``u_ctl.u_tmr_slot``
      - log2(N_ETA/2)
      - loaded from SLOT at resync
+   * - SPY_LANE
+     - ``u_spy.u_lane_select``
+     - log2(N_PHI/4)
+     - as read
+   * - SPY_COND
+     - ``u_spy.u_cond``
+     - 14
+     - [11:0] BUNCH, [12] BUNCH_EN, [13] ORBIT_EN
+   * - SPY_COND_ORBIT
+     - ``u_spy.u_cond_orbit``
+     - 32
+     - as read
+   * - SPY_FLAG_MASK
+     - ``u_spy.u_flag_mask``
+     - 16
+     - as read
+   * - PLAY_CFG
+     - ``u_spy.u_play_cfg``
+     - 29
+     - [7:0] FIRST_ROW, [12:8] EVENTS, [28:13] PASSES
 
 The packed thresholds hold, from bit 131 down: JET_SEED_THR [131:116], HT_THR
 [115:100], EG_SEED_THR [99:84], EG_CLUS_THR [83:68], EG_HOE_MAX [67:65],
@@ -1449,8 +1469,8 @@ when open,
 only an upset of the same bit in two copies can make, reads as IDLE_LOCKED
 without ARM_PENDING and opens the lock at the next edge with no interrupt.
 
-The spy unit holds its own triplicated settings under the same rules, listed
-in its section. Everything else is held once. This covers the counters, the
+Note that SPY_COND and PLAY_CFG are packed in their copies, so the bit
+positions of ``q`` differ from the register's. Everything else is held once. This covers the counters, the
 sticky registers and IRQ_STATUS, the samples of unit events, the state of an
 APB transfer that waits for a RAM owner or the spy unit, the ARM check's
 registers (loaded at every setup phase and read once in the access phase),
@@ -1470,8 +1490,7 @@ being intact. Then:
   at edge t + 2, so a read that completes at edge t + 3 or later sees both.
 
 In general, CNT_TMR adds one at edge e + 1 for every edge e at which any two
-copies of any register of the table, or of a triplicated spy setting,
-differ. It counts cycles, not registers or bits, so upsets of
+copies of any register of the table differ. It counts cycles, not registers or bits, so upsets of
 several registers, or of different bits in different copies of one register,
 in the same cycle add one. Each bit is voted on its own, so all of them are
 corrected at the next edge. A copy that is held at a wrong value for n edges
