@@ -22,6 +22,7 @@
 #define TCJ_STATUS_SYNCED      (1u << 3)
 #define TCJ_ORBIT_LENGTH    0x010u
 #define TCJ_ORBIT_LENGTH_RESET 3564u
+#define TCJ_ORBIT_LENGTH_MIN   2u
 #define TCJ_SLOT            0x014u
 #define TCJ_BUNCH           0x018u
 #define TCJ_ORBIT           0x01Cu
@@ -58,6 +59,8 @@
 #define TCJ_CNT_FRAMES      0x058u
 #define TCJ_CNT_TMR         0x05Cu
 #define TCJ_LANE_CNT(l)     (0x100u + 4u * (l))
+#define TCJ_LANE_CNT_FAILS(v) ((v) & 0xFFFFu)
+#define TCJ_LANE_CNT_CRC(v)   (((v) >> 16) & 0xFFFFu)
 
 /* Thresholds, idle bank (read-write) and live bank (read-only) */
 #define TCJ_THR_IDLE        0x200u
@@ -67,6 +70,7 @@
 #define TCJ_EG_SEED_THR     0x08u
 #define TCJ_EG_CLUS_THR     0x0Cu
 #define TCJ_EG_CUTS         0x10u
+#define TCJ_EG_CUTS_HOE_MAX(v) ((unsigned)(v) & 0x7u)
 #define TCJ_EG_CUTS_SHAPE_EN (1u << 8)
 #define TCJ_EG_ISO          0x14u
 #define TCJ_TAU_CLUS_THR    0x18u
