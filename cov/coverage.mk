@@ -9,7 +9,7 @@ PYTHON ?= python3
 COV_FLAGS := --coverage-line --coverage-user --build-jobs $(COV_JOBS)
 COV_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv) \
 	$(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/tb.mk dv/model/*.cpp dv/model/*.h) \
-	cov/tcj_cov_dump.sv cov/tcj_cov_dump.cpp cov/coverage.mk
+	cov/tcj_cov_dump.sv cov/tcj_cov_points.sv cov/tcj_cov_dump.cpp cov/coverage.mk
 
 # Same cases as test-top, with a shorter dead-time run
 COV_CASES = $(addsuffix :1,$(filter-out dead_time,$(TB_TESTS))) \
@@ -22,7 +22,7 @@ $(COV_BINARY): $(COV_DEPS)
 	@$(if $(TB_VFLAGS),true,echo "cov: dv/tb/tb.mk is not included so the top cannot be built"; exit 1)
 	@mkdir -p $(COV_DIR)
 	@echo "cov: verilating the default top with coverage (log in $(COV_DIR)/build.log)"
-	@$(TB_VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) -f rtl/tcj_default.f cov/tcj_cov_dump.sv \
+	@$(TB_VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) -f rtl/tcj_default.f cov/tcj_cov_dump.sv cov/tcj_cov_points.sv \
 	  -Mdir $(COV_DIR)/obj -o Vtcj_tb \
 	  $(abspath $(TB_SRCS) $(TB_MODEL_SRCS) cov/tcj_cov_dump.cpp) > $(COV_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(COV_DIR)/build.log; echo "cov: the coverage top does not build"; exit 1; }

@@ -346,6 +346,8 @@ def main():
     checker_files = sorted(os.path.relpath(os.path.join(root, name), REPO)
                            for root, _, names in os.walk(os.path.join(REPO, "rtl"))
                            for name in names if is_checker(name))
+    checker_files += sorted(os.path.join("cov", name) for name in os.listdir(os.path.join(REPO, "cov"))
+                            if name.endswith(".sv"))
     declared = source_covers(checker_files)
     if not declared and not users:
         raise ReportError("no cover point in the checkers or the data")
