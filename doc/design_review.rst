@@ -40,7 +40,8 @@ carries its fix. The last column names the test or run that covers it.
        package, checked by an overwrite assertion. MET and MHT enter the
        CORDIC at fixed cycles that differ modulo N_ETA, checked at
        elaboration.
-     - ``random`` on the N_ETA 16 build, framer assertions
+     - ``random`` and ``back_to_back`` on the N_ETA 16 build of ``make
+       test-corners``, framer assertions
    * - Calibrated towers rounded to 0.5 GeV carry ±0.25 GeV each, which breaks
        the MET and jet accuracy targets. Gains above one clipped towers at
        510.
@@ -94,9 +95,11 @@ carries its fix. The last column names the test or run that covers it.
        through synthesis and layout. ``make synth`` checks that every
        triplicated register has three copy instances, one flip-flop per bit
        in each, and a voter that reads all three, and fails otherwise.
-     - ``make synth`` copy check. On the RTL: ``tmr_upset``,
-       ``tmr_two_copies``, ``tmr_double_upset``, ``tmr_swap_edge`` and the
-       csr unit test. The netlist flip test is not run yet.
+     - ``make synth`` copy check, and ``icarus_tmr_upset`` of ``make
+       netlist-test``, which flips one copy of four registers in the netlist
+       with the datapath units emptied. On the RTL: ``tmr_upset``,
+       ``tmr_two_copies``, ``tmr_double_upset``, ``tmr_swap_edge``,
+       ``tmr_spy_settings`` and the csr unit test.
    * - One copy of the bank pointer upset at the swap edge swaps the banks
        twice or not at all.
      - high

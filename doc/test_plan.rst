@@ -137,9 +137,16 @@ throughout.
      - ``tmr_double_upset``
    * - one copy of the bank pointer or ARM_PENDING flipped at the swap
      - ``tmr_swap_edge``
+   * - every copy instance in the design against the specification's table,
+       by name and width, then one copy and two copies of each spy setting,
+       a one-copy match of SPY_COND and SPY_FLAG_MASK at the freeze test of
+       three armed events, SPY_IN reads with one SPY_LANE copy on another
+       lane, and playback with one PLAY_CFG copy inverted
+     - ``tmr_spy_settings``
 
-These tests run on the RTL. The netlist test under `Planned tests`_, which
-would fail if synthesis merged the copies, is not run yet.
+These tests run on the RTL. ``icarus_tmr_upset`` of ``make netlist-test``
+flips one copy of four registers in the synthesized netlist, which fails if
+synthesis merged the copies. It runs with the datapath units emptied.
 
 Targets
 -------
@@ -158,7 +165,7 @@ Cover points
 ------------
 
 The cover points of this plan are the ``cover property`` statements of the
-bound checkers. ``tcj_top_cov`` holds the top-level ones: a frame with each
+bound checkers and of ``cov/tcj_cov_points.sv``. ``tcj_top_cov`` holds the top-level ones: a frame with each
 event flag and a clean frame, a bank swap, the end of a frame, a soft reset
 during a frame, each error report (marker, slot drop, lane failure, CRC,
 calibration and jet parity), full jet, e/γ and tau lists, saturated total ET
@@ -169,14 +176,38 @@ four cases of the frame spy armed alone: ARM_FRAME while playing, START while
 the frame spy alone is armed, a freeze during playback, and the end of
 playback with the frame spy still armed.
 
+``cov/tcj_cov_points.sv`` adds the spy and triplication points. Bound to every
+``tcj_tmr``, ``c_tmr_upset`` covers a copy mismatch of each triplicated
+register, so each of the 20 registers must be upset by some test. Bound to
+``tcj_top``, the other points watch the APB pins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - arming
+     - ARM and ARM_FRAME served, ARM and ARM_FRAME refused, SPY_STATUS read
+       with ARMED, and with ARMED and FRAME_ONLY
+   * - freeze
+     - FREEZE served and refused, SPY_STATUS read with FROZEN and HELD,
+       IRQ_STATUS read with SPY_FROZEN
+   * - playback
+     - START and STOP served, START refused, SPY_STATUS read with PLAYING,
+       IRQ_STATUS read with PLAY_DONE
+   * - triplication
+     - CNT_TMR read non-zero, IRQ_STATUS read with TMR
+
 Formal proofs and planted faults
 --------------------------------
 
 ``make formal`` proves at small sizes that the reorderer delivers every tower
 of an event exactly once at its processing slot, and that the sorter's list is
-the top N of its candidates. ``make mutants`` applies each of the 30 planted
-faults of ``mutants/mutants.tsv`` to a copy of the tree and runs the unit's
-test against it.
+the top N of its candidates. ``make mutants`` applies each planted fault of
+``mutants/mutants.tsv`` to a copy of the tree and runs the unit's test against
+it. The table holds rows on the spy's playback sequencer and request decode,
+and on every candidate line of the triplication voter and copy
+(``tcj_tmr``, ``tcj_tmr_copy``), which the csr unit test runs.
 
 Spy and playback
 ----------------
@@ -233,13 +264,3 @@ checks each played frame on its slot against the model of the stored towers.
 The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
 of ``make test-corners``, because the spy's geometry and held counts follow
 N_ETA.
-
-Planned tests
--------------
-
-The netlist test of the triplicated configuration waits for the netlist of
-``make synth``. It will cover this case:
-
-* A netlist test flips one copy of a triplicated configuration bit in the
-  synthesised design and expects the correction and a count, which fails if
-  synthesis has merged the copies.
