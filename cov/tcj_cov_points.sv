@@ -1,14 +1,55 @@
 // Spy and triplication cover points
 
-// Upset of one triplicated register, one point per instance
+// Upset of each triplicated register, in the order of the specification's table
 module tcj_cov_tmr (
     input logic clk,
     input logic rst_n,
-    input logic mismatch
+    input logic [19:0] mismatch
 );
 
-  c_tmr_upset :
-  cover property (@(posedge clk) rst_n && mismatch);
+  default clocking @(posedge clk);
+  endclocking
+
+  c_tmr_parity_test :
+  cover property (rst_n && mismatch[0]);
+  c_tmr_orbit_length :
+  cover property (rst_n && mismatch[1]);
+  c_tmr_slot :
+  cover property (rst_n && mismatch[2]);
+  c_tmr_irq_enable :
+  cover property (rst_n && mismatch[3]);
+  c_tmr_thr_bank0 :
+  cover property (rst_n && mismatch[4]);
+  c_tmr_thr_bank1 :
+  cover property (rst_n && mismatch[5]);
+  c_tmr_live_bank :
+  cover property (rst_n && mismatch[6]);
+  c_tmr_bank_state :
+  cover property (rst_n && mismatch[7]);
+  c_tmr_arm_orbit :
+  cover property (rst_n && mismatch[8]);
+  c_tmr_arm_before :
+  cover property (rst_n && mismatch[9]);
+  c_tmr_refill_seen :
+  cover property (rst_n && mismatch[10]);
+  c_tmr_soft_reset :
+  cover property (rst_n && mismatch[11]);
+  c_tmr_last_bunch :
+  cover property (rst_n && mismatch[12]);
+  c_tmr_half_bunch :
+  cover property (rst_n && mismatch[13]);
+  c_tmr_live_slot :
+  cover property (rst_n && mismatch[14]);
+  c_tmr_spy_lane :
+  cover property (rst_n && mismatch[15]);
+  c_tmr_spy_cond :
+  cover property (rst_n && mismatch[16]);
+  c_tmr_spy_cond_orbit :
+  cover property (rst_n && mismatch[17]);
+  c_tmr_spy_flag_mask :
+  cover property (rst_n && mismatch[18]);
+  c_tmr_play_cfg :
+  cover property (rst_n && mismatch[19]);
 
 endmodule
 
@@ -88,10 +129,32 @@ module tcj_cov_spy (
 
 endmodule
 
-bind tcj_tmr tcj_cov_tmr cov_tmr (
+// Reach each register's mismatch by its path in the specification
+bind tcj_top tcj_cov_tmr cov_tmr (
     .clk(clk),
     .rst_n(rst_n),
-    .mismatch(mismatch)
+    .mismatch({
+        u_spy.u_play_cfg.mismatch,
+        u_spy.u_flag_mask.mismatch,
+        u_spy.u_cond_orbit.mismatch,
+        u_spy.u_cond.mismatch,
+        u_spy.u_lane_select.mismatch,
+        u_ctl.u_tmr_slot.mismatch,
+        u_ctl.u_tmr_half_bunch.mismatch,
+        u_ctl.u_tmr_last_bunch.mismatch,
+        u_csr.u_tmr_soft_reset.mismatch,
+        u_csr.u_cfg.u_tmr_refill_seen.mismatch,
+        u_csr.u_cfg.u_tmr_arm_before.mismatch,
+        u_csr.u_cfg.u_tmr_arm_orbit.mismatch,
+        u_csr.u_cfg.u_tmr_bank_state.mismatch,
+        u_csr.u_cfg.u_tmr_live_bank.mismatch,
+        u_csr.u_cfg.g_bank[1].u_tmr_thr.mismatch,
+        u_csr.u_cfg.g_bank[0].u_tmr_thr.mismatch,
+        u_csr.u_cfg.u_tmr_irq_enable.mismatch,
+        u_csr.u_cfg.u_tmr_slot.mismatch,
+        u_csr.u_cfg.u_tmr_orbit_length.mismatch,
+        u_csr.u_cfg.u_tmr_parity_test.mismatch
+    })
 );
 
 bind tcj_top tcj_cov_spy cov_spy (

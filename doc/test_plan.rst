@@ -176,10 +176,12 @@ four cases of the frame spy armed alone: ARM_FRAME while playing, START while
 the frame spy alone is armed, a freeze during playback, and the end of
 playback with the frame spy still armed.
 
-``cov/tcj_cov_points.sv`` adds the spy and triplication points. Bound to every
-``tcj_tmr``, ``c_tmr_upset`` covers a copy mismatch of each triplicated
-register, so each of the 20 registers must be upset by some test. Bound to
-``tcj_top``, the other points watch the APB pins:
+``cov/tcj_cov_points.sv`` adds the spy and triplication points. One point per
+triplicated register (``c_tmr_parity_test`` to ``c_tmr_play_cfg``) covers a
+copy mismatch of that register, reached by its path in the specification's
+table, so each of the 20 registers must be upset by some test. A point bound
+inside ``tcj_tmr`` would not do, because Verilator merges the points of every
+instance of a module into one. The other points watch the APB pins:
 
 .. list-table::
    :header-rows: 1
