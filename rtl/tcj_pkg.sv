@@ -281,7 +281,7 @@ package tcj_pkg;
   localparam int JET_CAL_LAT = 3;
   localparam int JET_LAT = JET_H + 1 + JET_SUM_PIPE + JET_PU_LAT + JET_CAL_LAT;
 
-  localparam int EGC_PIPE = 8;
+  localparam int EGC_PIPE = 9;
   localparam int EGC_LAT = 2 + EGC_PIPE;
 
   // e/gamma sums of n towers, in the width that holds them exactly

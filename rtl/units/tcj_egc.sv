@@ -13,12 +13,13 @@ module tcj_egc
 
   localparam int Slots = N_PHI / 2;
   localparam int Centre = 2;
-  localparam int Depth = Centre + 3;
+  localparam int Depth = Centre + 4;
 
   // Strip sampled at S, window of centre c complete when strip c+2 is in,
-  // one stage of seeds, two of cluster trees, three of margin and rounding, one of output
-  localparam int Latency = Centre + 8;
-  localparam int IsoStage = Centre + 3;
+  // one stage of seeds, one of cluster members, two of cluster trees, three of
+  // margin and rounding, one of output
+  localparam int Latency = Centre + 9;
+  localparam int IsoStage = Centre + 4;
 
   if (Latency != EGC_LAT) begin : g_check_lat
     $error("tcj_egc latency %0d differs from EGC_LAT", Latency);
@@ -53,7 +54,7 @@ module tcj_egc
   end
 
   // Tower shift register. Entries 0..4 hold the centre's window at the seed
-  // stage, entries 2..4 its cluster rows one edge later.
+  // stage, entries 3..5 its cluster rows two edges later.
   logic [Depth-1:0][N_PHI-1:0][CET_W-1:0] sr_et;
   logic [Depth-1:0][N_PHI-1:0] sr_sat;
   logic [Centre+1:0][N_PHI-1:0] sr_em;
@@ -145,23 +146,29 @@ module tcj_egc
     box_upper = row_live[4] ? sr_et[0] : '0;
   end
 
-  // Compare each centre tower with its right neighbour and with the three
-  // towers above it in eta. The centre after this one reads the second set,
-  // registered, as its lower row, so every pair of towers is compared once.
+  // Compare each centre tower, one edge before its seed stage, with its
+  // right neighbour, with the three towers above it in eta and with the seed
+  // threshold. The centre after this one reads the second set, delayed, as its
+  // lower row, so every pair of towers is compared once.
+  logic [15:0] seed_thr;
   logic [N_PHI-1:0] right_ge;
   logic [N_PHI-1:0][2:0] upper_ge;
   logic [N_PHI-1:0][2:0] lower_ge;
+  logic [N_PHI-1:0] above_thr;
 
-  always_comb begin
-    for (int p = 0; p < N_PHI; p++) begin
-      right_ge[p] = sr_et[Centre][p] >= sr_et[Centre][(p+1)%N_PHI];
-      for (int d = 0; d < 3; d++) begin
-        upper_ge[p][d] = sr_et[Centre][p] >= sr_et[Centre-1][(p+N_PHI+d-1)%N_PHI];
-      end
-    end
+  // Select the seed threshold one edge ahead of the compares
+  always_ff @(posedge clk) begin
+    seed_thr <= cfg.thr[mark_bank[Centre-2]].eg_seed_thr;
   end
 
   always_ff @(posedge clk) begin
+    for (int p = 0; p < N_PHI; p++) begin
+      right_ge[p] <= sr_et[Centre-1][p] >= sr_et[Centre-1][(p+1)%N_PHI];
+      above_thr[p] <= (sr_et[Centre-1][p] != '0) && (16'(sr_et[Centre-1][p]) >= seed_thr);
+      for (int d = 0; d < 3; d++) begin
+        upper_ge[p][d] <= sr_et[Centre-1][p] >= sr_et[Centre-2][(p+N_PHI+d-1)%N_PHI];
+      end
+    end
     lower_ge <= upper_ge;
   end
 
@@ -169,26 +176,18 @@ module tcj_egc
   // the upper row and the right neighbour. A strip of equal towers seeds
   // at phi 0, where the left tie counts as beaten. Around the ring, every
   // tower at least its right neighbour means all are equal.
-  logic [15:0] seed_thr;
   logic ring_equal;
   logic [N_PHI-1:0] seed;
-
-  // Select the seed threshold one edge ahead
-  always_ff @(posedge clk) begin
-    seed_thr <= cfg.thr[mark_bank[Centre-1]].eg_seed_thr;
-  end
 
   assign ring_equal = &right_ge;
 
   always_comb begin
-    logic [CET_W-1:0] v;
     int left;
     int right;
     for (int p = 0; p < N_PHI; p++) begin
       left = (p + N_PHI - 1) % N_PHI;
       right = (p + 1) % N_PHI;
-      v = sr_et[Centre][p];
-      seed[p] = row_live[2] && (v != '0) && (16'(v) >= seed_thr)
+      seed[p] = row_live[2] && above_thr[p]
           && right_ge[p] && (!right_ge[left] || (p == 0 && ring_equal))
           && (!row_live[3] || &upper_ge[p])
           && (!row_live[1] || !(lower_ge[left][2] || lower_ge[p][1] || lower_ge[right][0]));
@@ -196,12 +195,10 @@ module tcj_egc
   end
 
   // Stage 1
-  logic [N_PHI-1:0] s1_seed;
   logic [3:1][N_PHI-1:0] s1_in_eg;
   logic [3:1][N_PHI-1:0] s1_in_tau;
 
   always_ff @(posedge clk) begin
-    s1_seed <= seed;
     for (int r = 1; r <= 3; r++) begin
       s1_in_eg[r]  <= sr_in_eg[Centre+2-r] & {N_PHI{row_live[r]}};
       s1_in_tau[r] <= sr_in_tau[Centre+2-r] & {N_PHI{row_live[r]}};
@@ -214,7 +211,7 @@ module tcj_egc
   logic [Slots-1:0][1:0][EGC_BOX7_W-1:0] box7;
 
   always_comb begin
-    for (int j = 0; j < Slots; j++) slot_odd_seed[j] = s1_seed[2*j+1];
+    for (int j = 0; j < Slots; j++) slot_odd_seed[j] = seed[2*j+1];
   end
 
   tcj_egc_box u_box (
@@ -255,14 +252,15 @@ module tcj_egc
     logic [3:1][6:1] win_in_eg;
     logic [3:1][6:1] win_in_tau;
 
-    // Rows -1..1 of the centre, now one entry further down, columns phi 2j-2 .. 2j+3
+    // Rows -1..1 of the centre, columns phi 2j-2 .. 2j+3. The tower tests are
+    // read one entry and the towers two entries further down.
     always_comb begin
       int p;
       for (int k = 1; k <= 6; k++) begin
         p = (2 * j - 3 + k + N_PHI) % N_PHI;
         for (int r = 1; r <= 3; r++) begin
-          win_et[r][k] = sr_et[Centre+3-r][p];
-          win_sat[r][k] = sr_sat[Centre+3-r][p];
+          win_et[r][k] = sr_et[Centre+4-r][p];
+          win_sat[r][k] = sr_sat[Centre+4-r][p];
           win_in_eg[r][k] = s1_in_eg[r][p];
           win_in_tau[r][k] = s1_in_tau[r][p];
         end
@@ -271,7 +269,7 @@ module tcj_egc
 
     tcj_egc_slot u_slot (
         .clk          (clk),
-        .seed         (s1_seed[2*j+1:2*j]),
+        .seed         (seed[2*j+1:2*j]),
         .eg_pass      (sr_eg_pass[Centre+1][2*j+1:2*j]),
         .em           (sr_em[Centre+1][2*j+1:2*j]),
         .et           (win_et),

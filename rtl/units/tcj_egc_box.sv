@@ -10,29 +10,24 @@ module tcj_egc_box
     input logic [3:0][N_PHI-1:0][CET_W-1:0] lower,
     input logic [N_PHI-1:0][CET_W-1:0] upper,
 
-    // Seed at the odd phi of each slot, one stage after the seed stage
+    // Seed at the odd phi of each slot, unregistered from the seed stage
     input logic [N_EG_SLOTS-1:0] odd,
 
-    // 5x5 and 5x7 sums around each slot's seed, carry-save, two stages after odd
+    // 5x5 and 5x7 sums around each slot's seed, carry-save, four stages after odd
     output logic [N_EG_SLOTS-1:0][1:0][EGC_BOX5_W-1:0] box5,
     output logic [N_EG_SLOTS-1:0][1:0][EGC_BOX7_W-1:0] box7
 );
 
-  // Every stage holds at most three carry-save levels
+  // Every stage after the column sums holds at most two carry-save levels
   localparam int Slots = N_EG_SLOTS;
   localparam int ColW = EGC_COL_W;
   localparam int LowerW = egc_sum_w(4);
-  localparam int MiddleW = egc_sum_w(20);
-  localparam int SpanW = egc_sum_w(30);
-  localparam int StageLevels = 3;
-  localparam int MiddleRows = csa_rows_after(8, StageLevels);
-  localparam int SpanRows = csa_rows_after(12, StageLevels);
+  localparam int PairW = egc_sum_w(10);
+  localparam int StageLevels = 2;
+  localparam int Box5Rows = csa_rows_after(6, StageLevels);
+  localparam int Box7Rows = csa_rows_after(8, StageLevels);
 
-  if (csa_levels(
-          MiddleRows + 2
-      ) > StageLevels || csa_levels(
-          SpanRows + 2
-      ) > StageLevels) begin : g_stage_check
+  if (csa_levels(Box5Rows) > StageLevels || csa_levels(Box7Rows) > StageLevels) begin : g_stage_check
     $error("tcj_egc_box: the window sums must end in two rows after the last stage");
   end
 
@@ -79,86 +74,106 @@ module tcj_egc_box
     end
   end
 
-  // Sum the four columns that both seeds' 5x5 windows hold (phi 2j-1 .. 2j+2) and
-  // the six that both 5x7 windows hold (2j-2 .. 2j+3), and pick the one column
-  // that only the seed's own windows add
-  for (genvar j = 0; j < Slots; j++) begin : g_slot
-    logic [7:0][MiddleW-1:0] middle_rows;
-    logic [11:0][SpanW-1:0] span_rows;
-    logic [MiddleRows-1:0][MiddleW-1:0] middle_next;
-    logic [MiddleRows-1:0][MiddleW-1:0] middle;
-    logic [SpanRows-1:0][SpanW-1:0] span_next;
-    logic [SpanRows-1:0][SpanW-1:0] span;
-    logic [1:0][ColW-1:0] side5;
-    logic [1:0][ColW-1:0] side7;
+  // Sum each column with its right neighbour. Both 5x5 windows of slot j
+  // hold the pairs at 2j-1 and 2j+1, both 5x7 windows the pairs at 2j-2, 2j
+  // and 2j+2.
+  logic [N_PHI-1:0][1:0][PairW-1:0] pair;
 
-    always_comb begin
-      int p;
-      for (int k = 0; k < 6; k++) begin
-        p = (2 * j - 2 + k + N_PHI) % N_PHI;
-        span_rows[2*k] = SpanW'(col[p][0]);
-        span_rows[2*k+1] = SpanW'(col[p][1]);
-      end
-      for (int k = 0; k < 4; k++) begin
-        p = (2 * j - 1 + k + N_PHI) % N_PHI;
-        middle_rows[2*k] = MiddleW'(col[p][0]);
-        middle_rows[2*k+1] = MiddleW'(col[p][1]);
-      end
-    end
+  for (genvar p = 0; p < N_PHI; p++) begin : g_pair
+    logic [1:0][PairW-1:0] reduced;
 
     tcj_csa #(
-        .N_IN  (8),
-        .WIDTH (MiddleW),
-        .LEVELS(StageLevels)
-    ) u_middle (
-        .rows(middle_rows),
-        .reduced(middle_next)
-    );
-
-    tcj_csa #(
-        .N_IN  (12),
-        .WIDTH (SpanW),
-        .LEVELS(StageLevels)
-    ) u_span (
-        .rows(span_rows),
-        .reduced(span_next)
+        .N_IN (4),
+        .WIDTH(PairW)
+    ) u_pair (
+        .rows({
+          PairW'(col[(p+1)%N_PHI][1]),
+          PairW'(col[(p+1)%N_PHI][0]),
+          PairW'(col[p][1]),
+          PairW'(col[p][0])
+        }),
+        .reduced(reduced)
     );
 
     always_ff @(posedge clk) begin
-      middle <= middle_next;
-      span   <= span_next;
-      side5  <= odd[j] ? col[(2*j+3)%N_PHI] : col[(2*j+N_PHI-2)%N_PHI];
-      side7  <= odd[j] ? col[(2*j+4)%N_PHI] : col[(2*j+N_PHI-3)%N_PHI];
+      pair[p] <= reduced;
+    end
+  end
+
+  // Pick the one column that only the seed's own windows add, and reduce the
+  // windows over two stages
+  for (genvar j = 0; j < Slots; j++) begin : g_slot
+    logic odd_q;
+    logic [1:0][ColW-1:0] side5;
+    logic [1:0][ColW-1:0] side7;
+
+    // Register the odd seed in the box, so that the slots' copies do not drive it
+    always_ff @(posedge clk) begin
+      odd_q <= odd[j];
     end
 
-    // Add the side columns
-    logic [MiddleRows+1:0][EGC_BOX5_W-1:0] box5_rows;
-    logic [SpanRows+1:0][EGC_BOX7_W-1:0] box7_rows;
+    always_ff @(posedge clk) begin
+      side5 <= odd_q ? col[(2*j+3)%N_PHI] : col[(2*j+N_PHI-2)%N_PHI];
+      side7 <= odd_q ? col[(2*j+4)%N_PHI] : col[(2*j+N_PHI-3)%N_PHI];
+    end
+
+    logic [5:0][EGC_BOX5_W-1:0] box5_rows;
+    logic [7:0][EGC_BOX7_W-1:0] box7_rows;
+    logic [Box5Rows-1:0][EGC_BOX5_W-1:0] box5_mid_next;
+    logic [Box7Rows-1:0][EGC_BOX7_W-1:0] box7_mid_next;
+    logic [Box5Rows-1:0][EGC_BOX5_W-1:0] box5_mid;
+    logic [Box7Rows-1:0][EGC_BOX7_W-1:0] box7_mid;
     logic [1:0][EGC_BOX5_W-1:0] box5_next;
     logic [1:0][EGC_BOX7_W-1:0] box7_next;
 
     always_comb begin
-      for (int r = 0; r < MiddleRows; r++) box5_rows[r] = EGC_BOX5_W'(middle[r]);
-      for (int r = 0; r < SpanRows; r++) box7_rows[r] = EGC_BOX7_W'(span[r]);
       for (int r = 0; r < 2; r++) begin
-        box5_rows[MiddleRows+r] = EGC_BOX5_W'(side5[r]);
-        box7_rows[SpanRows+r]   = EGC_BOX7_W'(side7[r]);
+        box5_rows[r]   = EGC_BOX5_W'(pair[(2*j+N_PHI-1)%N_PHI][r]);
+        box5_rows[2+r] = EGC_BOX5_W'(pair[(2*j+1)%N_PHI][r]);
+        box5_rows[4+r] = EGC_BOX5_W'(side5[r]);
+        box7_rows[r]   = EGC_BOX7_W'(pair[(2*j+N_PHI-2)%N_PHI][r]);
+        box7_rows[2+r] = EGC_BOX7_W'(pair[2*j][r]);
+        box7_rows[4+r] = EGC_BOX7_W'(pair[(2*j+2)%N_PHI][r]);
+        box7_rows[6+r] = EGC_BOX7_W'(side7[r]);
       end
     end
 
     tcj_csa #(
-        .N_IN (MiddleRows + 2),
-        .WIDTH(EGC_BOX5_W)
-    ) u_box5 (
+        .N_IN  (6),
+        .WIDTH (EGC_BOX5_W),
+        .LEVELS(StageLevels)
+    ) u_box5_first (
         .rows(box5_rows),
+        .reduced(box5_mid_next)
+    );
+
+    tcj_csa #(
+        .N_IN  (8),
+        .WIDTH (EGC_BOX7_W),
+        .LEVELS(StageLevels)
+    ) u_box7_first (
+        .rows(box7_rows),
+        .reduced(box7_mid_next)
+    );
+
+    always_ff @(posedge clk) begin
+      box5_mid <= box5_mid_next;
+      box7_mid <= box7_mid_next;
+    end
+
+    tcj_csa #(
+        .N_IN (Box5Rows),
+        .WIDTH(EGC_BOX5_W)
+    ) u_box5_second (
+        .rows(box5_mid),
         .reduced(box5_next)
     );
 
     tcj_csa #(
-        .N_IN (SpanRows + 2),
+        .N_IN (Box7Rows),
         .WIDTH(EGC_BOX7_W)
-    ) u_box7 (
-        .rows(box7_rows),
+    ) u_box7_second (
+        .rows(box7_mid),
         .reduced(box7_next)
     );
 

@@ -5,23 +5,26 @@ module tcj_egc_slot
 (
     input logic clk,
 
-    // Seed candidates at the even and odd phi of the slot
+    // Seed candidates at the even and odd phi of the slot, unregistered from
+    // the seed stage
     input logic [1:0] seed,
-    input logic [1:0] eg_pass,
-    input logic [1:0] em,
 
     // Cluster rows -1..1 at indices 1..3 and columns slot phi -2..+3 at 1..6, with
-    // the tower tests already limited to the event
-    input logic [3:1][6:1][CET_W-1:0] et,
-    input logic [3:1][6:1] sat,
+    // the tower tests already limited to the event, one stage later
+    input logic [1:0] eg_pass,
+    input logic [1:0] em,
     input logic [3:1][6:1] in_eg,
     input logic [3:1][6:1] in_tau,
 
-    // 5x5 and 5x7 window sums around the seed, carry-save, two stages later
+    // Tower values of the same window, two stages later
+    input logic [3:1][6:1][CET_W-1:0] et,
+    input logic [3:1][6:1] sat,
+
+    // 5x5 and 5x7 window sums around the seed, carry-save, four stages later
     input logic [1:0][EGC_BOX5_W-1:0] box5,
     input logic [1:0][EGC_BOX7_W-1:0] box7,
 
-    // Isolation thresholds of the event's bank, one stage later
+    // Isolation thresholds of the event's bank, three stages later
     input logic [15:0] eg_iso_base,
     input logic [ 7:0] eg_iso_slope,
     input logic [15:0] tau_iso_base,
@@ -54,9 +57,19 @@ module tcj_egc_slot
     $error("tcj_egc_slot: the cluster trees must end in two rows after two stages");
   end
 
+  // Register the seed candidates in the slot, so that each copy drives only
+  // its own slot
+  logic [1:0] seed_q;
+
+  always_ff @(posedge clk) begin
+    seed_q <= seed;
+  end
+
   // Cluster members around each candidate, rows -1..1 and offsets -2..2 at indices
   // 1..3 and 1..5. e/gamma: 3x3 above threshold, grown to (0, +-2) through (0, +-1).
   // Tau: the same in all three rows.
+  logic [1:0][3:1][5:1] eg_members;
+  logic [1:0][3:1][5:1] tau_members;
   logic [1:0][3:1][5:1] eg_take;
   logic [1:0][3:1][5:1] tau_take;
 
@@ -81,12 +94,20 @@ module tcj_egc_slot
       tau_member[2][3] = 1'b1;
     end
 
-    assign eg_take[a]  = eg_member & {15{seed[a]}};
-    assign tau_take[a] = tau_member & {15{seed[a]}};
+    assign eg_members[a]  = eg_member;
+    assign tau_members[a] = tau_member;
   end
 
-  // Select and gate each tower in one AND-OR on the seed, so that the seed's
-  // fanout is not followed by a separate window mux
+  // Register the members of the seed's clusters, so that the seed's fanout
+  // and the membership logic stay out of the first tree stage
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < 2; a++) begin
+      eg_take[a]  <= eg_members[a] & {15{seed_q[a]}};
+      tau_take[a] <= tau_members[a] & {15{seed_q[a]}};
+    end
+  end
+
+  // Select and gate each tower in one AND-OR on its registered member bits
   logic [3:1][5:1][CET_W-1:0] eg_value;
   logic [3:1][5:1][CET_W-1:0] tau_value;
 
@@ -126,25 +147,27 @@ module tcj_egc_slot
     end
   end
 
-  // Carry flags and candidate bits to the output register
-  localparam int Flags = 6;
-  localparam int Delay = 4;
+  // Carry the candidate bits and the saturation flags to the output register
+  localparam int Marks = 4;
+  localparam int Delay = 5;
 
-  logic [Flags-1:0] flags_0;
-  logic [Delay:1][Flags-1:0] flags_q;
-  logic seed_q;
+  logic [Delay:1][Marks-1:0] marks_q;
+  logic [Delay:2][1:0] sat_q;
+  logic found_q;
   logic odd_q;
   logic eg_valid_q;
   logic em_q;
   logic eg_sat_q;
   logic tau_sat_q;
 
-  assign flags_0 = {|seed, seed[1], |(seed & eg_pass), em[seed[1]], eg_sat, tau_sat};
-  assign {seed_q, odd_q, eg_valid_q, em_q, eg_sat_q, tau_sat_q} = flags_q[Delay];
+  assign {found_q, odd_q, eg_valid_q, em_q} = marks_q[Delay];
+  assign {eg_sat_q, tau_sat_q} = sat_q[Delay];
 
   always_ff @(posedge clk) begin
-    flags_q[1] <= flags_0;
-    for (int k = 2; k <= Delay; k++) flags_q[k] <= flags_q[k-1];
+    marks_q[1] <= {|seed_q, seed_q[1], |(seed_q & eg_pass), em[seed_q[1]]};
+    sat_q[2]   <= {eg_sat, tau_sat};
+    for (int k = 2; k <= Delay; k++) marks_q[k] <= marks_q[k-1];
+    for (int k = 3; k <= Delay; k++) sat_q[k] <= sat_q[k-1];
   end
 
   // Reduce the cluster sums over two stages, the first after two levels
@@ -304,7 +327,7 @@ module tcj_egc_slot
   assign tau_margin = tau_m_sum + tau_m_carry;
 
   always_ff @(posedge clk) begin
-    out_seed <= seed_q;
+    out_seed <= found_q;
     out_odd <= odd_q;
     out_eg_valid <= eg_valid_q;
     out_em <= em_q;
