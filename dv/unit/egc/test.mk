@@ -19,12 +19,15 @@ EGC_SOURCES := \
 
 EGC_MAIN := dv/unit/egc/tb_egc_main.cpp
 
-# Builds and their defines
-EGC_CONFIGS := default phi128 eta16 eta64
+# Builds and their defines: the shapes of the shipped corner builds, and the
+# smallest event of the tested range
+EGC_CONFIGS := default eta16 eta64 phi32 phi128 eta16_phi32
 EGC_DEFS_default :=
-EGC_DEFS_phi128 := +define+TCJ_N_PHI=128
-EGC_DEFS_eta16 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32
+EGC_DEFS_eta16 := +define+TCJ_N_ETA=16
 EGC_DEFS_eta64 := +define+TCJ_N_ETA=64
+EGC_DEFS_phi32 := +define+TCJ_N_PHI=32
+EGC_DEFS_phi128 := +define+TCJ_N_PHI=128
+EGC_DEFS_eta16_phi32 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32
 
 .PHONY: test-egc
 test-egc: $(foreach c,$(EGC_CONFIGS),$(EGC_BUILD)/$(c)/Vtb_egc)
