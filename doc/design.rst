@@ -51,7 +51,7 @@ Units
    * - tcj_egc
      - 3 × 3 seeds, shared window box sums, e/γ and tau clusters with growth,
        cuts and isolation
-     - 10
+     - 11
    * - tcj_sum
      - total ET, HT, per-phi column sums and sine and cosine tables, one
        pipelined vectoring CORDIC for MET and MHT
@@ -295,29 +295,34 @@ applies the parity fallback and the mask there as well. A row with bad parity
 selects the unity gain, and a masked tower enters the product as zero, so the
 third stage holds only the radix-4 product and its final add.
 
-The clusterer keeps the last five strips in a tower shift register. When strip
-c + 2 enters, entries 0 to 4 hold the window rows of centre c, and the seed
-stage tests every tower of the centre strip. Each tower is compared once with
-its right neighbour and once with each of the three towers above it in eta.
-The next centre reads the second set of results, registered, as its lower row,
-so no pair of towers is compared twice. When every tower of the strip is at
-least its right neighbour, the whole ring is flat, and that gives the phi 0
-exception of the tie rule without an equality test. The cluster threshold
-tests and the e/γ cuts of a tower are made once, when its strip leaves entry 0,
-and travel down the register with it. A row outside the centre's event is
-masked where it is read.
+The clusterer keeps the last six strips in a tower shift register. When strip
+c + 2 enters, entries 0 to 4 hold the window rows of centre c. One edge before
+that, each tower of the centre strip is compared once with its right
+neighbour, once with each of the three towers above it in eta and once with
+the seed threshold, and the results are registered, so the seed stage only
+combines registered bits. The next centre reads the second set of results,
+delayed one more edge, as its lower row, so no pair of towers is compared
+twice. When every tower of the strip is at least its right neighbour, the
+whole ring is flat, and that gives the phi 0 exception of the tie rule
+without an equality test. The cluster threshold tests and the e/γ cuts of a
+tower are made once, when its strip leaves entry 0, and travel down the
+register with it. A row outside the centre's event is masked where it is
+read.
 
 The window sums are shared by all slots. One edge before the seed stage, each
 phi column of rows −2 to 1 is reduced to two carry-save rows, and the seed
-stage adds row 2. In the next stage every slot (phi 2j and 2j + 1) sums the four
-columns that the 5 × 5 windows of both its candidates hold and the six columns
-that both 5 × 7 windows hold, and selects by the seed's parity the one column
-that only the seed's own 5 × 5 window adds, and the one that only its 5 × 7
-window adds. The stage after that completes the 5 × 5 sum B5 and the 5 × 7 sum
-B7 around the seed, two carry-save rows each, in step with the cluster sums. A
-slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ (the
-3 × 3 and two growth towers) and 15 rows for tau (3 × 5). It selects the
-seed's window and gates the members in one AND-OR per tower.
+stage adds row 2. In the next stage every column is added to its right
+neighbour, and every slot (phi 2j and 2j + 1) selects by the seed's parity
+the one column that only the seed's own 5 × 5 window adds, and the one that
+only its 5 × 7 window adds. The 5 × 5 windows of both candidates hold the
+column pairs at 2j − 1 and 2j + 1, and both 5 × 7 windows hold the pairs at
+2j − 2, 2j and 2j + 2. Two more stages complete the 5 × 5 sum B5 and the 5 × 7
+sum B7 around the seed, two carry-save rows each, in step with the cluster
+sums. A slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ
+(the 3 × 3 and two growth towers) and 15 rows for tau (3 × 5). It registers
+its own copy of the seed candidates, then registers the member bits of the
+seed's clusters, and in the next stage selects and gates each tower in one
+AND-OR on those bits.
 
 The isolation margin E · slope + 256 · (base − I), with I = B − E, is reduced
 as E · (slope + 256) + 256 · base − 256 · B, so the annulus is never formed.
@@ -326,16 +331,21 @@ kept at the width that holds it exactly (``EGC_COL_W``, ``EGC_CLUSTER_W``,
 ``EGC_BOX5_W`` and ``EGC_BOX7_W`` in ``tcj_pkg``), where carry-save form loses
 nothing because every row is positive.
 
-No stage holds more than three carry-save levels behind a gate, or four
-straight from registers. Synthesis of the slot alone put four levels behind
-the isolation slope, and a window mux with member gating ahead of two levels,
-above the reference stage, so the margin is split after three levels and the
-window select is one AND-OR. The row masks are registered one edge ahead,
-because each drives a whole strip of towers. For the same reason the cluster
-thresholds and cuts are registered with the strip, the seed threshold one edge
-ahead, and every slot holds its own copy of the isolation thresholds. The
-stages are counted from the edge at which the centre's window is complete, and
-the latency stays at 10.
+No stage holds more than two carry-save levels behind a gate or a select,
+three behind the isolation slope, or four straight from registers. The timed
+netlist of ``make synth`` on the design before this arrangement put the
+first cluster-tree stage at up to 4.3 ns, with the seed register driving
+the member gating of its slot and the box's column select across the module
+boundary, and the two shared window stages of three levels each at up to
+3.7 ns. The seed candidates are therefore registered in each slot and in the
+box, where they are used, and the member bits are registered before the
+trees. The row masks are registered one edge ahead, because each drives a
+whole strip of towers. For the same reason the cluster thresholds and cuts
+are registered with the strip, the seed threshold one edge ahead of the
+compares, and every slot holds its own copy of the isolation thresholds. The
+stages are counted from the edge at which the centre's window is complete,
+and the latency is 11, which the e/γ and tau lists can spare before the frame
+reads them.
 
 .. list-table:: Clusterer stages
    :header-rows: 1
@@ -344,27 +354,30 @@ the latency stays at 10.
      - Seeds and slots
      - Window sums
    * - −1
-     -
+     - tower compares and seed threshold test of the centre strip
      - rows −2 to 1 of each column, two levels
    * - 0
-     - tower compares, seed test, row masks on the threshold tests
+     - seed test, row masks on the threshold tests
      - row 2 added, one level
    * - 1
-     - window select and member gating, two levels of each cluster tree
-     - four and six shared columns (three levels each), side column select
+     - cluster members gated by the seed candidates registered in the slot
+     - column pairs (two levels), side column select
    * - 2
-     - rest of the cluster trees (three levels e/γ, four tau)
-     - B5 and B7 (three levels each)
+     - window select and member gating, two levels of each cluster tree
+     - B5 and B7, two levels each (6 and 8 rows)
    * - 3
+     - rest of the cluster trees (three levels e/γ, four tau)
+     - B5 (one level) and B7 (two levels) to two rows
+   * - 4
      - margin, three of its seven levels, and the low 16-bit add of E
      -
-   * - 4
+   * - 5
      - margin, last four levels, and the high slice of E
      -
-   * - 5
+   * - 6
      - rounding, margin sign, saturation
      -
-   * - 6
+   * - 7
      - candidate slots registered at the unit's output
      -
 

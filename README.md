@@ -237,8 +237,7 @@ timing at 80 MHz.
   `make synth` put the sorter's network stage at 4.2 to 7.2 ns, its rank stage
   at 3.9 to 5.5 ns and the running-list select at 2.4 to 5.3 ns (jets, taus,
   e/γ), the calibration multiply at 5.9 ns, the jet pile-up and calibration
-  stages at 3.5 to 4.7 ns, three of the four e/γ window-sum stages at 2.4 to
-  2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
+  stages at 3.5 to 4.7 ns and the MHT module's slice add at 4.5 ns, against a reference of
   2.18 ns measured the same way. Those syntheses put a buffer after most
   gates of a large module, so they overstate the logic, but no stage in this
   list is shown to be under the reference. Registering every compare-exchange
@@ -247,6 +246,13 @@ timing at 80 MHz.
   setup) is longer than the reference, and a flop now takes every calibration
   and jet gain row before any logic reads it. The spy RAMs still feed logic
   from the macro output.
+- The e/γ clusterer's stages were rearranged after the timed netlist of
+  `make synth` (the RTL before that change) listed 14,416 of its endpoints
+  above the reference stage, the worst at 4.27 ns from the seed register into
+  the first cluster-tree stage and 3.72 ns in the shared window sums. The
+  rearranged unit has not been through `make synth`. Its tower threshold
+  compares and the lower-row masks ahead of the window sums, listed there at
+  up to 2.9 ns, were not changed.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
@@ -285,10 +291,9 @@ timing at 80 MHz.
   `tcj_egc` alone gives 732,200 cells and 56,500 flip-flops, against
   1,188,600 cells and 51,700 flip-flops before. The extra flip-flops hold the
   carry-save rows between stages and each slot's copy of the isolation
-  thresholds.
-- The e/γ unit test runs at 32 × 64, 32 × 128, 16 × 32 and 64 × 64, so the
-  exact N_ETA 16 (16 × 64) and N_PHI 32 (32 × 32) corner shapes are covered
-  only by the top-level corner builds.
+  thresholds. The rearranged stages add registered seed copies, cluster
+  member bits, tower compares and column pair sums, and the count was not
+  repeated for them.
 - The rule that an arm drops the rest of an older frame is tested by the spy
   unit test (`rearm_mid_frame`) but has no assertion.
 - CI took 51 minutes on 8 cores in its last run, above the aim of half an
