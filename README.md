@@ -280,6 +280,13 @@ timing at 80 MHz.
   calibration split costs about 3,300 flip-flops (one-hot bins, 3 · E and the
   three product rows of every tower, counted from the register widths), and
   `make synth` was not run again to count them.
+- The e/γ clusterer's stages were rearranged after the timed netlist of
+  `make synth` (the RTL before that change) listed 14,416 of its endpoints
+  above the reference stage, the worst at 4.27 ns from the seed register into
+  the first cluster-tree stage and 3.72 ns in the shared window sums. The
+  rearranged unit has not been through `make synth`. Its tower threshold
+  compares and the lower-row masks ahead of the window sums, listed there at
+  up to 2.9 ns, were not changed.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
@@ -322,10 +329,9 @@ timing at 80 MHz.
   `tcj_egc` alone gives 732,200 cells and 56,500 flip-flops, against
   1,188,600 cells and 51,700 flip-flops before. The extra flip-flops hold the
   carry-save rows between stages and each slot's copy of the isolation
-  thresholds.
-- The e/γ unit test runs at 32 × 64, 32 × 128, 16 × 32 and 64 × 64, so the
-  exact N_ETA 16 (16 × 64) and N_PHI 32 (32 × 32) corner shapes are covered
-  only by the top-level corner builds.
+  thresholds. The rearranged stages add registered seed copies, cluster
+  member bits, tower compares and column pair sums, and the count was not
+  repeated for them.
 - CI took 51 minutes on 8 cores in its last run, above the aim of half an
   hour, while a synthesis and a layout shared the machine. The top-level
   builds alone take 10 to 20 minutes each under that load. It was not
