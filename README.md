@@ -85,9 +85,9 @@ The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
 with `N passed, N failed`. Every step, all nine builds included, runs in CI.
-On an 8-core machine `.ci/run` took 51 minutes, while a synthesis run and a
-layout shared the machine. It takes its job counts
-from `nproc`, so a 2-core machine takes longer.
+On an 8-core machine `.ci/run` took 33 minutes in its last full run before
+this change set. It takes its job counts from `nproc`, so a 2-core machine
+takes longer.
 
 | Target | What it runs |
 | --- | --- |
@@ -126,32 +126,65 @@ once. The small arithmetic helpers flatten into their parents.
 
 The netlist is timed in OpenROAD at the slow and fast corners. Before
 placement a select that drives two thousand flops through one gate would show
-as a path of a hundred nanoseconds, so `repair_design` first buffers every net
-to a fanout of 32, with no wire load. The report (`build/synth/report.txt`,
+as a path of a hundred nanoseconds, so `repair_design -pre_placement` first
+buffers every net to a fanout of 32, with no wire load. The reference stage
+(a registered 16-bit add and 16-bit compare, `syn/tcj_stage_ref.sv`) is
+synthesized and timed the same way. The report (`build/synth/report.txt`,
 from `scripts/synth_report.py`) gives cells, area and flops per unit, the
-macros, the worst setup and hold slack at both corners, the worst paths, every
-register-to-register endpoint slower than the reference stage (a registered
-16-bit add and 16-bit compare), and the check that every triplicated register
-keeps three copies that its voter reads.
+macros, the worst setup and hold slack at both corners, the worst paths,
+every register-to-register endpoint slower than the reference stage folded
+into stages (from one register group to another), and the check that every
+triplicated register keeps three copies that its voter reads.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
 | --- | --- | --- | --- |
-| u_cal (tcj_cal) | 149,484 | 5,009 | 2.38 |
-| u_csr (tcj_csr) | 17,140 | 2,128 | 0.25 |
-| u_ctl (tcj_ctl) | 5,729 | 852 | 0.08 |
-| u_egc (tcj_egc) | 591,202 | 46,962 | 8.60 |
-| u_jet (tcj_jet) | 914,538 | 80,863 | 12.13 |
+| u_cal (tcj_cal) | 143,091 | 7,705 | 2.48 |
+| u_csr (tcj_csr) | 17,133 | 2,182 | 0.25 |
+| u_ctl (tcj_ctl) | 5,470 | 853 | 0.08 |
+| u_egc (tcj_egc) | 609,967 | 52,126 | 9.04 |
+| u_jet (tcj_jet) | 890,317 | 83,425 | 11.81 |
 | u_perm (tcj_perm) | 17,059 | 13,505 | 0.69 |
-| u_rx (tcj_rx) | 37,500 | 4,354 | 0.54 |
-| u_sort_eg (tcj_sort_1) | 178,955 | 7,179 | 2.75 |
-| u_sort_jet (tcj_sort_2) | 69,332 | 3,258 | 0.87 |
-| u_sort_tau (tcj_sort_0) | 150,397 | 6,465 | 2.38 |
-| u_spy (tcj_spy) | 16,922 | 2,428 | 1.95 |
-| u_sum (tcj_sum) | 208,161 | 10,777 | 2.89 |
-| u_tx (tcj_tx) | 12,000 | 1,600 | 0.19 |
-| total | 2,368,419 | 185,380 | 35.72 |
+| u_rx (tcj_rx) | 36,422 | 4,354 | 0.54 |
+| u_sort_eg (tcj_sort_1) | 207,239 | 12,028 | 3.44 |
+| u_sort_jet (tcj_sort_2) | 112,258 | 5,493 | 1.62 |
+| u_sort_tau (tcj_sort_0) | 142,501 | 10,972 | 2.45 |
+| u_spy (tcj_spy) | 18,603 | 2,724 | 1.97 |
+| u_sum (tcj_sum) | 208,215 | 11,722 | 2.73 |
+| u_tx (tcj_tx) | 11,817 | 1,600 | 0.19 |
+| total | 2,420,092 | 208,689 | 37.30 |
 
-The figures are from the netlist of `make synth` on the default build, counted with the report script's own functions because its timing step had not finished on this netlist at the landing (the RTL of this landing but for the spy's one-line arm-edge fix in `tcj_spy_frame`). Before the shared e/γ window sums and the sums' column products, the same flow gave 3,692,478 cells, 203,315 flops and 50.89 mm².
+The run took 48 minutes (front end 1, synthesis 44, database 2.5) with a peak
+of 4.9 GB, and the timing of the netlist takes about 20 minutes and 7.6 GB
+per corner.
+
+### Stage rule
+
+Every adder stage may hold at most a 16-bit add and a compare. The table
+folds the register-to-register endpoints that are slower than the reference
+stage (2.344 ns at the slow corner) into kinds of stage, with what each holds
+and what makes it longer. Rows marked "miss" hold more than the rule allows
+or are long only because one flop drives too many loads, and are listed in
+the known issues. The logic column names what the RTL forms between the
+named registers and the sizes of their nets. The paths were not read gate by
+gate, but for the worst one of the whole design.
+
+| Stages | Endpoints | Worst (ns, slow) | Logic in the stage | Longer because |
+| --- | --- | --- | --- | --- |
+| `u_rx/arrival.index` into the calibration's first stage, the reorderer's buffers, the spy records and the rx lanes | 2,649 | 6.74 | the reorderer's output select, then the 3 · E add or the ET bin compares | one flop drives about 2,600 loads through a buffer tree before placement (miss) |
+| RAM macro to its output register (calibration and jet gains, both spy buffers) | 2,084 | 5.51 | none | the macro's clock to output |
+| `u_spy/req_addr` to the spy macros' address and enable pins | 3,212 | 5.41 | the address select | twenty macros' pins and their setup time (miss) |
+| `tcj_ctl`'s bunch-counter copies into `tcj_csr`'s counters and configuration | 2,041 | 5.11 | a counter increment or a load enable | one voter output drives about 2,000 enables (miss) |
+| `u_cal/in_bank` to the calibration product rows | 2,304 | 4.72 | the gain select and two carry-save levels | more than one add (miss) |
+| Jet eta-sum select copies into the accumulators and terms | 10,046 | 4.13 | a 16-bit add with a clear | each copy bit still drives about 500 flop inputs (miss) |
+| Jet seed test | 2,760 | 3.49 | the window maximum, two compares per level | a select after each compare |
+| Other jet stages (pile-up, calibration, gain bank select) | 4,293 | 3.42 | a 16-bit add or a carry-save level | the bank select in front (miss for the calibration digits) |
+| Sums (MET and MHT carry-select slices, MHT tree, threshold copies into the MHT digits) | 6,313 | 3.80 | a 16-bit add and its carry select | the select after the add and the threshold copies' fanout |
+| Unit outputs into a sorter's first level | 1,800 | 3.22 | an AND on valid, a compare and the exchange | the select after the compare |
+| Sorter network levels and merge | 18,938 | 2.98 | one compare and the exchange | the select after the compare |
+| e/γ clusterer (row masks and tower compares into the column sums) | 1,797 | 2.94 | a mask select and a carry-save level | the select before the add |
+| Calibration output stage and other calibration stages | 1,522 | 3.26 | a carry-save level and the 15-bit add | the enable copies' fanout |
+| Frame builder and control | 1,116 | 3.62 | word selects and counters | `frame_start`'s fanout into the frame words |
+| Rest (rx, csr) | 23 | 3.48 | counters and compares | |
 
 ## Layout
 
@@ -203,10 +236,10 @@ named. Each row names the make target that measured it.
 | Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.65% of 11,272 jets | `make accuracy` |
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
-| Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.181 ns at the slow corner, 0.916 ns at the fast corner | `make synth` (reference stage) |
-| Synthesis of the full default build | completes within two hours of wall time | completes in 87 minutes (front end 3, synthesis 84) with a peak of 4.0 GB, while CI and a layout shared the machine; 2,368,419 cells, 185,380 flops, 35.72 mm² with the SRAM macros | `make synth` |
-| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met. First netlist (design before this landing's stage work): worst setup −113.857 ns slow and −38.860 ns fast unbuffered, −41.233 ns slow after buffering for slew and capacitance only; hold −0.567 ns slow, −0.202 ns fast before the clock tree. The current netlist was not timed before this landing | `make synth` |
-| Stage rule on the netlist | no register-to-register path longer than the reference stage | not met. First netlist: 81,799 endpoints over 2.181 ns at the slow corner (25,113 at the fast corner against the same limit) | `make synth` |
+| Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
+| Synthesis of the full default build | completes within two hours of wall time | completes in 48 minutes (front end 1, synthesis 44, database 2.5) with a peak of 4.9 GB; 2,420,092 cells, 208,689 flops, 37.30 mm² with the SRAM macros | `make synth` |
+| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met by 0.141 ns. Setup −0.141 ns slow (the input-to-output path `orbit_marker` to `prdata`) and +1.402 ns fast; every register-to-register path meets the clock, the worst at 6.738 ns slow and 2.811 ns fast. Hold before the clock tree −0.547 ns slow and −0.194 ns fast, at the SRAM macros' data pins | `make synth` |
+| Stage rule on the netlist | no register-to-register path longer than the reference stage | not met: 60,885 endpoints in 382 stages over 2.344 ns at the slow corner, the worst at 6.738 ns (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner | reference stage only; no block of the default build completed, see the known issues | `make pnr` |
 
@@ -217,8 +250,8 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all nine builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
-| Coverage | line 98.3% and branch 98.4% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (89.9% and 92.9% before them); all 39 cover points of the test plan and the checkers hit | `make coverage` |
-| Planted faults | 37 rows: 33 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
+| Coverage | line 98.3% and branch 98.4% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (89.9% and 92.9% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
+| Planted faults | 42 rows: 38 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses through the RAM wrapper, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values, datapath units emptied | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist, datapath units emptied | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared | `make netlist-test` (test `icarus_tmr_upset`) |
@@ -231,62 +264,41 @@ test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` with no negative slack and the block does not yet close
 timing at 80 MHz.
 
-- Timing at 80 MHz is not met. The timed netlist is the first synthesis of this setup, made on the design before the shared e/γ window sums, the sums' column products, the registered RAM outputs and the registered sorter merge decisions. Its worst register-to-register path runs from the jet finder's stage control (`u_jet/ctl`) into the eta sums, through nets of about 1,600 loads. The jet finder now decodes those selects one cycle ahead into registered copies (`tcj_jet_copy`) of about 32 loads each, with the latency unchanged, but no netlist of that RTL has been synthesized or timed. The timing of the current netlist in OpenROAD with the fanout limit of 32 was not finished before this landing. The first synthesis of this
-  setup, on the design before the shared e/γ window sums and the sums' column
-  products, gave −113.857 ns at the slow corner without buffering and
-  −41.233 ns after `repair_design` without a fanout limit (hold −0.567 ns).
-  Hold before the clock tree is built is not a sign-off figure, because the
-  flow repairs hold after clock tree synthesis.
-- The stage rule does not hold. On that first netlist, 81,799 endpoints are slower than the 2.181 ns reference stage at the slow corner (unbuffered), 14,400 of them beyond the clock period, nearly all in the jet finder's eta sums and the input spy. Unit syntheses outside
-  `make synth` put the calibration multiply at 5.9 ns (before the split described below), the jet pile-up and calibration
-  stages at 3.5 to 4.7 ns, three of the four e/γ window-sum stages at 2.4 to
-  2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
-  2.18 ns measured the same way. Those syntheses put a buffer after most
-  gates of a large module, so they overstate the logic, but no stage in this
-  list is shown to be under the reference. The jet pile-up product has
-  since moved its row select into the stage before and ends in two rows, and
-  the jet gain row is recoded before its bin select, so the pile-up product
-  stage holds carry-save levels alone and the adds after both products hold
-  no carry-save level. Those stages have not been synthesized again.
-  On the buffered slow-corner timing of the netlist made before the sorter
-  registered every compare-exchange level (`make synth`), the sorters' slowest
-  endpoints were network stages of two levels at 3.0 to 4.1 ns, rank stages at
-  2.8 to 3.3 ns, the running-list select at 2.5 ns and their valid flops at 2.2
-  to 2.3 ns from the soft-reset voter. The network now has one level per stage
-  and the rank stage is split into a compare and a count stage, but the
-  sorters have not been synthesized or timed since. The running-list select is
-  unchanged, and its slowest path starts at the absorb and restart flops,
-  which drive the enable and the restart multiplexer of every list bit. The 64 × 64 macro's own clock to output (5.7 ns with the
-  setup) is longer than the reference, so a flop now takes every macro output
-  (calibration and jet gain rows and both spy buffers) before any logic reads
-  it.
-- The calibration and the sums are still above the reference stage. The
-  calibration multiply is now split over its second and third stages, with
-  the parity fallback and the mask fallback applied after the add, and the
-  MHT product tree starts with its shortest stage. A synthesis of `tcj_cal`
-  alone with the flow settings of `make synth` (a wrapper around the unit,
-  not a make target, timed with `scripts/synth_sta.tcl` at the slow corner)
-  gives 3.9 ns for the output stage, which was 5.6 ns in the full netlist of
-  `make synth`. The second stage takes 5.0 ns, about 1.2 ns of it in buffering
-  the bank select of `tcj_lut_banks` before the first gate, and the row's
-  parity tree reaches the fallback copies in 4.8 ns. The longest stage of the
-  unit is the gain RAM's clock to output into its read register (5.7 ns). The
-  first stage ends at the reorderer's combinational output, which the unit
-  alone does not time. In the full netlist the sums' slowest stages are the
-  carry-select slices of the MET and MHT adds (3.8 to 4.1 ns), the first MHT
-  tree stage (4.2 ns, before the tree was rebalanced) and the MET column
-  accumulators and multiplier tree (3.5 to 3.8 ns), and no CORDIC stage is
-  over 2.9 ns. The sums were not synthesized again after their changes. The
-  calibration split costs about 3,300 flip-flops (one-hot bins, 3 · E and the
-  three product rows of every tower, counted from the register widths), and
-  `make synth` was not run again to count them.
-- The e/γ clusterer's stages were rearranged after the timed netlist of
-  `make synth` (the RTL before that change) listed 14,416 of its endpoints
-  above the reference stage, the worst at 4.27 ns from the seed register into
-  the first cluster-tree stage and 3.72 ns in the shared window sums. The
-  rearranged unit has not been through `make synth`. Its tower threshold
-  compares and the lower-row masks ahead of the window sums, listed there at
-  up to 2.9 ns, were not changed.
+- Timing at 80 MHz is not met at the slow corner, by 0.141 ns, on one
+  input-to-output path. `make synth` (netlist of this RTL, high-fanout nets
+  buffered before placement) gives a worst setup slack of −0.141 ns at the
+  slow corner, from the `orbit_marker` input through `tcj_ctl`'s orbit advance
+  and `tcj_csr`'s ARM check to `prdata` (7.64 ns of logic against the 7.5 ns
+  that the 5.0 ns input and output delays leave). Every register-to-register
+  path meets the clock: the worst takes 6.738 ns at the slow corner, from
+  `tcj_rx`'s arrival index into the calibration's first stage. At the fast
+  corner setup is met with 1.402 ns to spare.
+  Hold is −0.547 ns at the slow corner and −0.194 ns at the fast corner
+  before the clock tree, at the SRAM macros' data pins (a hold time of
+  0.99 ns), which the layout flow repairs after clock tree synthesis; it is
+  not a sign-off figure. The netlist before this change set (the design
+  before the jet finder's select copies, the registered spy RAM outputs and
+  APB request, the sorter levels and the calibration split), timed the same
+  way, gave −1.051 ns on the APB path `pstrb` to `prdata` and 5.953 ns
+  register to register.
+- The stage rule does not hold. At the slow corner 60,885 endpoints in 382
+  stages are slower than the reference stage, 2.344 ns by the same timing
+  (table in "Stage rule" above). The worst are one flop that drives a
+  thousand or more loads across units (`u_rx/arrival.index` into the
+  calibration, 6.74 ns), the RAM macros' clock to output (5.51 ns), the
+  calibration's gain select and product rows (4.72 ns), the jet finder's
+  accumulators behind their select copies (4.13 ns), the sums' carry-select
+  slices (3.80 ns) and the sorters' compare-exchange levels (2.6 to 3.2 ns).
+  Against the same 2.344 ns, the netlist before this change set had 57,485
+  such endpoints.
+  The e/γ clusterer went from 5,979 to 1,797 and the jet finder from 21,452
+  to 17,435, while the sorters went from 12,627 to 20,738 because every
+  network level is now a stage of its own, and the calibration from 4,694 to
+  5,574 because its first stage now also forms 3 · E.
+- The reference stage takes 2.344 ns at the slow corner with the pre-placement
+  buffering that times the design (2.181 ns with `repair_design` alone, the
+  figure of earlier runs). The pre-placement buffering adds two gain buffers to
+  the reference's own path.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
@@ -318,7 +330,7 @@ timing at 80 MHz.
   pass, but with the jet finder, clusterer, sums and sorters emptied and their
   outputs tied low, because Icarus needs about 8 kB per cell. A synthesis of
   the N_PHI 32 corner for these tests was started and stopped unfinished.
-- The block is large: 35.72 mm² of cells and macros in `make synth`. Most of it
+- The block is large: 37.30 mm² of cells and macros in `make synth`. Most of it
   is the jet finder's eta sums and seed test, the clusterer and the sums.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
   one window whose towers are not pairwise within h in eta and phi (a U) gives
@@ -332,14 +344,10 @@ timing at 80 MHz.
   thresholds. The rearranged stages add registered seed copies, cluster
   member bits, tower compares and column pair sums, and the count was not
   repeated for them.
-- CI took 51 minutes on 8 cores in its last run, above the aim of half an
-  hour, while a synthesis and a layout shared the machine. The top-level
-  builds alone take 10 to 20 minutes each under that load. It was not
-  measured on an idle machine.
-- The last CI run failed `make coverage` on an exclusion whose function had
-  moved. The exclusions were corrected afterwards and the coverage report was
-  run again on that run's coverage data and passed (the figures above). The
-  whole CI was not run again after the correction.
+- CI takes longer than the aim of half an hour. Its last full run before
+  this change set took 33 minutes on 8 cores, and this change set adds
+  sorter levels, e/γ shapes and top-level tests. The top-level builds alone
+  take 10 to 20 minutes each when layouts share the machine.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
