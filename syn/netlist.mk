@@ -1,8 +1,11 @@
 # Netlist tests of the synthesized default build
 
-# The netlist of make synth, or another one given on the command line with its lane count
+# The netlist of make synth for Verilator, and the smallest corner build's netlist for Icarus, because Icarus
+# needs about 8 kB for every cell and the default build has 2.4 million
 NETLIST ?= $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
-NETLIST_LANES ?= 16
+NETLIST_CORNER ?= phi32
+NETLIST_ICARUS ?= $(SYNTH_DIR)/$(NETLIST_CORNER)/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
+NETLIST_ICARUS_LANES ?= 8
 NETLIST_CASE ?= random:1:25
 NETLIST_STEPS ?= sram verilator icarus
 NETLIST_BUILD_TIMEOUT ?= 3600
@@ -10,11 +13,11 @@ NETLIST_RUN_TIMEOUT ?= 3600
 NETLIST_KNOWN_CYCLES ?= 1000
 NETLIST_JOBS ?= 2
 
-# Empty the datapath units for Icarus, which needs about 8 kB per cell to compile, too much for the 3.7 million
-# cells of the whole netlist. Their outputs are tied low, because the refill and parity flags that they return
-# are reset in the real units. Set NETLIST_TIE_LOW to 0 to let them float, or NETLIST_EMPTY to nothing to run
-# the whole netlist.
-NETLIST_EMPTY ?= tcj_jet tcj_egc tcj_sum tcj_sort_0 tcj_sort_1 tcj_sort_2
+# Cap each process of the tests at 10 GB of virtual memory
+NETLIST_MEMORY ?= 10485760
+
+# Modules to empty before Icarus, with their outputs tied low or, with NETLIST_TIE_LOW=0, floating
+NETLIST_EMPTY ?=
 NETLIST_TIE_LOW ?= 1
 
 # Compile the netlist's C++ without optimization, because gcc takes long over it and the test runs few cycles
@@ -23,20 +26,19 @@ NETLIST_OPT ?= -O0
 .PHONY: netlist-test
 
 netlist-test: synth-check-env
-	@NETLIST=$(abspath $(NETLIST)) NETLIST_DIR=$(abspath $(BUILD))/netlist \
+	@NETLIST=$(abspath $(NETLIST)) NETLIST_ICARUS=$(abspath $(NETLIST_ICARUS)) \
+	  NETLIST_DIR=$(abspath $(BUILD))/netlist NETLIST_MEMORY=$(NETLIST_MEMORY) \
 	  NETLIST_LIB=$(SYNTH_LIB_DIR)/sg13g2_stdcell_typ_1p20V_25C.lib \
 	  NETLIST_PDK_CELLS=$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog \
-	  NETLIST_LANES=$(NETLIST_LANES) NETLIST_CASE=$(NETLIST_CASE) \
+	  NETLIST_ICARUS_LANES=$(NETLIST_ICARUS_LANES) NETLIST_CASE=$(NETLIST_CASE) \
 	  NETLIST_BUILD_TIMEOUT=$(NETLIST_BUILD_TIMEOUT) NETLIST_RUN_TIMEOUT=$(NETLIST_RUN_TIMEOUT) \
 	  NETLIST_KNOWN_CYCLES=$(NETLIST_KNOWN_CYCLES) NETLIST_JOBS=$(NETLIST_JOBS) NETLIST_OPT=$(NETLIST_OPT) \
 	  NETLIST_EMPTY="$(NETLIST_EMPTY)" NETLIST_TIE_LOW=$(NETLIST_TIE_LOW) \
 	  NETLIST_TB_SRCS="$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))" \
-	  VERILATOR=$(VERILATOR) YOSYS=$(YOSYS) \
+	  VERILATOR=$(VERILATOR) \
 	  bash dv/gl/run_netlist.sh $(NETLIST_STEPS)
 
-# Synthesize one corner build with the flow of make synth, for a netlist test that the full netlist is too
-# large to run in
-NETLIST_CORNER ?= phi32
+# Synthesize the corner build for Icarus with the flow of make synth
 NETLIST_CORNER_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(NETLIST_CORNER).f)))
 
 .PHONY: netlist-synth-corner
