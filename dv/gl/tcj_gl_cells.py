@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Standard cells as assignments for Verilator"""
+"""Netlist cells for simulation"""
 
 import argparse
 import os

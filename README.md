@@ -99,7 +99,8 @@ from `nproc`, so a 2-core machine takes longer.
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
 | `make synth` | outside CI: the OpenROAD flow's synthesis of the default build with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
 | `make pnr` | outside CI, after `make synth`: the OpenROAD flow from floorplan to the final report on single blocks cut out of the synthesized netlist (see Layout) |
-| `make netlist-test` | outside CI, after `make synth`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers ([dv/gl/README.rst](dv/gl/README.rst)) |
+| `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build, whose netlist the Icarus netlist tests use |
+| `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
@@ -215,10 +216,10 @@ Other checks:
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 98.4% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (89.9% and 92.9% before them); all 39 cover points of the test plan and the checkers hit | `make coverage` |
 | Planted faults | 37 rows: 33 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
-| SRAM macro models | 20,000 random accesses through the RAM wrapper, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values, datapath units emptied | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known | `make netlist-test` (test `icarus_reset_known`) |
-| One-copy upset in the netlist, datapath units emptied | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | not run, see the known issues | `make netlist-test` (test `verilator_random`) |
+| SRAM macro models | agree with a read-first array through the RAM wrapper | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
+| Netlist from unknown values | every control output known from the reset edge on | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (1,031,487 cells) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
+| One-copy upset in the netlist | the vote, CNT_TMR and IRQ_STATUS.TMR | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
+| Top-level test on the netlist | the default build's netlist passes one top-level test | the `random` test (seed 1, 25 events) on the netlist of `make synth` (2,368,419 cells): 111 frames checked against the model, no mismatch. Built in 23 minutes with at most 2.4 GB in one process, run in 67 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
@@ -263,13 +264,16 @@ timing at 80 MHz.
   chip's port budget of 5.0 ns in and 5.0 ns out. The other listed blocks
   were not started for lack of time, and the smallest build of the tested
   range was not synthesized.
-- `make netlist-test` fails. The default build synthesizes to
-  2.4 million cells, and Verilator was stopped at an 11 GB limit while still
-  reading the netlist, so no top-level test has run on it. The Icarus tests
-  (reset from unknown values, one-copy upset of four triplicated registers)
-  pass, but with the jet finder, clusterer, sums and sorters emptied and their
-  outputs tied low, because Icarus needs about 8 kB per cell. A synthesis of
-  the N_PHI 32 corner for these tests was started and stopped unfinished.
+- The Icarus netlist tests (reset from unknown values and the one-copy
+  upset) run on the netlist of the N_PHI 32 build, not on the default
+  build's. Icarus needs about 9.6 kB for every cell it compiles, and the
+  default build's 1.44 million cells after buffer merging would need about
+  14 GB. The N_PHI 32 build contains every unit with half the phi columns
+  and lanes, and nothing of it is emptied.
+- The Verilator netlist test reads the cells as assignments written from the
+  Liberty functions, not the PDK's Verilog models, and Verilator holds no
+  unknown values, so unknown-value checks on the netlist rest on the Icarus
+  tests alone.
 - The block is large: 35.72 mm² of cells and macros in `make synth`. Most of it
   is the jet finder's eta sums and seed test, the clusterer and the sums.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
