@@ -169,7 +169,11 @@ step_icarus() {
   mkdir -p "$dir"
   echo "netlist: Icarus with the PDK cell models, from unknown state, on $NETLIST_ICARUS (logs in $dir)"
   local built=no netlist=$NETLIST_ICARUS cut=yes
-  if [ -n "${NETLIST_EMPTY:-}" ]; then
+  if ! need_file "$NETLIST_ICARUS" || ! need_file "$NETLIST_LIB"; then
+    echo "netlist: make netlist-synth-corner writes the corner build's netlist"
+    cut=no
+  fi
+  if [ $cut = yes ] && [ -n "${NETLIST_EMPTY:-}" ]; then
     local tie=()
     [ "${NETLIST_TIE_LOW:-1}" = 1 ] && tie=(--tie-low)
     echo "netlist: emptying $NETLIST_EMPTY"
@@ -179,8 +183,8 @@ step_icarus() {
     cat "$dir/cut.log"
   fi
 
-  # Merge the buffers into their inputs, because Icarus needs about 8 kB for every cell
-  if [ $cut = yes ] && need_file "$netlist" && need_file "$NETLIST_LIB"; then
+  # Merge the buffers into their inputs, because Icarus needs about 9.6 kB for every cell
+  if [ $cut = yes ]; then
     echo "netlist: merging the buffers"
     if run_logged "$NETLIST_BUILD_TIMEOUT" "$dir/merge.log" python3 "$gl/tcj_gl_cells.py" --keep-cells "$NETLIST_LIB" \
       "$netlist" "$dir/merged.v"; then
