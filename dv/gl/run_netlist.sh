@@ -113,7 +113,7 @@ step_verilator() {
       "$dir/modules" --split --plain-ports --blocks "$dir/blocks.txt"; then
       grep "^cells: .* listed" "$dir/cells.log"
 
-      # Build the large modules apart, because Verilator needs about 6 kB for every cell it holds and
+      # Build the large modules apart, because Verilator needs about 10 kB for every cell it holds and
       # gives each instance of a module its own copy
       local blocks=() block_failed=0 running=0 block
       mapfile -t blocks < "$dir/blocks.txt"

@@ -219,7 +219,7 @@ Other checks:
 | SRAM macro models | agree with a read-first array through the RAM wrapper | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | every control output known from the reset edge on | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (1,031,487 cells) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | the vote, CNT_TMR and IRQ_STATUS.TMR | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the default build's netlist passes one top-level test | the `random` test (seed 1, 25 events) on the netlist of `make synth` (2,368,419 cells): 111 frames checked against the model, no mismatch. Written and built in 25 minutes with at most 2.4 GB in one process, run in 67 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the default build's netlist passes one top-level test | the `random` test (seed 1, 25 events) on two netlists of `make synth` (2,368,419 and 2,420,126 cells): 111 frames checked against the model each time, no mismatch. Written and built in 23 to 25 minutes with at most 2.4 GB in one process, run in 43 to 67 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
