@@ -10,6 +10,7 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
+SOURCES = ("full netlist", "synthesized alone")
 
 
 class ReportError(Exception):
@@ -80,10 +81,17 @@ def read_block(folder, build):
     logs = folder / "logs" / PLATFORM / block / "base"
     reports = folder / "reports" / PLATFORM / block / "base"
     final = logs / "6_report.json"
+    source_file = folder / "source"
+    if not source_file.exists():
+        raise ReportError(f"missing source note {source_file}")
+    source = source_file.read_text().strip()
+    if source not in SOURCES:
+        raise ReportError(f"unparsed source note in {source_file}: {source}")
     slack, unrouted = read_check(reports / "6_pnr_check.rpt", block)
     row = {
         "block": block,
         "build": build,
+        "source": source,
         "cells": int(read_metric(final, "finish__design__instance__count__stdcell")),
         "macros": int(read_metric(final, "finish__design__instance__count__macros")),
         "area": read_metric(final, "finish__design__instance__area"),
@@ -123,7 +131,7 @@ def main():
         failures += [f"{row['block']}: {miss}" for miss in misses]
 
     # Print the table
-    header = ["Block", "Build", "Cells", "Macros", "Area (um²)", "Utilization"]
+    header = ["Block", "Build", "Source", "Cells", "Macros", "Area (um²)", "Utilization"]
     header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
     header += ["DRC"]
     print("| " + " | ".join(header) + " |")
@@ -132,6 +140,7 @@ def main():
         fields = [
             row["block"],
             row["build"],
+            row["source"],
             f"{row['cells']:,}",
             str(row["macros"]),
             f"{row['area']:,.0f}",

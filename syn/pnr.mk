@@ -1,6 +1,7 @@
 # Layout of the synthesized units
 
-# Blocks come out of the hierarchical netlist of make synth
+# Blocks come out of the hierarchical netlist of make synth, or from a
+# synthesis of their own (PNR_ALONE)
 PNR_CORES ?= 2
 PNR_JOBS ?= 2
 PNR_DIR := $(abspath $(BUILD))/pnr
@@ -11,18 +12,25 @@ PNR_NETLIST ?= $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
 PNR_BLOCKS ?= tcj_spy tcj_lut_banks_1 tcj_rx tcj_perm tcj_ctl tcj_csr tcj_tx \
   tcj_egc_slot tcj_sort_net_2 tcj_sort_merge_0 tcj_jet_pu tcj_sum_mht tcj_cordic
 
+# Blocks of PNR_BLOCKS that are synthesized alone instead of cut out
+PNR_ALONE ?=
+PNR_CUT = $(filter-out $(PNR_ALONE),$(PNR_BLOCKS))
+
 # Call the flow with make flags of its own, because it fails to find its
 # constraint copies when run with -k or -j
 PNR_FLOW = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(PNR_CORES) \
   PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr/final.tcl
 
-.PHONY: pnr pnr-extract
+.PHONY: pnr pnr-extract pnr-elab
 
 # Lay out every block, at most PNR_JOBS at once, then check and tabulate
 pnr: synth-check-env
-	@[ -f "$(PNR_NETLIST)" ] || { echo "pnr: no netlist at $(PNR_NETLIST), run make synth first"; exit 1; }
-	@$(MAKE) --no-print-directory pnr-extract
+	@if [ -n "$(strip $(PNR_CUT))" ]; then \
+	  [ -f "$(PNR_NETLIST)" ] || { echo "pnr: no netlist at $(PNR_NETLIST), run make synth first"; exit 1; }; \
+	  $(MAKE) --no-print-directory pnr-extract; \
+	fi
+	@if [ -n "$(strip $(PNR_ALONE))" ]; then $(MAKE) --no-print-directory pnr-elab; fi
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)); \
 	status=$$?; \
 	$(PYTHON) scripts/pnr_report.py --build default \
@@ -31,10 +39,42 @@ pnr: synth-check-env
 # Cut each block with its sub-modules out of the netlist
 pnr-extract:
 	@mkdir -p $(PNR_DIR)/netlist
-	@echo "pnr: extracting $(words $(PNR_BLOCKS)) blocks, log in $(PNR_DIR)/netlist/extract.log"
-	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_BLOCKS)" PNR_OUT=$(PNR_DIR)/netlist \
+	@echo "pnr: extracting $(words $(PNR_CUT)) blocks, log in $(PNR_DIR)/netlist/extract.log"
+	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_CUT)" PNR_OUT=$(PNR_DIR)/netlist \
 	  PNR_LIBS="$(SYNTH_LIBS_slow)" $(YOSYS) -c syn/pnr/extract.tcl \
 	  > $(PNR_DIR)/netlist/extract.log 2>&1 || { tail -n 20 $(PNR_DIR)/netlist/extract.log; exit 1; }
+
+# Elaborate the whole default build once for the blocks synthesized alone.
+# read_slang takes no unit with interface ports as its top, and an interface
+# port alone would take the interface's default parameters, so every unit is
+# cut from the elaborated default build instead.
+PNR_ELAB := $(PNR_DIR)/elab/$(call SYNTH_RESULT,tcj_top,1_1_yosys_canonicalize.rtlil)
+PNR_ELAB_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/keep.tcl
+pnr-elab:
+	@mkdir -p $(PNR_DIR)/elab
+	@if [ -f $(PNR_ELAB) ] && [ -n "$$(find $(PNR_ELAB_SETUP) -newer $(PNR_ELAB))" ]; then \
+	  rm -f $(PNR_ELAB); fi
+	@echo "pnr: elaborating the default build, log in $(PNR_DIR)/elab/elab.log"
+	@$(PNR_FLOW) WORK_HOME=$(PNR_DIR)/elab DESIGN_NAME=tcj_top $(PNR_ELAB) \
+	  > $(PNR_DIR)/elab/elab.log 2>&1 || { tail -n 20 $(PNR_DIR)/elab/elab.log; exit 1; }
+
+# Synthesize one unit from the elaborated default build with the flow's own
+# synthesis script, unless its netlist is newer than the elaboration and setup
+pnr-synth-%:
+	@[ -f $(PNR_ELAB) ] || { echo "pnr: no elaborated default build, run make pnr-elab first"; exit 1; }
+	@synth=$(PNR_DIR)/synth/$*; result=$$synth/$(call SYNTH_RESULT,$*,1_2_yosys.v); \
+	if [ -f $$result ] && [ -z "$$(find $(PNR_ELAB) $(PNR_ELAB_SETUP) $(CURDIR)/syn/pnr/alone.tcl -newer $$result)" ]; then \
+	  echo "pnr: $* synthesis up to date"; \
+	else \
+	  rm -rf $$synth; mkdir -p $$synth/$(call SYNTH_RESULT,$*,); \
+	  echo "pnr: synthesizing $* alone, log in $$synth/synth.log"; \
+	  PNR_ELAB=$(PNR_ELAB) PNR_BLOCK=$* PNR_OUT=$$synth/$(call SYNTH_RESULT,$*,1_1_yosys_canonicalize.rtlil) \
+	    $(YOSYS) -c syn/pnr/alone.tcl > $$synth/cut.log 2>&1 || { tail -n 20 $$synth/cut.log; exit 1; }; \
+	  $(PNR_FLOW) WORK_HOME=$$synth DESIGN_NAME=$* do-yosys \
+	    > $$synth/synth.log 2>&1 || { tail -n 20 $$synth/synth.log; exit 1; }; \
+	fi; \
+	mkdir -p $(PNR_DIR)/netlist; \
+	cmp -s $$result $(PNR_DIR)/netlist/$*.v || cp $$result $(PNR_DIR)/netlist/$*.v
 
 # Run one block from its netlist to the final report in one call, and afresh
 # unless it finished with the same netlist and setup. A second call of the
@@ -43,11 +83,14 @@ pnr-extract:
 PNR_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/tcj_top.sdc $(CURDIR)/syn/pnr/pdn.tcl \
   $(CURDIR)/syn/pnr/final.tcl
 pnr-block-%:
-	@work=$(PNR_DIR)/$*; done=$$work/reports/ihp-sg13g2/$*/base/6_pnr_check.rpt; \
-	if [ -f $$done ] && [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
+	@$(if $(filter $*,$(PNR_ALONE)),$(MAKE) --no-print-directory pnr-synth-$* || exit 1;,) \
+	work=$(PNR_DIR)/$*; done=$$work/reports/ihp-sg13g2/$*/base/6_pnr_check.rpt; \
+	source="$(if $(filter $*,$(PNR_ALONE)),synthesized alone,full netlist)"; \
+	if [ -f $$done ] && [ "$$(cat $$work/source 2>/dev/null)" = "$$source" ] && \
+	  [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
 	  echo "pnr: $* up to date"; exit 0; fi; \
-	rm -rf $$work; mkdir -p $$work; \
-	echo "pnr: $* started, flow log in $$work/flow.log"; \
+	rm -rf $$work; mkdir -p $$work; echo "$$source" > $$work/source; \
+	echo "pnr: $* started ($$source), flow log in $$work/flow.log"; \
 	start=$$(date +%s); \
 	$(PNR_FLOW) WORK_HOME=$$work DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(PNR_DIR)/netlist/$*.v \
 	  synth finish > $$work/flow.log 2>&1 || { echo "pnr: $* failed"; tail -n 20 $$work/flow.log; exit 1; }; \
