@@ -75,6 +75,22 @@ def read_check(path, block):
     return slack, unrouted
 
 
+# Name the last stage that left timing metrics, for a block that did not finish
+def last_stage(folder):
+    logs = folder / "logs" / PLATFORM / folder.name / "base"
+    found = None
+    for path in sorted(logs.glob("[0-9]_*.json")):
+        try:
+            metrics = json.loads(path.read_text())
+        except json.JSONDecodeError:
+            continue
+        setup = [value for name, value in metrics.items() if name.endswith("__timing__setup__ws")]
+        hold = [value for name, value in metrics.items() if name.endswith("__timing__hold__ws")]
+        if setup and hold:
+            found = f"last timing after {path.stem}: setup {min(setup):.3f} ns, hold {min(hold):.3f} ns"
+    return found
+
+
 # Collect one block's figures and the targets it misses
 def read_block(folder, build):
     block = folder.name
@@ -125,7 +141,8 @@ def main():
         try:
             row, misses = read_block(folder, args.build)
         except ReportError as error:
-            failures.append(f"{folder.name}: {error}")
+            stage = last_stage(folder)
+            failures.append(f"{folder.name}: {error}" + (f" ({stage})" if stage else ""))
             continue
         rows.append(row)
         failures += [f"{row['block']}: {miss}" for miss in misses]
