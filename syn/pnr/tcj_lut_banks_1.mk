@@ -1,6 +1,7 @@
-# Lookup table bank layout
+# Calibration bank layout
 
-# Leave room for the macros' default 40 um halo. Every macro brings about 200
-# signal pins out on one long edge, and a 20 um halo left too few tracks in the
-# channels between stacked macros.
-export CORE_UTILIZATION = 30
+# Leave wide channels between the eight macros. Every macro brings about 200
+# signal pins out on one long edge, and at 30% utilization global routing
+# overflowed in the channels between stacked macros.
+export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 60 60
