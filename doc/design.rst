@@ -51,15 +51,16 @@ Units
    * - tcj_egc
      - 3 × 3 seeds, shared window box sums, e/γ and tau clusters with growth,
        cuts and isolation
-     - 10
+     - 11
    * - tcj_sum
      - total ET, HT, per-phi column sums and sine and cosine tables, one
        pipelined vectoring CORDIC for MET and MHT
      - MHT 21 after the last jet centre
    * - tcj_sort
-     - per-centre bitonic network with two compare-exchange levels per stage,
-       a rank stage and a one-cycle merge into the running top-N list
-     - ceil(levels / 2) + 3
+     - per-centre bitonic network with one compare-exchange level per stage,
+       compare and count stages and a one-cycle merge into the running top-N
+       list
+     - levels + 3
    * - tcj_tx
      - holding rings by event tag, frame assembly, lane CRCs, registered
        outputs
@@ -107,57 +108,63 @@ Sorter
 ------
 
 A centre's candidates enter a bitonic network padded to a power of two, with
-the outputs that cannot reach the top N pruned. The network registers every
-second compare-exchange level and takes ceil(levels / 2) stages. The second
-level of a stage does not wait for the first level's outputs. It compares the
-stage inputs that can reach each of its wires and picks the result with the
-first level's selects, so both compares of a stage run in parallel. Every
-candidate of a centre has the centre's eta, so the network sorts on valid, ET
-and phi and carries the eta once per centre.
+the outputs that cannot reach the top N pruned. Every compare-exchange level
+is a stage of its own, and the first level sits in the input stage, so the
+network takes as many stages as it has levels. Every candidate of a centre has
+the centre's eta, so the network sorts on valid, ET and phi and carries the eta
+once per centre.
 
-The rank stage compares the sorted centre, one cycle before its merge, with
-the running list and with the centre ahead of it. The list that the centre
-will meet is the top N of those two, so the number of its entries above a
-candidate is the sum of both counts, capped at N. The merge then places every
-entry from the registered counts, which keeps the running-list loop to a
-select and a multiplexer and absorbs one centre every cycle.
+The merge keeps the running-list loop to a select. Two cycles before a
+centre's merge, its entries are compared with the running list and with both
+centres that are merged before it. The list that the centre will meet is the
+top N of the kept entries of those three, so the number of its entries above a
+candidate is the sum of the three kept counts, capped at N. The counts are
+added as thermometer codes one cycle before the merge, and the merge places
+every entry from the registered result. Compare, count and select therefore
+each take one stage, and one centre is absorbed every cycle.
 
 Whether a centre is absorbed, restarts the list or closes the event is decided
-while the centre is in the last network stage, from its markers and the event
-state that the centre ahead of it leaves. The three decisions are registered
-with the sorted centre, so the enables and selects of the running list and the
-list handover start at flops.
+one cycle before its merge, from its markers and the event state that the
+centre ahead of it leaves. The three decisions are registered with the sorted
+centre, so the enables and selects of the running list and the list handover
+start at flops. The count stage uses the decisions of the two merges before
+the centre's own to drop the entries that a restart discards.
 
 .. list-table:: Sorter latency
    :header-rows: 1
 
    * - Slots
      - Levels
-     - Stages
      - Latency
    * - 8
      - 6
-     - 3
-     - 6
+     - 9
    * - 16
      - 10
-     - 5
-     - 8
+     - 13
    * - 32
      - 15
-     - 8
-     - 11
+     - 18
    * - 64
      - 21
-     - 11
-     - 14
+     - 24
+
+Each list waits in its ring in ``tcj_tx`` until the framer reads the first
+frame word that carries one of its entries. The list must be written no later
+than the edge before that read. ``tcj_pkg`` computes the spare cycles of each
+list, and ``tcj_tx`` stops elaboration when one of them is negative, so
+``make lint`` fails on any build whose lists are late. The jet list of the
+N_PHI 128 build has no spare cycle, and the e/γ list of that build has one.
+
 Spy and playback
 ----------------
 
 The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
 spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
 request, acts on it one edge later and answers one edge after that, so every
-spy access has two wait states. Its settings (lane select, freeze condition,
+spy access has two wait states. A window read that will be served reads its
+RAM already in the request cycle, so that a flop takes the macro output and
+the answer comes from flops only. Its settings (lane select, freeze condition,
 flag mask and playback settings) sit in ``tcj_tmr`` registers, and the OR of
 their mismatch outputs goes back to the csr. The unit is split into these
 parts:
@@ -175,9 +182,11 @@ parts:
        frames, record fields and VALID bits, last completed slot
    * - tcj_spy_in
      - one ``tcj_ram_sp`` of 256 × 64 per lane, port mux between capture,
-       playback and the window, played-word registers
+       playback and the window, read register shared by playback and the
+       window
    * - tcj_spy_frame
-     - frame sample register, one ``tcj_ram_sp`` of 8E × 256, window port
+     - frame sample register, one ``tcj_ram_sp`` of 8E × 256, read
+       register, window port
    * - tcj_spy_play
      - playback state machine, row walk, event and pass counts
 
@@ -188,8 +197,10 @@ of 64-bit macros: 64 × 64 for N_ETA 32 and 64 (64 and 32 rows) and
 rows in both buffers, so a row address is the slot concatenated with the word
 index, with no multiply.
 
-Capture writes the lane word that ``tcj_rx`` hands to the reorderer in the
-cycle it is taken, so the capture adds no register on the lane path. The frame
+Capture writes the live lane word that ``tcj_rx`` hands to the reorderer in
+the cycle it is taken, so the capture adds no register on the lane path. The
+lane CRC results reach the record one edge after the last word, from the
+register that also drives the CRC status pulses. The frame
 spy samples ``tx_data`` and writes it one edge later, and the freeze compare
 reads the flags, bunch and orbit from that sample register. Testing the sent
 frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
@@ -205,15 +216,23 @@ before it is taken. The played event's flag post from ``tcj_rx`` carries
 FLAG_PLAYBACK and no lane flags, and reaches the event record in ``tcj_ctl``
 through the existing flag post, so ``tcj_ctl`` needs no change for it.
 
-The single RAM port of each buffer is never contended. Capture writes the
-input rows only while armed by ARM, playback reads them only while not armed
-by ARM, and the windows are refused while armed (and SPY_IN also while
-playing). After ARM_FRAME the frame spy captures as after ARM while the input
+The single RAM port of each buffer is shared without a stall. Capture writes
+the input rows only while armed by ARM, playback reads them only while not
+armed by ARM, and the windows are refused while armed (and SPY_IN also while
+playing). The early window read tests the refusal rules on the state after
+its edge, so it reads exactly when the access will be served. It can meet
+another user only at that edge. A capture write at a freeze edge belongs to a
+slot whose record stays invalid, so it is dropped. The frame store at a
+freeze edge is the frozen event's last word, so it moves one edge later,
+when the port is free, and a read of that row returns the stored word from
+the sample register. A playback read at the edge where playback ends is
+never used, so it is dropped. After ARM_FRAME the frame spy captures as after ARM while the input
 rows are left to playback, and a played event's record gets zero lane bits
 from the played flag at its last word. The bound checker ``tcj_spy_chk``
 asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
-the START and ARM_FRAME refusals and that playback switches only at event
-boundaries.
+the START and ARM_FRAME refusals, that playback switches only at event
+boundaries, and that after an arm no frame word is stored before the first
+word of a new frame.
 ``make test-spy`` runs the unit testbench in ``dv/unit/spy`` on the N_ETA 32,
 16 and 64 builds (``SPY_BUILDS=phi32`` or ``phi128`` selects the lane-count
 corners). It checks the registers, the refusals, captured rows, frames and
@@ -221,7 +240,9 @@ records after software, flag and bunch freezes, soft resets at and after an
 event start, and the played words, the first played event and the end edge of
 playback for START, STOP and a soft reset against its own model of the
 specification. It also captures played and live frames after ARM_FRAME, with a
-freeze, a soft reset and rst_n during playback.
+freeze, a soft reset and rst_n during playback, and requests window reads in
+the cycle of a flag freeze, while the capture and the frame store still use
+the RAM ports.
 
 Pipeline rules
 --------------
@@ -237,12 +258,58 @@ IHP SG13G2 single-port macros (64 × 64 up to 64 rows, 256 × 64 up to 256).
 Any other array, and every array in simulation, uses the behavioural model,
 which synthesizes to flops. A 64 × 64 macro takes about the area of 1,000
 flops, so a half-full macro still costs less than the flops it replaces.
+A flop takes every macro output before any logic reads it.
+
+Unit outputs
+------------
+
+Each unit is laid out alone against the chip's port budget in
+``syn/tcj_top.sdc`` (5.0 ns of input delay and 5.0 ns of output delay at
+80 MHz), so a unit output comes from a flop wherever the schedule allows it.
+``tcj_ctl`` reports the bank swap on ``cfg.swap`` one edge after it swaps,
+because only checkers read it and ``tcj_csr`` swaps on its own compare.
+``tcj_lut_banks`` checks the parity of both banks' registered rows and
+selects the result. ``tcj_tx`` drives only flops. The paths below still
+run from a unit input to a unit output without a register, each through a
+few gates, because a register there would add a cycle that the schedule or
+the APB timing does not have.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Input
+     - Reason
+   * - tcj_csr
+     - pready, pslverr, prdata
+     - rst_n, the spy and RAM owners' answers, ``status``
+     - registers answer with no wait state, windows in the owner's answer
+       cycle
+   * - tcj_csr
+     - pslverr of an ARM write
+     - ``status.orbit_advance``
+     - the ARM check uses the orbit after the completing edge
+   * - tcj_ctl
+     - ``status.orbit_advance``
+     - bx_strobe, orbit_marker
+     - the csr's ARM check and swap need the advance of the same edge
+   * - tcj_lut_banks
+     - rd_mask, rd_gain, rd_parity_err
+     - data_bank
+     - the calibration takes the row in the cycle its bank is known
+   * - tcj_rx
+     - ``arrival.tower``
+     - ``spy.play``, ``spy.play_word``
+     - the playback mux sits on the lane path, whose latency is fixed
 
 Register block
 --------------
 
-``tcj_csr`` decodes the page from paddr[15:12]. Page 0 holds the registers,
-which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
+``tcj_csr`` registers paddr, pwrite, pwdata and pstrb in the setup phase and
+decodes the access phase from those flops, so the APB outputs depend on no
+APB input but for the gate of rst_n. It decodes the page from paddr[15:12].
+Page 0 holds the registers, which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
 pages 3 to 15 belong to ``tcj_spy``. An access to a window or a spy page
 sends one request in its first access cycle, on ``tcj_ram_if`` or on
 ``tcj_spy_bus_if``, and holds pready low until the owner acknowledges, so at
@@ -258,7 +325,9 @@ voted state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
 ``tcj_ctl`` keeps the live orbit length and slot the same way. The mismatch
 outputs of the csr's copies and the spy unit's are ORed, sampled like a unit
 event and counted in CNT_TMR. In the default build the triplicated state is
-390 bits held in 1,170 flip-flops.
+485 bits held in 1,455 flip-flops, 95 of the bits in the spy settings. The
+``tmr_spy_settings`` test of ``make test-top`` finds every copy instance and
+checks its width against the specification.
 
 Synthesis would merge the three copies, because their inputs are equal, and
 reduce the voter to a wire. ``tcj_tmr_copy`` therefore carries
@@ -270,6 +339,16 @@ three.
 Jet and cluster arithmetic
 --------------------------
 
+The eta sums and the seed test do not decode the strip records in the cycle
+that uses them. They decode ``ctl_next``, the value that the record shift
+register takes at the next edge, and register every accumulator select, clear
+and ownership bit in copies of ``tcj_jet_copy``. One copy serves
+``SUM_COPY_COLS`` (two) phi columns of the eta sums or ``SEED_COPY_COLS``
+(16) columns of the seed test, so that no select bit drives more than about
+32 loads, where a single strip record bit drove about 1,600. Like
+``tcj_tmr_copy``, the copy module carries ``keep_hierarchy``, because Yosys
+would otherwise merge copies that share their input.
+
 The jet annulus is built from the window ring sums of its two outer strips and
 a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers
 the W window strips and the upper outer strip, and the lower outer strip adds
@@ -278,46 +357,63 @@ maxima of the runs of h towers on either side of a centre from one array,
 because the left run of one centre is the right run of another.
 
 The jet pile-up product A · K uses the radix-4 Booth digits of −K, which a
-constant table gives per eta row. Seven digit rows and the row of 1024 · S with
-the rounding constant reduce to three rows in three carry-save levels. The
-next stage holds the fourth level and the low 16-bit add. The calibration
-product E · g recodes the gain in radix 4. Its top digit is 0 or 1, and that
-row carries the rounding term 2^14, as (E + 16) · 2^10 or alone, so six rows
-reduce to three in two levels. The stage after that holds the third level,
+constant table gives per eta row. The stage that compacts the high slices also
+selects and complements each slot's seven digit rows, and keeps each row as a
+25-bit multiple of A and its sign. The next stage is a carry-save tree alone,
+which reduces those rows and the row of 1024 · S with the rounding constant to
+two rows in four levels, and the stage after it holds only the low 16-bit add.
+The calibration product E · g recodes all 16 gains of the row while the bins
+are found, so each slot registers the digits of its gain. Its top digit is 0
+or 1, and that row carries the rounding term 2^14, as (E + 16) · 2^10 or
+alone, so six rows reduce to two in three levels. The stage after that holds
 the low add and the middle slice for both values of the low carry, so the
 output stage only selects, tests the overflow, zeroes a negative E and
 saturates. A carry in enters an add as a forced low bit of both operands, so
 that every add of these stages is a single two-input add.
 The jet latency stays at h + 15.
 
-The tower calibration selects each tower's gain in its second stage and
-applies the parity fallback and the mask there as well. A row with bad parity
-selects the unity gain, and a masked tower enters the product as zero, so the
-third stage holds only the radix-4 product and its final add.
+The tower calibration registers each tower's ET bin in one-hot form and three
+times its ET in the first stage. The second stage selects the gain with an
+AND-OR over the bins, forms the five radix-4 digit rows of E · g and reduces
+them to three in two carry-save levels. A masked tower takes a gain of zero,
+so its product is zero with no select after the adder. The bits below the
+rounding point are summed apart in the same stage, and their carry (at most
+two) fills the empty low bits of the top digit's row. The third stage holds
+the last carry-save level and one 15-bit add. The row's parity check ends late
+in the second stage, so the products are formed from the stored gains and
+mask, and a row with bad parity selects the unity-gain product E · 32 after
+the add and unmasks the tower's other fields there. Each tower's output
+register has its own copy of the enable, and every eight towers share a copy
+of the parity select.
 
-The clusterer keeps the last five strips in a tower shift register. When strip
-c + 2 enters, entries 0 to 4 hold the window rows of centre c, and the seed
-stage tests every tower of the centre strip. Each tower is compared once with
-its right neighbour and once with each of the three towers above it in eta.
-The next centre reads the second set of results, registered, as its lower row,
-so no pair of towers is compared twice. When every tower of the strip is at
-least its right neighbour, the whole ring is flat, and that gives the phi 0
-exception of the tie rule without an equality test. The cluster threshold
-tests and the e/γ cuts of a tower are made once, when its strip leaves entry 0,
-and travel down the register with it. A row outside the centre's event is
-masked where it is read.
+The clusterer keeps the last six strips in a tower shift register. When strip
+c + 2 enters, entries 0 to 4 hold the window rows of centre c. One edge before
+that, each tower of the centre strip is compared once with its right
+neighbour, once with each of the three towers above it in eta and once with
+the seed threshold, and the results are registered, so the seed stage only
+combines registered bits. The next centre reads the second set of results,
+delayed one more edge, as its lower row, so no pair of towers is compared
+twice. When every tower of the strip is at least its right neighbour, the
+whole ring is flat, and that gives the phi 0 exception of the tie rule
+without an equality test. The cluster threshold tests and the e/γ cuts of a
+tower are made once, when its strip leaves entry 0, and travel down the
+register with it. A row outside the centre's event is masked where it is
+read.
 
 The window sums are shared by all slots. One edge before the seed stage, each
 phi column of rows −2 to 1 is reduced to two carry-save rows, and the seed
-stage adds row 2. In the next stage every slot (phi 2j and 2j + 1) sums the four
-columns that the 5 × 5 windows of both its candidates hold and the six columns
-that both 5 × 7 windows hold, and selects by the seed's parity the one column
-that only the seed's own 5 × 5 window adds, and the one that only its 5 × 7
-window adds. The stage after that completes the 5 × 5 sum B5 and the 5 × 7 sum
-B7 around the seed, two carry-save rows each, in step with the cluster sums. A
-slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ (the
-3 × 3 and two growth towers) and 15 rows for tau (3 × 5). It selects the
-seed's window and gates the members in one AND-OR per tower.
+stage adds row 2. In the next stage every column is added to its right
+neighbour, and every slot (phi 2j and 2j + 1) selects by the seed's parity
+the one column that only the seed's own 5 × 5 window adds, and the one that
+only its 5 × 7 window adds. The 5 × 5 windows of both candidates hold the
+column pairs at 2j − 1 and 2j + 1, and both 5 × 7 windows hold the pairs at
+2j − 2, 2j and 2j + 2. Two more stages complete the 5 × 5 sum B5 and the 5 × 7
+sum B7 around the seed, two carry-save rows each, in step with the cluster
+sums. A slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ
+(the 3 × 3 and two growth towers) and 15 rows for tau (3 × 5). It registers
+its own copy of the seed candidates, then registers the member bits of the
+seed's clusters, and in the next stage selects and gates each tower in one
+AND-OR on those bits.
 
 The isolation margin E · slope + 256 · (base − I), with I = B − E, is reduced
 as E · (slope + 256) + 256 · base − 256 · B, so the annulus is never formed.
@@ -326,16 +422,21 @@ kept at the width that holds it exactly (``EGC_COL_W``, ``EGC_CLUSTER_W``,
 ``EGC_BOX5_W`` and ``EGC_BOX7_W`` in ``tcj_pkg``), where carry-save form loses
 nothing because every row is positive.
 
-No stage holds more than three carry-save levels behind a gate, or four
-straight from registers. Synthesis of the slot alone put four levels behind
-the isolation slope, and a window mux with member gating ahead of two levels,
-above the reference stage, so the margin is split after three levels and the
-window select is one AND-OR. The row masks are registered one edge ahead,
-because each drives a whole strip of towers. For the same reason the cluster
-thresholds and cuts are registered with the strip, the seed threshold one edge
-ahead, and every slot holds its own copy of the isolation thresholds. The
-stages are counted from the edge at which the centre's window is complete, and
-the latency stays at 10.
+No stage holds more than two carry-save levels behind a gate or a select,
+three behind the isolation slope, or four straight from registers. The timed
+netlist of ``make synth`` on the design before this arrangement put the
+first cluster-tree stage at up to 4.3 ns, with the seed register driving
+the member gating of its slot and the box's column select across the module
+boundary, and the two shared window stages of three levels each at up to
+3.7 ns. The seed candidates are therefore registered in each slot and in the
+box, where they are used, and the member bits are registered before the
+trees. The row masks are registered one edge ahead, because each drives a
+whole strip of towers. For the same reason the cluster thresholds and cuts
+are registered with the strip, the seed threshold one edge ahead of the
+compares, and every slot holds its own copy of the isolation thresholds. The
+stages are counted from the edge at which the centre's window is complete,
+and the latency is 11, which the e/γ and tau lists can spare before the frame
+reads them.
 
 .. list-table:: Clusterer stages
    :header-rows: 1
@@ -344,27 +445,30 @@ the latency stays at 10.
      - Seeds and slots
      - Window sums
    * - −1
-     -
+     - tower compares and seed threshold test of the centre strip
      - rows −2 to 1 of each column, two levels
    * - 0
-     - tower compares, seed test, row masks on the threshold tests
+     - seed test, row masks on the threshold tests
      - row 2 added, one level
    * - 1
-     - window select and member gating, two levels of each cluster tree
-     - four and six shared columns (three levels each), side column select
+     - cluster members gated by the seed candidates registered in the slot
+     - column pairs (two levels), side column select
    * - 2
-     - rest of the cluster trees (three levels e/γ, four tau)
-     - B5 and B7 (three levels each)
+     - window select and member gating, two levels of each cluster tree
+     - B5 and B7, two levels each (6 and 8 rows)
    * - 3
+     - rest of the cluster trees (three levels e/γ, four tau)
+     - B5 (one level) and B7 (two levels) to two rows
+   * - 4
      - margin, three of its seven levels, and the low 16-bit add of E
      -
-   * - 4
+   * - 5
      - margin, last four levels, and the high slice of E
      -
-   * - 5
+   * - 6
      - rounding, margin sign, saturation
      -
-   * - 6
+   * - 7
      - candidate slots registered at the unit's output
      -
 
@@ -424,12 +528,15 @@ of the N_ETA cycles between two events.
 MHT multiplies each jet slot's ET by the table entry of its phi in radix-4
 digits. A slot holds phi 4s to 4s + 3 only, so each digit's selects (ET,
 twice ET, negated) are fixed functions of the two low phi bits, and the
-selection stage registers them. Each slot gives eight rows of ET times a digit from −2 to 2,
+selection stage registers them. Each slot's ET is compared with the HT
+thresholds of both banks, and the centre's bank bit selects one result per
+slot. Each slot gives eight rows of ET times a digit from −2 to 2,
 inverted for a negative digit, and one row of the ones that complete those
-negations. The rows of all slots are reduced together over ``SUM_TREE_LAT``
-stages of equal depth, four carry-save levels in the default build and at
-most five, and end at two or three rows, so the accumulator loop over the
-centres holds three carry-save levels and a select.
+negations. The rows of all slots are reduced together to three rows over
+``SUM_TREE_LAT`` stages of at most five carry-save levels. The first stage
+also forms the rows, so it takes the fewest levels (three, then four and four
+in the default build). The accumulator loop over the centres adds the three
+tree rows to the running pair in three carry-save levels behind a select.
 
 The path from the last jet centre to the MHT output group is as follows.
 

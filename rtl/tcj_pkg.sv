@@ -281,7 +281,7 @@ package tcj_pkg;
   localparam int JET_CAL_LAT = 3;
   localparam int JET_LAT = JET_H + 1 + JET_SUM_PIPE + JET_PU_LAT + JET_CAL_LAT;
 
-  localparam int EGC_PIPE = 8;
+  localparam int EGC_PIPE = 9;
   localparam int EGC_LAT = 2 + EGC_PIPE;
 
   // e/gamma sums of n towers, in the width that holds them exactly
@@ -294,8 +294,10 @@ package tcj_pkg;
   localparam int EGC_BOX5_W = egc_sum_w(25);
   localparam int EGC_BOX7_W = egc_sum_w(35);
 
+  // One network stage per compare-exchange level, then the compare, count
+  // and merge stages
   function automatic int sort_lat(input int n_slots);
-    return (bitonic_stages(n_slots) + 1) / 2 + 3;
+    return bitonic_stages(n_slots) + 3;
   endfunction
 
   // Energy sums: product tree stages, carry-select adds, feeds to the CORDIC.
@@ -326,5 +328,24 @@ package tcj_pkg;
   localparam int T_JET_LAST = T_LAST_STRIP + JET_LAT;
   localparam int T_MHT = T_JET_LAST + MHT_LAT;
   localparam int T_EGC_LAST = T_LAST_STRIP + EGC_LAT;
+  localparam int T_EG_LIST = T_EGC_LAST + sort_lat(N_EG_SLOTS);
+  localparam int T_TAU_LIST = T_EGC_LAST + sort_lat(N_TAU_SLOTS);
+  localparam int T_JET_LIST = T_JET_LAST + sort_lat(N_JET_SLOTS);
+
+  // Edge at which the framer registers the first frame word that carries
+  // a given object. Objects go e/gamma first, then taus, then jets.
+  function automatic int frame_read_edge(input int first_object);
+    return FRAME_L - TX_LAT + first_object / OBJ_PER_WORD;
+  endfunction
+
+  // Cycles a list waits in its ring before the frame reads it. A list is in
+  // time at zero, because the ring is written one edge before that read.
+  function automatic int list_spare(input int ready, input int first_object);
+    return frame_read_edge(first_object) - 1 - ready;
+  endfunction
+
+  localparam int EG_LIST_SPARE = list_spare(T_EG_LIST, 0);
+  localparam int TAU_LIST_SPARE = list_spare(T_TAU_LIST, N_EG);
+  localparam int JET_LIST_SPARE = list_spare(T_JET_LIST, N_EG + N_TAU);
 
 endpackage

@@ -100,13 +100,14 @@ module tcj_sum_mht
   logic sel_sat;
   logic [Slots-1:0] pass;
   logic [Slots-1:0][Picks-1:0] pick;
-  logic [OBJ_ET_W-1:0] ht_thr;
+  logic [Slots-1:0][N_BANKS-1:0] above;
 
-  assign ht_thr = thr[jet_bank].ht_thr;
-
+  // Compare with the thresholds of both banks, so that the bank bit of the
+  // centre selects one result per slot rather than every threshold bit
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      pass[s] = jet_slot[s].valid && (jet_slot[s].obj.et >= ht_thr);
+      for (int b = 0; b < N_BANKS; b++) above[s][b] = jet_slot[s].obj.et >= thr[b].ht_thr;
+      pass[s] = jet_slot[s].valid && above[s][jet_bank];
       pick[s] = pass[s] ? Picks'(1) << jet_slot[s].obj.phi[1:0] : '0;
     end
   end
@@ -151,15 +152,18 @@ module tcj_sum_mht
   end
 
   // Reduce the partial products of every slot over a pipelined tree of
-  // SUM_TREE_LAT equal stages, down to two or three rows. Each slot gives one
-  // row per radix-4 digit of its table entry and a row of the digit signs.
+  // SUM_TREE_LAT stages, down to three rows. Each slot gives one row per
+  // radix-4 digit of its table entry and a row of the digit signs. The first
+  // stage also forms the rows, so it takes the fewest levels.
   localparam int Rows = Slots * (Digits + 1);
   localparam int TreeLat = SUM_TREE_LAT;
-  localparam int TreeStage = (csa_levels(Rows) + TreeLat - 2) / TreeLat;
-  localparam int TreeLevels = TreeStage * TreeLat;
+  localparam int TreeLevels = csa_levels(Rows) - 1;
+  localparam int TreeStage = (TreeLevels + TreeLat - 1) / TreeLat;
+  localparam int TreeFirst = TreeLevels - (TreeLat - 1) * TreeStage;
   localparam int TreeOut = csa_rows_after(Rows, TreeLevels);
 
-  if (TreeStage > SUM_CSA_MAX || TreeOut > 3 || TreeLat < 2) begin : g_check_tree
+  if (TreeStage > SUM_CSA_MAX || TreeFirst < 1 || TreeOut != 3 || TreeLat < 2)
+  begin : g_check_tree
     $error("tcj_sum_mht product tree needs %0d levels per stage", TreeStage);
   end
 
@@ -214,7 +218,8 @@ module tcj_sum_mht
       .N_IN        (Rows),
       .WIDTH       (VEC_W),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(TreeStage)
+      .STAGE_LEVELS(TreeStage),
+      .FIRST_LEVELS(TreeFirst)
   ) u_tree_x (
       .clk    (clk),
       .rows   (rows_x),
@@ -225,7 +230,8 @@ module tcj_sum_mht
       .N_IN        (Rows),
       .WIDTH       (VEC_W),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(TreeStage)
+      .STAGE_LEVELS(TreeStage),
+      .FIRST_LEVELS(TreeFirst)
   ) u_tree_y (
       .clk    (clk),
       .rows   (rows_y),
@@ -236,7 +242,8 @@ module tcj_sum_mht
       .N_IN        (Slots),
       .WIDTH       (HtW),
       .LEVELS      (TreeLevels),
-      .STAGE_LEVELS(TreeStage)
+      .STAGE_LEVELS(TreeStage),
+      .FIRST_LEVELS(TreeFirst)
   ) u_tree_ht (
       .clk    (clk),
       .rows   (rows_ht),

@@ -30,7 +30,9 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 - Calibration with dead-tower masks and per-eta, per-ET-bin gains in two RAM
   banks with parity. Calibrated towers keep a 1/64 GeV LSB. A flop takes
   every calibration and jet gain row out of its RAM, and the rows are read one
-  cycle ahead, so the latency is unchanged.
+  cycle ahead, so the latency is unchanged. The spy buffers are registered
+  the same way, and a spy window read is issued one cycle ahead, so its wait
+  states are unchanged.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
   and a jet calibration LUT. Seeds break ties by position, so a plateau whose
@@ -42,8 +44,10 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 - Exact total ET, HT, and MET and MHT through one shared pipelined CORDIC.
   The MET constants multiply the event's held column sums once, over eight
   cycles, and the MHT products use radix-4 digits of the phi tables.
-- Per-centre bitonic sorting with two compare-exchange levels per stage and a
-  rank stage, merged into running top-N lists in one cycle.
+- Per-centre bitonic sorting with one compare-exchange level per stage and
+  separate compare and count stages, merged into running top-N lists in one
+  cycle. Elaboration stops when a list would reach the framer after its
+  first frame word is read.
 - A fixed frame slot with tag-indexed holding rings and a CRC-16 per lane.
 - APB4 registers with armed two-bank updates that switch at a named orbit.
 - Configuration held in three copies under continuous majority voting. An
@@ -227,26 +231,62 @@ test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` with no negative slack and the block does not yet close
 timing at 80 MHz.
 
-- Timing at 80 MHz is not met. The timed netlist is the first synthesis of this setup, made on the design before the shared e/γ window sums, the sums' column products, the registered RAM outputs and the registered sorter merge decisions. Its worst register-to-register path runs from the jet finder's stage control (`u_jet/ctl`) into the eta sums, through nets of about 1,600 loads. The timing of the current netlist in OpenROAD with the fanout limit of 32 was not finished before this landing. The first synthesis of this
+- Timing at 80 MHz is not met. The timed netlist is the first synthesis of this setup, made on the design before the shared e/γ window sums, the sums' column products, the registered RAM outputs and the registered sorter merge decisions. Its worst register-to-register path runs from the jet finder's stage control (`u_jet/ctl`) into the eta sums, through nets of about 1,600 loads. The jet finder now decodes those selects one cycle ahead into registered copies (`tcj_jet_copy`) of about 32 loads each, with the latency unchanged, but no netlist of that RTL has been synthesized or timed. The timing of the current netlist in OpenROAD with the fanout limit of 32 was not finished before this landing. The first synthesis of this
   setup, on the design before the shared e/γ window sums and the sums' column
   products, gave −113.857 ns at the slow corner without buffering and
   −41.233 ns after `repair_design` without a fanout limit (hold −0.567 ns).
   Hold before the clock tree is built is not a sign-off figure, because the
   flow repairs hold after clock tree synthesis.
 - The stage rule does not hold. On that first netlist, 81,799 endpoints are slower than the 2.181 ns reference stage at the slow corner (unbuffered), 14,400 of them beyond the clock period, nearly all in the jet finder's eta sums and the input spy. Unit syntheses outside
-  `make synth` put the sorter's network stage at 4.2 to 7.2 ns, its rank stage
-  at 3.9 to 5.5 ns and the running-list select at 2.4 to 5.3 ns (jets, taus,
-  e/γ), the calibration multiply at 5.9 ns, the jet pile-up and calibration
+  `make synth` put the calibration multiply at 5.9 ns (before the split described below), the jet pile-up and calibration
   stages at 3.5 to 4.7 ns, three of the four e/γ window-sum stages at 2.4 to
   2.9 ns and the MHT module's slice add at 4.5 ns, against a reference of
   2.18 ns measured the same way. Those syntheses put a buffer after most
   gates of a large module, so they overstate the logic, but no stage in this
-  list is shown to be under the reference. Registering every compare-exchange
-  level of the sorter gave a network stage of 3.73 ns for five more cycles and
-  was not taken. The 64 × 64 macro's own clock to output (5.7 ns with the
-  setup) is longer than the reference, and a flop now takes every calibration
-  and jet gain row before any logic reads it. The spy RAMs still feed logic
-  from the macro output.
+  list is shown to be under the reference. The jet pile-up product has
+  since moved its row select into the stage before and ends in two rows, and
+  the jet gain row is recoded before its bin select, so the pile-up product
+  stage holds carry-save levels alone and the adds after both products hold
+  no carry-save level. Those stages have not been synthesized again.
+  On the buffered slow-corner timing of the netlist made before the sorter
+  registered every compare-exchange level (`make synth`), the sorters' slowest
+  endpoints were network stages of two levels at 3.0 to 4.1 ns, rank stages at
+  2.8 to 3.3 ns, the running-list select at 2.5 ns and their valid flops at 2.2
+  to 2.3 ns from the soft-reset voter. The network now has one level per stage
+  and the rank stage is split into a compare and a count stage, but the
+  sorters have not been synthesized or timed since. The running-list select is
+  unchanged, and its slowest path starts at the absorb and restart flops,
+  which drive the enable and the restart multiplexer of every list bit. The 64 × 64 macro's own clock to output (5.7 ns with the
+  setup) is longer than the reference, so a flop now takes every macro output
+  (calibration and jet gain rows and both spy buffers) before any logic reads
+  it.
+- The calibration and the sums are still above the reference stage. The
+  calibration multiply is now split over its second and third stages, with
+  the parity fallback and the mask fallback applied after the add, and the
+  MHT product tree starts with its shortest stage. A synthesis of `tcj_cal`
+  alone with the flow settings of `make synth` (a wrapper around the unit,
+  not a make target, timed with `scripts/synth_sta.tcl` at the slow corner)
+  gives 3.9 ns for the output stage, which was 5.6 ns in the full netlist of
+  `make synth`. The second stage takes 5.0 ns, about 1.2 ns of it in buffering
+  the bank select of `tcj_lut_banks` before the first gate, and the row's
+  parity tree reaches the fallback copies in 4.8 ns. The longest stage of the
+  unit is the gain RAM's clock to output into its read register (5.7 ns). The
+  first stage ends at the reorderer's combinational output, which the unit
+  alone does not time. In the full netlist the sums' slowest stages are the
+  carry-select slices of the MET and MHT adds (3.8 to 4.1 ns), the first MHT
+  tree stage (4.2 ns, before the tree was rebalanced) and the MET column
+  accumulators and multiplier tree (3.5 to 3.8 ns), and no CORDIC stage is
+  over 2.9 ns. The sums were not synthesized again after their changes. The
+  calibration split costs about 3,300 flip-flops (one-hot bins, 3 · E and the
+  three product rows of every tower, counted from the register widths), and
+  `make synth` was not run again to count them.
+- The e/γ clusterer's stages were rearranged after the timed netlist of
+  `make synth` (the RTL before that change) listed 14,416 of its endpoints
+  above the reference stage, the worst at 4.27 ns from the seed register into
+  the first cluster-tree stage and 3.72 ns in the shared window sums. The
+  rearranged unit has not been through `make synth`. Its tower threshold
+  compares and the lower-row masks ahead of the window sums, listed there at
+  up to 2.9 ns, were not changed.
 - `make pnr` has completed no block of the default build. Only the reference
   stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
   6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
@@ -260,7 +300,15 @@ timing at 80 MHz.
   stopped in clock tree repair at −0.135 ns at `spy.crc_error[12]`. `tcj_tx` (11,909 cells) was still in detailed routing at this landing.
   The misses of `tcj_spy`, the RAM banks and `tcj_ctl` are unit outputs driven
   without a register from an SRAM output or an input, judged against the
-  chip's port budget of 5.0 ns in and 5.0 ns out. The other listed blocks
+  chip's port budget of 5.0 ns in and 5.0 ns out. The RTL was changed after
+  these runs: the spy answers from flops that take its RAM outputs,
+  `tcj_lut_banks` checks parity on each bank's registered row before the bank
+  select, `tcj_ctl` reports the swap from a flop, `tcj_rx` gives the spy a
+  registered CRC result, and `tcj_csr` decodes each access from the request
+  it registers in the setup phase. The paths that still run from a unit input
+  to a unit output are listed in the design description (section "Unit
+  outputs"). Neither `make synth` nor `make pnr` has been run on this RTL, so
+  whether these blocks now close is not known. The other listed blocks
   were not started for lack of time, and the smallest build of the tested
   range was not synthesized.
 - `make netlist-test` fails. The default build synthesizes to
@@ -277,20 +325,13 @@ timing at 80 MHz.
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
-- Nothing checks at elaboration that each sorter's list is complete before
-  its frame words are read. By the package's schedule the jet list is ready 7
-  to 12 cycles ahead (N_PHI 128 is the tightest build). Only the scoreboard
-  and the framer's assertion at the frame end would catch a late list.
 - The shared e/γ window sums cost flip-flops. A generic Yosys count of
   `tcj_egc` alone gives 732,200 cells and 56,500 flip-flops, against
   1,188,600 cells and 51,700 flip-flops before. The extra flip-flops hold the
   carry-save rows between stages and each slot's copy of the isolation
-  thresholds.
-- The e/γ unit test runs at 32 × 64, 32 × 128, 16 × 32 and 64 × 64, so the
-  exact N_ETA 16 (16 × 64) and N_PHI 32 (32 × 32) corner shapes are covered
-  only by the top-level corner builds.
-- The rule that an arm drops the rest of an older frame is tested by the spy
-  unit test (`rearm_mid_frame`) but has no assertion.
+  thresholds. The rearranged stages add registered seed copies, cluster
+  member bits, tower compares and column pair sums, and the count was not
+  repeated for them.
 - CI took 51 minutes on 8 cores in its last run, above the aim of half an
   hour, while a synthesis and a layout shared the machine. The top-level
   builds alone take 10 to 20 minutes each under that load. It was not
