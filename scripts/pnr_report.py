@@ -10,6 +10,7 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
+SOURCES = ("full netlist", "synthesized alone")
 
 
 class ReportError(Exception):
@@ -74,16 +75,39 @@ def read_check(path, block):
     return slack, unrouted
 
 
+# Name the last stage that left timing metrics, for a block that did not finish
+def last_stage(folder):
+    logs = folder / "logs" / PLATFORM / folder.name / "base"
+    found = None
+    for path in sorted(logs.glob("[0-9]_*.json")):
+        try:
+            metrics = json.loads(path.read_text())
+        except json.JSONDecodeError:
+            continue
+        setup = [value for name, value in metrics.items() if name.endswith("__timing__setup__ws")]
+        hold = [value for name, value in metrics.items() if name.endswith("__timing__hold__ws")]
+        if setup and hold:
+            found = f"last timing after {path.stem}: setup {min(setup):.3f} ns, hold {min(hold):.3f} ns"
+    return found
+
+
 # Collect one block's figures and the targets it misses
 def read_block(folder, build):
     block = folder.name
     logs = folder / "logs" / PLATFORM / block / "base"
     reports = folder / "reports" / PLATFORM / block / "base"
     final = logs / "6_report.json"
+    source_file = folder / "source"
+    if not source_file.exists():
+        raise ReportError(f"missing source note {source_file}")
+    source = source_file.read_text().strip()
+    if source not in SOURCES:
+        raise ReportError(f"unparsed source note in {source_file}: {source}")
     slack, unrouted = read_check(reports / "6_pnr_check.rpt", block)
     row = {
         "block": block,
         "build": build,
+        "source": source,
         "cells": int(read_metric(final, "finish__design__instance__count__stdcell")),
         "macros": int(read_metric(final, "finish__design__instance__count__macros")),
         "area": read_metric(final, "finish__design__instance__area"),
@@ -117,13 +141,14 @@ def main():
         try:
             row, misses = read_block(folder, args.build)
         except ReportError as error:
-            failures.append(f"{folder.name}: {error}")
+            stage = last_stage(folder)
+            failures.append(f"{folder.name}: {error}" + (f" ({stage})" if stage else ""))
             continue
         rows.append(row)
         failures += [f"{row['block']}: {miss}" for miss in misses]
 
     # Print the table
-    header = ["Block", "Build", "Cells", "Macros", "Area (um²)", "Utilization"]
+    header = ["Block", "Build", "Source", "Cells", "Macros", "Area (um²)", "Utilization"]
     header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
     header += ["DRC"]
     print("| " + " | ".join(header) + " |")
@@ -132,6 +157,7 @@ def main():
         fields = [
             row["block"],
             row["build"],
+            row["source"],
             f"{row['cells']:,}",
             str(row["macros"]),
             f"{row['area']:,.0f}",
