@@ -190,36 +190,84 @@ gate, but for the worst one of the whole design.
 ## Layout
 
 `make pnr` lays out single blocks of the default build with the stock
-OpenROAD flow on IHP SG13G2. It reads the hierarchical netlist that
-`make synth` leaves, cuts each block out with its sub-modules, and runs the
-flow from floorplan to the final report with the same `syn/config.mk` and
-`syn/tcj_top.sdc`: 80 MHz, the slow and fast corners, a hold margin of 0.2 ns
-and separate minimum and maximum delays on every port. The SRAM macros get
-Metal5 stripes that join their VDD!, VDDARRAY! and VSS! Metal4 columns to the
-TopMetal1 grid (`syn/pnr/pdn.tcl`). A block that needs settings of its own
-has them in `syn/pnr/<block>.mk`.
+OpenROAD flow on IHP SG13G2, from floorplan to the final report, with the
+same `syn/config.mk` and `syn/tcj_top.sdc` as `make synth`: 80 MHz, the slow
+and fast corners, a hold margin of 0.2 ns and separate minimum and maximum
+delays on every port. The SRAM macros get Metal5 stripes that join their
+VDD!, VDDARRAY! and VSS! Metal4 columns to the TopMetal1 grid
+(`syn/pnr/pdn.tcl`). A block that needs settings of its own has them in
+`syn/pnr/<block>.mk`.
+
+A block's netlist comes from one of two sources:
+
+- Cut from the full netlist. `make pnr` reads the hierarchical netlist that
+  `make synth` leaves and copies the block out with its sub-modules
+  (`syn/pnr/extract.tcl`). This is the default.
+- Synthesized alone. For a block named in `PNR_ALONE`, `make pnr-elab`
+  elaborates the whole default build once with the flow's front end and
+  `syn/keep.tcl`, `syn/pnr/alone.tcl` keeps the block's module and every
+  module below it, and the flow's own synthesis script maps that. You do not
+  need `make synth` for these blocks.
+
+A unit cannot simply be given to the flow as its top module. read_slang
+refuses a top module with interface ports, and an interface port at the top
+would take the interface's default parameters (the tau list of `tcj_tx`
+would hold 12 entries instead of 8). Cutting the unit from the elaborated
+default build gives it exactly the ports, package parameters and interface
+parameters of the default build, and the same module names as the full
+netlist. `tcj_tx` synthesized alone has the same port list as `tcj_tx` cut
+from the full netlist, with 12,026 cells against 12,000.
 
 | Command | What it does |
 | --- | --- |
 | `make pnr` | every block in `PNR_BLOCKS`, two at a time (`PNR_JOBS`) with two threads each (`PNR_CORES`) |
 | `make pnr PNR_BLOCKS="tcj_ctl tcj_rx"` | the blocks named |
+| `make pnr PNR_ALONE="tcj_ctl"` | `tcj_ctl` synthesized alone, the other blocks cut from the full netlist |
 | `make pnr PNR_NETLIST=<netlist>` | blocks of another hierarchical netlist |
 
-Each block's flow runs in `build/pnr/<block>/`. The run ends with a table from
-`scripts/pnr_report.py` and fails when the flow stops, when a report is
-missing or cannot be read, when a net is left unrouted, when the detailed
-router leaves a DRC violation, or when the setup or hold slack is negative at
-either corner. KLayout DRC and LVS are not run.
+Each block's flow runs in `build/pnr/<block>/`, after its own synthesis in
+`build/pnr/synth/<block>/` when it is synthesized alone. The run ends with a
+table from `scripts/pnr_report.py` and fails when the flow stops, when a
+report is missing or cannot be read, when a net is left unrouted, when the
+detailed router leaves a DRC violation, or when the setup or hold slack is
+negative at either corner. For a block that stopped, the report gives the
+slack of the last stage that finished. KLayout DRC and LVS are not run.
 
-Units under about 60,000 cells are to be laid out whole (`tcj_spy`, `tcj_rx`,
-`tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_tx`), the calibration unit by its RAM
-banks, and the larger units by their largest repeated sub-modules
-(`tcj_egc_slot`, `tcj_sort_net_2` with `tcj_sort_merge_0`, `tcj_jet_pu`,
-`tcj_sum_mht`, `tcj_cordic`). The smallest build of the tested range was not
-synthesized, so no unit was laid out at reduced size. `tcj_egc`, `tcj_jet`,
-`tcj_sum`, the three sorters and `tcj_cal` have no layout of their own
-because each is far above 60,000 cells. The results so far are in the known
-issues: only the reference stage has completed the flow.
+Units under about 60,000 cells are laid out whole, the calibration unit by
+its RAM banks (`tcj_lut_banks_1`), and the larger units by their largest
+repeated sub-modules (`tcj_egc_slot`, `tcj_sort_net_2` with
+`tcj_sort_merge_0`, `tcj_jet_pu`, `tcj_sum_mht`, `tcj_cordic`). `tcj_egc`,
+`tcj_jet`, `tcj_sum`, the three sorters and `tcj_cal` have no layout of their
+own because each is far above 60,000 cells. No unit was laid out at a reduced
+size: the N_PHI 32 build was synthesized for the netlist tests, but neither it
+nor the smallest build of the tested range was laid out.
+
+The reorderer repairs hold to 0.1 ns instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
+After the clock tree, its 13,000 shift-register links have 0.10 to 0.15 ns of
+hold slack at the fast corner, and a buffer on each of them reached the
+repair's limit of 20% added cells before the real violations were fixed. The
+calibration banks use 20% utilization and a 60 µm macro halo, because at 30%
+global routing overflowed between the stacked macros.
+
+The results at this landing, from `scripts/pnr_report.py` on the blocks'
+work folders (`make pnr`). Only `tcj_ctl` completed the flow. For a block that
+had not finished, the slack is that of the last stage that completed.
+
+| Block | Source | Cells | Macros | Result | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `tcj_ctl` | synthesized alone | 6,918 | 0 | passed (95,167 µm², 47%) | 1.315 / 2.031 | 0.463 / 0.123 | 0 |
+| `tcj_lut_banks_1` | synthesized alone | 5,184 before placement | 8 | in global routing; after clock tree | 0.029 (slow) | 0.200 (slow) | not reached |
+| `tcj_spy` | synthesized alone | 17,973 before placement | 20 | in global routing; after clock tree | 0.000 (slow) | 0.200 (slow) | not reached |
+| `tcj_csr` | synthesized alone | 13,022 before placement | 0 | in placement; after global placement | −1.018 (slow) | −0.102 (slow) | not reached |
+| `tcj_rx` | synthesized alone | 50,858 after placement | 0 | stopped before detailed routing; after global routing | −0.094 (slow) | 0.098 (slow) | not reached |
+| `tcj_tx` | cut from the netlist before this change set | 11,909 | 0 | stopped in detailed routing; after global routing | 0.515 (slow) | 0.206 (slow) | 8,257 after the first iteration |
+| `tcj_perm` | cut from the netlist before this change set | 14,090 flops | 0 | stopped in detailed routing (hold margin 0.1 ns); after global routing | −0.096 (slow) | 0.089 (slow) | 11,096 after the first iteration |
+| `tcj_stage_ref` | reference stage, earlier run | | 0 | passed | 5.933 / 6.848 | 0.532 / 0.217 | 0 |
+
+The sub-modules of the larger units (`tcj_egc_slot` 9,040 cells, `tcj_cordic`
+6,744, `tcj_sort_net_2` 29,744, `tcj_sort_merge_0` 19,621, `tcj_jet_pu`
+84,278 and `tcj_sum_mht` 108,165, as cut from the netlist of this design)
+were not started for lack of time.
 
 ## Measured results
 
@@ -242,7 +290,7 @@ named. Each row names the make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met by 0.141 ns. Setup −0.141 ns slow (the input-to-output path `orbit_marker` to `prdata`) and +1.402 ns fast; every register-to-register path meets the clock, the worst at 6.738 ns slow and 2.811 ns fast. Hold before the clock tree −0.547 ns slow and −0.194 ns fast, at the SRAM macros' data pins | `make synth` |
 | Stage rule on the netlist | no register-to-register path longer than the reference stage | not met: 60,885 endpoints in 382 stages over 2.344 ns at the slow corner, the worst at 6.738 ns (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner | reference stage only; no block of the default build completed, see the known issues | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner | not met: `tcj_ctl` passes (setup 1.315 / 2.031 ns, hold 0.463 / 0.123 ns slow / fast, no DRC violation); no other block of the default build has completed, see Layout and the known issues | `make pnr` |
 
 Other checks:
 
@@ -300,30 +348,22 @@ timing at 80 MHz.
   buffering that times the design (2.181 ns with `repair_design` alone, the
   figure of earlier runs). The pre-placement buffering adds two gain buffers to
   the reference's own path.
-- `make pnr` has completed no block of the default build. Only the reference
-  stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
-  6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
-  of the blocks that were started: `tcj_spy` (20 macros, synthesized alone)
-  stopped in clock tree timing repair at −4.01 ns on a path from an input-spy
-  macro through the lane select to the `bus.rdata` output, the calibration
-  RAM banks (8 macros, synthesized alone) stopped in global routing with
-  overflow at −0.89 ns setup and 0.20 ns hold, `tcj_ctl` stopped in detailed
-  routing at −0.139 ns setup and 0.203 ns hold on the combinational path
-  `cfg.arm_orbit` to `cfg.swap`, and `tcj_rx` (48,500 cells after placement)
-  stopped in clock tree repair at −0.135 ns at `spy.crc_error[12]`. `tcj_tx` (11,909 cells) was still in detailed routing at this landing.
-  The misses of `tcj_spy`, the RAM banks and `tcj_ctl` are unit outputs driven
-  without a register from an SRAM output or an input, judged against the
-  chip's port budget of 5.0 ns in and 5.0 ns out. The RTL was changed after
-  these runs: the spy answers from flops that take its RAM outputs,
-  `tcj_lut_banks` checks parity on each bank's registered row before the bank
-  select, `tcj_ctl` reports the swap from a flop, `tcj_rx` gives the spy a
-  registered CRC result, and `tcj_csr` decodes each access from the request
-  it registers in the setup phase. The paths that still run from a unit input
-  to a unit output are listed in the design description (section "Unit
-  outputs"). Neither `make synth` nor `make pnr` has been run on this RTL, so
-  whether these blocks now close is not known. The other listed blocks
-  were not started for lack of time, and the smallest build of the tested
-  range was not synthesized.
+- `make pnr` does not pass. `tcj_ctl` (synthesized alone, 6,918 cells)
+  completed the flow with no negative slack and no DRC violation. No other
+  block of the default build has completed (table in Layout). `tcj_spy`, the
+  calibration banks, `tcj_rx`, `tcj_tx` and `tcj_perm` have had two attempts
+  each and `tcj_csr` one, and the best figure of each is in the table:
+  `tcj_rx` −0.094 ns
+  after global routing (the arrival valid flop through the lane masking and
+  the playback select to the `arrival.tower` output, against the 5.0 ns
+  output delay), `tcj_csr` −1.018 ns after global placement, `tcj_spy` and the
+  calibration banks with no negative slack after the clock tree but not yet
+  routed, `tcj_tx` and `tcj_perm` (netlist before this change set) stopped in
+  detailed routing with 8,257 and 11,096 violations after its first
+  iteration. The detailed router needs about an hour for 12,000 cells here.
+  The reorderer repairs hold to a margin of 0.1 ns instead of 0.2 ns (reason
+  in Layout). The sub-modules of the larger units and the smallest build of
+  the tested range were not laid out.
 - The Icarus netlist tests (reset from unknown values and the one-copy
   upset) run on the netlist of the N_PHI 32 build, not on the default
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
