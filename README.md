@@ -102,7 +102,7 @@ from `nproc`, so a 2-core machine takes longer.
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
 | `make synth` | outside CI: the OpenROAD flow's synthesis of the default build with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
-| `make pnr` | outside CI, after `make synth`: the OpenROAD flow from floorplan to the final report on single blocks cut out of the synthesized netlist (see Layout) |
+| `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see Layout) |
 | `make netlist-test` | outside CI, after `make synth`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers ([dv/gl/README.rst](dv/gl/README.rst)) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
@@ -156,36 +156,99 @@ The figures are from the netlist of `make synth` on the default build, counted w
 ## Layout
 
 `make pnr` lays out single blocks of the default build with the stock
-OpenROAD flow on IHP SG13G2. It reads the hierarchical netlist that
-`make synth` leaves, cuts each block out with its sub-modules, and runs the
-flow from floorplan to the final report with the same `syn/config.mk` and
-`syn/tcj_top.sdc`: 80 MHz, the slow and fast corners, a hold margin of 0.2 ns
-and separate minimum and maximum delays on every port. The SRAM macros get
-Metal5 stripes that join their VDD!, VDDARRAY! and VSS! Metal4 columns to the
-TopMetal1 grid (`syn/pnr/pdn.tcl`). A block that needs settings of its own
-has them in `syn/pnr/<block>.mk`.
+OpenROAD flow on IHP SG13G2, from floorplan to the final report, with the
+same `syn/config.mk` and `syn/tcj_top.sdc` as `make synth`: 80 MHz, the slow
+and fast corners, a hold margin of 0.2 ns and separate minimum and maximum
+delays on every port. The SRAM macros get Metal5 stripes that join their
+VDD!, VDDARRAY! and VSS! Metal4 columns to the TopMetal1 grid
+(`syn/pnr/pdn.tcl`). A block that needs settings of its own has them in
+`syn/pnr/<block>.mk`.
+
+A block's netlist comes from one of two sources:
+
+- Cut from the full netlist. `make pnr` reads the hierarchical netlist that
+  `make synth` leaves and copies the block out with its sub-modules
+  (`syn/pnr/extract.tcl`). This is the default.
+- Synthesized alone. For a block named in `PNR_ALONE`, `make pnr-elab`
+  elaborates the whole default build once with the flow's front end and
+  `syn/keep.tcl`, `syn/pnr/alone.tcl` keeps the block's module and every
+  module below it, and the flow's own synthesis script maps that. You do not
+  need `make synth` for these blocks.
+
+A unit cannot simply be given to the flow as its top module. read_slang
+refuses a top module with interface ports, and an interface port at the top
+would take the interface's default parameters (the tau list of `tcj_tx`
+would hold 12 entries instead of 8). Cutting the unit from the elaborated
+default build gives it exactly the ports, package parameters and interface
+parameters of the default build, and the same module names as the full
+netlist. `tcj_tx` synthesized alone has the same port list as `tcj_tx` cut
+from the full netlist, with 12,026 cells against 12,000.
 
 | Command | What it does |
 | --- | --- |
 | `make pnr` | every block in `PNR_BLOCKS`, two at a time (`PNR_JOBS`) with two threads each (`PNR_CORES`) |
 | `make pnr PNR_BLOCKS="tcj_ctl tcj_rx"` | the blocks named |
+| `make pnr PNR_ALONE="tcj_ctl"` | `tcj_ctl` synthesized alone, the other blocks cut from the full netlist |
 | `make pnr PNR_NETLIST=<netlist>` | blocks of another hierarchical netlist |
 
-Each block's flow runs in `build/pnr/<block>/`. The run ends with a table from
-`scripts/pnr_report.py` and fails when the flow stops, when a report is
-missing or cannot be read, when a net is left unrouted, when the detailed
-router leaves a DRC violation, or when the setup or hold slack is negative at
-either corner. KLayout DRC and LVS are not run.
+Each block's flow runs in `build/pnr/<block>/`, after its own synthesis in
+`build/pnr/synth/<block>/` when it is synthesized alone. The run ends with a
+table from `scripts/pnr_report.py` and fails when the flow stops, when a
+report is missing or cannot be read, when a net is left unrouted, when the
+detailed router leaves a DRC violation, or when the setup or hold slack is
+negative at either corner. For a block that stopped, the report gives the
+slack of the last stage that finished. KLayout DRC and LVS are not run.
 
-Units under about 60,000 cells are to be laid out whole (`tcj_spy`, `tcj_rx`,
-`tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_tx`), the calibration unit by its RAM
-banks, and the larger units by their largest repeated sub-modules
-(`tcj_egc_slot`, `tcj_sort_net_2` with `tcj_sort_merge_0`, `tcj_jet_pu`,
-`tcj_sum_mht`, `tcj_cordic`). The smallest build of the tested range was not
-synthesized, so no unit was laid out at reduced size. `tcj_egc`, `tcj_jet`,
-`tcj_sum`, the three sorters and `tcj_cal` have no layout of their own
-because each is far above 60,000 cells. The results so far are in the known
-issues: only the reference stage has completed the flow.
+Units under about 60,000 cells are laid out whole, the calibration unit by
+its RAM banks (`tcj_lut_banks_1`), and the larger units by their largest
+repeated sub-modules (`tcj_egc_slot`, `tcj_sort_net_2` with
+`tcj_sort_merge_0`, `tcj_jet_pu`, `tcj_sum_mht`, `tcj_cordic`). `tcj_egc`,
+`tcj_jet`, `tcj_sum`, the three sorters and `tcj_cal` have no layout of their
+own because each is far above 60,000 cells. The smallest build of the tested
+range was not synthesized, so no unit was laid out at reduced size.
+
+The reorderer repairs hold to 0.1 ns instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
+After the clock tree, its 13,000 shift-register links have 0.10 to 0.15 ns of
+hold slack at the fast corner, and a buffer on each of them reached the
+repair's limit of 20% added cells before the real violations were fixed. The
+calibration banks are placed at 20% utilization with a 60 µm macro halo
+(`syn/pnr/tcj_lut_banks_1.mk`), because at 30% global routing overflowed
+between the stacked macros. Global routing still overflowed with these
+settings (see the known issues). Note that every input and output is timed against
+the chip's port budget of 5.0 ns in and 5.0 ns out, measured from the clock
+pin, while the block's own flops see the clock tree's delay (about 1.3 ns at
+the slow corner). A unit path from a flop to an output therefore has about
+6 ns, and a path from an input to an output 2.5 ns.
+
+The results below come from `make pnr` on the default build. Blocks that
+were synthesized alone and `tcj_cordic` are from the current RTL. `tcj_perm`
+was cut from the full netlist of the previous synthesis, and its RTL has not
+changed since. `tcj_tx` was cut from the same netlist, before its holding
+rings were resized, and was not laid out again. Each block ran with two
+threads while other work loaded the machine, and a block's detailed routing
+took about 25 minutes for 7,000 cells.
+
+| Block | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tcj_ctl` | synthesized alone | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes |
+
+Every other block stopped or was still running before the final report, so
+only the worst slack over both corners of its last finished stage is known.
+
+| Block | Source | Stopped in | Worst setup (ns) | Worst hold (ns) | Cause |
+| --- | --- | --- | --- | --- | --- |
+| `tcj_rx` | synthesized alone | detailed routing, stopped for time | −0.094 after global routing | 0.098 | output `arrival.tower` through the lane mask and the playback select |
+| `tcj_spy` | synthesized alone | global routing, overflow | 0.000 after the clock tree | 0.200 | routing across the two columns of ten macros |
+| `tcj_lut_banks_1` | synthesized alone | global routing, overflow | 0.029 after the clock tree | 0.200 | routing between the two staggered macro columns |
+| `tcj_csr` | synthesized alone | clock tree timing repair, stopped for time | −0.477 during the repair (−0.965 after placement) | not reached | input `status.orbit_advance` to the output `prdata` |
+| `tcj_perm` | full netlist | detailed routing, stopped for time | −0.096 after global routing | 0.089 | input `arrival.first` through the stage select to `strip.tower` |
+| `tcj_tx` (previous RTL) | full netlist | detailed routing, stopped for time | 0.515 after global routing | 0.206 | none found |
+| `tcj_cordic` | full netlist | detailed routing, still running at this landing | 3.299 after global routing | 0.207 | none found |
+
+`tcj_egc_slot`, `tcj_sort_net_2`, `tcj_sort_merge_0`, `tcj_jet_pu` and
+`tcj_sum_mht` were cut from the full netlist of the current RTL (9,040,
+29,744, 19,621, 84,278 and 108,165 cells before placement) but were not laid
+out for lack of time.
 
 ## Measured results
 
@@ -208,7 +271,7 @@ named. Each row names the make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met. First netlist (design before this landing's stage work): worst setup −113.857 ns slow and −38.860 ns fast unbuffered, −41.233 ns slow after buffering for slew and capacitance only; hold −0.567 ns slow, −0.202 ns fast before the clock tree. The current netlist was not timed before this landing | `make synth` |
 | Stage rule on the netlist | no register-to-register path longer than the reference stage | not met. First netlist: 81,799 endpoints over 2.181 ns at the slow corner (25,113 at the fast corner against the same limit) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner | reference stage only; no block of the default build completed, see the known issues | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner | met by `tcj_ctl` (worst setup 1.315 ns, worst hold 0.123 ns, no DRC violation, every net routed) and the reference stage. `tcj_spy`, `tcj_lut_banks_1`, `tcj_rx`, `tcj_csr` and `tcj_perm` miss, and the other blocks were not finished (see Layout and the known issues) | `make pnr` |
 
 Other checks:
 
@@ -287,29 +350,32 @@ timing at 80 MHz.
   rearranged unit has not been through `make synth`. Its tower threshold
   compares and the lower-row masks ahead of the window sums, listed there at
   up to 2.9 ns, were not changed.
-- `make pnr` has completed no block of the default build. Only the reference
-  stage went through the whole flow (setup 5.933 ns and hold 0.532 ns slow,
-  6.848 and 0.217 ns fast, no DRC violation, every net routed). Best figures
-  of the blocks that were started: `tcj_spy` (20 macros, synthesized alone)
-  stopped in clock tree timing repair at −4.01 ns on a path from an input-spy
-  macro through the lane select to the `bus.rdata` output, the calibration
-  RAM banks (8 macros, synthesized alone) stopped in global routing with
-  overflow at −0.89 ns setup and 0.20 ns hold, `tcj_ctl` stopped in detailed
-  routing at −0.139 ns setup and 0.203 ns hold on the combinational path
-  `cfg.arm_orbit` to `cfg.swap`, and `tcj_rx` (48,500 cells after placement)
-  stopped in clock tree repair at −0.135 ns at `spy.crc_error[12]`. `tcj_tx` (11,909 cells) was still in detailed routing at this landing.
-  The misses of `tcj_spy`, the RAM banks and `tcj_ctl` are unit outputs driven
-  without a register from an SRAM output or an input, judged against the
-  chip's port budget of 5.0 ns in and 5.0 ns out. The RTL was changed after
-  these runs: the spy answers from flops that take its RAM outputs,
-  `tcj_lut_banks` checks parity on each bank's registered row before the bank
-  select, `tcj_ctl` reports the swap from a flop, `tcj_rx` gives the spy a
-  registered CRC result, and `tcj_csr` decodes each access from the request
-  it registers in the setup phase. The paths that still run from a unit input
-  to a unit output are listed in the design description (section "Unit
-  outputs"). Neither `make synth` nor `make pnr` has been run on this RTL, so
-  whether these blocks now close is not known. The other listed blocks
-  were not started for lack of time, and the smallest build of the tested
+- `make pnr` passes for `tcj_ctl` and the reference stage only (figures in
+  Layout). The second attempts at the blocks that missed before ended as
+  follows, and none of them is to be run again in this form. `tcj_spy` and
+  the calibration banks (`tcj_lut_banks_1`) stop in global routing with
+  overflow. The spy's twenty macros stand in two columns whose Metal1 to
+  Metal4 obstructions leave no vertical track across them (13,533 congested
+  cells of the routing grid after five extra iterations). The banks' logic
+  sits between two staggered macro columns (700 to 2,100 congested cells with
+  an overflow of 1 or 2 after three rounds of 30 extra iterations), and 125
+  pins of one mirrored macro are off the routing grid. Both need a floorplan
+  of their own, for example macros placed by hand with their pin edges toward
+  the logic. `tcj_rx` misses setup by 0.094 ns after global routing on the
+  path from the `arrival.valid` flop through the lane mask and the playback
+  select to the `arrival.tower` output. A flop-to-output path has about 6 ns
+  after the clock tree's delay and the 5.0 ns output budget.
+- `tcj_csr` misses setup on the combinational path from the
+  `status.orbit_advance` input to `prdata` (−0.965 ns after placement,
+  −0.477 ns when its clock tree repair was stopped for time), and `tcj_perm`
+  misses by 0.096 ns after global routing on its path from the
+  `arrival.first` input through the exchange-stage select to `strip.tower`.
+  An input-to-output path must fit in the 2.5 ns that the two port budgets
+  leave. The detailed routing of `tcj_rx`, `tcj_perm` and `tcj_tx` was
+  stopped for time, so whether they route without DRC violations is not
+  known. `tcj_tx` was laid out only on the RTL before its holding rings were
+  resized, and the largest repeated sub-modules of `tcj_egc`, the sorters,
+  `tcj_jet` and `tcj_sum` were not laid out. The smallest build of the tested
   range was not synthesized.
 - `make netlist-test` fails. The default build synthesizes to
   2.4 million cells, and Verilator was stopped at an 11 GB limit while still
