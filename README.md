@@ -240,7 +240,7 @@ only the worst slack over both corners of its last finished stage is known.
 | `tcj_rx` | synthesized alone | detailed routing, stopped for time | −0.094 after global routing | 0.098 | output `arrival.tower` through the lane mask and the playback select |
 | `tcj_spy` | synthesized alone | global routing, overflow | 0.000 after the clock tree | 0.200 | routing across the two columns of ten macros |
 | `tcj_lut_banks_1` | synthesized alone | global routing, overflow | 0.029 after the clock tree | 0.200 | routing between the two staggered macro columns |
-| `tcj_csr` | synthesized alone | clock tree timing repair, stopped for time | −0.477 during the repair (−0.965 after placement) | not reached | input `status.orbit_advance` to the output `prdata` |
+| `tcj_csr` | synthesized alone | clock tree timing repair, stopped | −0.477 during the repair (−0.965 after placement) | not reached | input `status.orbit_advance` to the output `prdata` |
 | `tcj_perm` | full netlist | detailed routing, stopped for time | −0.096 after global routing | 0.089 | input `arrival.first` through the stage select to `strip.tower` |
 | `tcj_tx` (previous RTL) | full netlist | detailed routing, stopped for time | 0.515 after global routing | 0.206 | none found |
 | `tcj_cordic` | full netlist | detailed routing, still running at this landing | 3.299 after global routing | 0.207 | none found |
@@ -367,7 +367,7 @@ timing at 80 MHz.
   after the clock tree's delay and the 5.0 ns output budget.
 - `tcj_csr` misses setup on the combinational path from the
   `status.orbit_advance` input to `prdata` (−0.965 ns after placement,
-  −0.477 ns when its clock tree repair was stopped for time), and `tcj_perm`
+  −0.477 ns when its clock tree repair was stopped), and `tcj_perm`
   misses by 0.096 ns after global routing on its path from the
   `arrival.first` input through the exchange-stage select to `strip.tower`.
   An input-to-output path must fit in the 2.5 ns that the two port budgets
