@@ -102,7 +102,7 @@ takes longer.
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
 | `make synth` | outside CI: the OpenROAD flow's synthesis of the default build with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
-| `make pnr` | outside CI, after `make synth`: the OpenROAD flow from floorplan to the final report on single blocks cut out of the synthesized netlist (see Layout) |
+| `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see Layout) |
 | `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build, whose netlist the Icarus netlist tests use |
 | `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
 
@@ -246,28 +246,44 @@ The reorderer repairs hold to 0.1 ns instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
 After the clock tree, its 13,000 shift-register links have 0.10 to 0.15 ns of
 hold slack at the fast corner, and a buffer on each of them reached the
 repair's limit of 20% added cells before the real violations were fixed. The
-calibration banks use 20% utilization and a 60 µm macro halo, because at 30%
-global routing overflowed between the stacked macros.
+calibration banks are placed at 20% utilization with a 60 µm macro halo
+(`syn/pnr/tcj_lut_banks_1.mk`), because at 30% global routing overflowed
+between the stacked macros. Global routing still overflowed with these
+settings (see the known issues). Note that every input and output is timed against
+the chip's port budget of 5.0 ns in and 5.0 ns out, measured from the clock
+pin, while the block's own flops see the clock tree's delay (about 1.3 ns at
+the slow corner). A unit path from a flop to an output therefore has about
+6 ns, and a path from an input to an output 2.5 ns.
 
-The results at this landing, from `scripts/pnr_report.py` on the blocks'
-work folders (`make pnr`). Only `tcj_ctl` completed the flow. For a block that
-had not finished, the slack is that of the last stage that completed.
+The results below come from `make pnr` on the default build. Blocks that
+were synthesized alone and `tcj_cordic` are from the current RTL. `tcj_perm`
+was cut from the full netlist of the previous synthesis, and its RTL has not
+changed since. `tcj_tx` was cut from the same netlist, before its holding
+rings were resized, and was not laid out again. Each block ran with two
+threads while other work loaded the machine, and a block's detailed routing
+took about 25 minutes for 7,000 cells.
 
-| Block | Source | Cells | Macros | Result | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `tcj_ctl` | synthesized alone | 6,918 | 0 | passed (95,167 µm², 47%) | 1.315 / 2.031 | 0.463 / 0.123 | 0 |
-| `tcj_lut_banks_1` | synthesized alone | 5,184 before placement | 8 | in global routing; after clock tree | 0.029 (slow) | 0.200 (slow) | not reached |
-| `tcj_spy` | synthesized alone | 17,973 before placement | 20 | in global routing; after clock tree | 0.000 (slow) | 0.200 (slow) | not reached |
-| `tcj_csr` | synthesized alone | 13,022 before placement | 0 | in placement; after global placement | −1.018 (slow) | −0.102 (slow) | not reached |
-| `tcj_rx` | synthesized alone | 50,858 after placement | 0 | stopped before detailed routing; after global routing | −0.094 (slow) | 0.098 (slow) | not reached |
-| `tcj_tx` | cut from the netlist before this change set | 11,909 | 0 | stopped in detailed routing; after global routing | 0.515 (slow) | 0.206 (slow) | 8,257 after the first iteration |
-| `tcj_perm` | cut from the netlist before this change set | 14,090 flops | 0 | stopped in detailed routing (hold margin 0.1 ns); after global routing | −0.096 (slow) | 0.089 (slow) | 11,096 after the first iteration |
-| `tcj_stage_ref` | reference stage, earlier run | | 0 | passed | 5.933 / 6.848 | 0.532 / 0.217 | 0 |
+| Block | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tcj_ctl` | synthesized alone | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes |
 
-The sub-modules of the larger units (`tcj_egc_slot` 9,040 cells, `tcj_cordic`
-6,744, `tcj_sort_net_2` 29,744, `tcj_sort_merge_0` 19,621, `tcj_jet_pu`
-84,278 and `tcj_sum_mht` 108,165, as cut from the netlist of this design)
-were not started for lack of time.
+Every other block stopped or was still running before the final report, so
+only the worst slack over both corners of its last finished stage is known.
+
+| Block | Source | Stopped in | Worst setup (ns) | Worst hold (ns) | Cause |
+| --- | --- | --- | --- | --- | --- |
+| `tcj_rx` | synthesized alone | detailed routing, stopped for time | −0.094 after global routing | 0.098 | output `arrival.tower` through the lane mask and the playback select |
+| `tcj_spy` | synthesized alone | global routing, overflow | 0.000 after the clock tree | 0.200 | routing across the two columns of ten macros |
+| `tcj_lut_banks_1` | synthesized alone | global routing, overflow | 0.029 after the clock tree | 0.200 | routing between the two staggered macro columns |
+| `tcj_csr` | synthesized alone | clock tree timing repair, stopped | −0.477 during the repair (−0.965 after placement) | not reached | input `status.orbit_advance` to the output `prdata` |
+| `tcj_perm` | full netlist | detailed routing, stopped for time | −0.096 after global routing | 0.089 | input `arrival.first` through the stage select to `strip.tower` |
+| `tcj_tx` (previous RTL) | full netlist | detailed routing, stopped for time | 0.515 after global routing | 0.206 | none found |
+| `tcj_cordic` | full netlist | detailed routing, still running at this landing | 3.299 after global routing | 0.207 | none found |
+
+`tcj_egc_slot`, `tcj_sort_net_2`, `tcj_sort_merge_0`, `tcj_jet_pu` and
+`tcj_sum_mht` were cut from the full netlist of the current RTL (9,040,
+29,744, 19,621, 84,278 and 108,165 cells before placement) but were not laid
+out for lack of time.
 
 ## Measured results
 
@@ -290,7 +306,7 @@ named. Each row names the make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met by 0.141 ns. Setup −0.141 ns slow (the input-to-output path `orbit_marker` to `prdata`) and +1.402 ns fast; every register-to-register path meets the clock, the worst at 6.738 ns slow and 2.811 ns fast. Hold before the clock tree −0.547 ns slow and −0.194 ns fast, at the SRAM macros' data pins | `make synth` |
 | Stage rule on the netlist | no register-to-register path longer than the reference stage | not met: 60,885 endpoints in 382 stages over 2.344 ns at the slow corner, the worst at 6.738 ns (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner | not met: `tcj_ctl` passes (setup 1.315 / 2.031 ns, hold 0.463 / 0.123 ns slow / fast, no DRC violation); no other block of the default build has completed, see Layout and the known issues | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner | not met: `tcj_ctl` passes (setup 1.315 / 2.031 ns, hold 0.463 / 0.123 ns slow / fast, no DRC violation, every net routed), as does the reference stage; `tcj_spy`, `tcj_lut_banks_1`, `tcj_rx`, `tcj_csr` and `tcj_perm` miss, and the other blocks were not finished (see Layout and the known issues) | `make pnr` |
 
 Other checks:
 
@@ -348,22 +364,33 @@ timing at 80 MHz.
   buffering that times the design (2.181 ns with `repair_design` alone, the
   figure of earlier runs). The pre-placement buffering adds two gain buffers to
   the reference's own path.
-- `make pnr` does not pass. `tcj_ctl` (synthesized alone, 6,918 cells)
-  completed the flow with no negative slack and no DRC violation. No other
-  block of the default build has completed (table in Layout). `tcj_spy`, the
-  calibration banks, `tcj_rx`, `tcj_tx` and `tcj_perm` have had two attempts
-  each and `tcj_csr` one, and the best figure of each is in the table:
-  `tcj_rx` −0.094 ns
-  after global routing (the arrival valid flop through the lane masking and
-  the playback select to the `arrival.tower` output, against the 5.0 ns
-  output delay), `tcj_csr` −1.018 ns after global placement, `tcj_spy` and the
-  calibration banks with no negative slack after the clock tree but not yet
-  routed, `tcj_tx` and `tcj_perm` (netlist before this change set) stopped in
-  detailed routing with 8,257 and 11,096 violations after its first
-  iteration. The detailed router needs about an hour for 12,000 cells here.
-  The reorderer repairs hold to a margin of 0.1 ns instead of 0.2 ns (reason
-  in Layout). The sub-modules of the larger units and the smallest build of
-  the tested range were not laid out.
+- `make pnr` passes for `tcj_ctl` and the reference stage only (figures in
+  Layout). The second attempts at the blocks that missed before ended as
+  follows, and none of them is to be run again in this form. `tcj_spy` and
+  the calibration banks (`tcj_lut_banks_1`) stop in global routing with
+  overflow. The spy's twenty macros stand in two columns whose Metal1 to
+  Metal4 obstructions leave no vertical track across them (13,533 congested
+  cells of the routing grid after five extra iterations). The banks' logic
+  sits between two staggered macro columns (700 to 2,100 congested cells with
+  an overflow of 1 or 2 after three rounds of 30 extra iterations), and 125
+  pins of one mirrored macro are off the routing grid. Both need a floorplan
+  of their own, for example macros placed by hand with their pin edges toward
+  the logic. `tcj_rx` misses setup by 0.094 ns after global routing on the
+  path from the `arrival.valid` flop through the lane mask and the playback
+  select to the `arrival.tower` output. A flop-to-output path has about 6 ns
+  after the clock tree's delay and the 5.0 ns output budget.
+- `tcj_csr` misses setup on the combinational path from the
+  `status.orbit_advance` input to `prdata` (−0.965 ns after placement,
+  −0.477 ns when its clock tree repair was stopped), and `tcj_perm`
+  misses by 0.096 ns after global routing on its path from the
+  `arrival.first` input through the exchange-stage select to `strip.tower`.
+  An input-to-output path must fit in the 2.5 ns that the two port budgets
+  leave. The detailed routing of `tcj_rx`, `tcj_perm` and `tcj_tx` was
+  stopped for time, so whether they route without DRC violations is not
+  known. `tcj_tx` was laid out only on the RTL before its holding rings were
+  resized, and the largest repeated sub-modules of `tcj_egc`, the sorters,
+  `tcj_jet` and `tcj_sum` were not laid out, and no unit was laid out at the
+  smallest build of the tested range.
 - The Icarus netlist tests (reset from unknown values and the one-copy
   upset) run on the netlist of the N_PHI 32 build, not on the default
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
