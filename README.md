@@ -366,7 +366,7 @@ timing at 80 MHz.
   the reference's own path.
 - `make pnr` passes for `tcj_ctl` and the reference stage only (figures in
   Layout). The second attempts at the blocks that missed before ended as
-  follows, and none of them is to be run again in this form. `tcj_spy` and
+  follows. `tcj_spy` and
   the calibration banks (`tcj_lut_banks_1`) stop in global routing with
   overflow. The spy's twenty macros stand in two columns whose Metal1 to
   Metal4 obstructions leave no vertical track across them (13,533 congested
@@ -396,7 +396,9 @@ timing at 80 MHz.
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
   default build's 1.44 million cells after buffer merging would need about
   14 GB. The N_PHI 32 build contains every unit with half the phi columns
-  and lanes, and nothing of it is emptied.
+  and lanes, and nothing of it is emptied. That netlist was synthesized from
+  the RTL before this change set, and the N_PHI 32 build of this RTL was not
+  synthesized.
 - The Verilator netlist test reads the cells as assignments written from the
   Liberty functions, not the PDK's Verilog models, and Verilator holds no
   unknown values, so unknown-value checks on the netlist rest on the Icarus
@@ -408,13 +410,11 @@ timing at 80 MHz.
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
-- The shared e/γ window sums cost flip-flops. A generic Yosys count of
-  `tcj_egc` alone gives 732,200 cells and 56,500 flip-flops, against
-  1,188,600 cells and 51,700 flip-flops before. The extra flip-flops hold the
-  carry-save rows between stages and each slot's copy of the isolation
-  thresholds. The rearranged stages add registered seed copies, cluster
-  member bits, tower compares and column pair sums, and the count was not
-  repeated for them.
+- The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
+  52,126 of them, against 46,962 before its seed compares, cluster member
+  bits and column pair sums were registered. The carry-save rows between
+  stages and each slot's copy of the isolation thresholds account for most
+  of the rest.
 - CI takes longer than the aim of half an hour. Its last full run before
   this change set took 33 minutes on 8 cores, and this change set adds
   sorter levels, e/γ shapes and top-level tests. The top-level builds alone
