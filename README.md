@@ -412,9 +412,7 @@ timing at 80 MHz.
   and the tie rule").
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,126 of them, against 46,962 before its seed compares, cluster member
-  bits and column pair sums were registered. The carry-save rows between
-  stages and each slot's copy of the isolation thresholds account for most
-  of the rest.
+  bits and column pair sums were registered.
 - CI takes longer than the aim of half an hour. Its last full run before
   this change set took 33 minutes on 8 cores, and this change set adds
   sorter levels, e/γ shapes and top-level tests. The top-level builds alone
