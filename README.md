@@ -85,9 +85,9 @@ The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
 with `N passed, N failed`. Every step, all nine builds included, runs in CI.
-On an 8-core machine `.ci/run` took 33 minutes in its last full run before
-this change set. It takes its job counts from `nproc`, so a 2-core machine
-takes longer.
+On an 8-core machine `.ci/run` took 43 minutes on a fresh clone with an
+empty HOME, while a layout ran beside it. It takes its job counts from
+`nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
@@ -315,7 +315,7 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all nine builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
-| Coverage | line 98.3% and branch 98.4% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (89.9% and 92.9% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
+| Coverage | line 98.3% and branch 98.2% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (90.2% and 92.8% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
 | Planted faults | 42 rows: 38 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (1,031,487 cells) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
@@ -413,10 +413,10 @@ timing at 80 MHz.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,126 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI takes longer than the aim of half an hour. Its last full run before
-  this change set took 33 minutes on 8 cores, and this change set adds
-  sorter levels, e/γ shapes and top-level tests. The top-level builds alone
-  take 10 to 20 minutes each when layouts share the machine.
+- CI takes longer than the aim of half an hour: 43 minutes on 8 cores in its
+  last run, while a layout shared the machine. The coverage step alone took
+  29 minutes and the planted faults ran after it. It was not measured on an
+  idle machine.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
