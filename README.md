@@ -414,9 +414,9 @@ timing at 80 MHz.
   52,126 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
 - CI takes longer than the aim of half an hour: 43 minutes on 8 cores in its
-  last run, while a layout shared the machine. The coverage step alone took
-  29 minutes and the planted faults ran after it. It was not measured on an
-  idle machine.
+  last run, while a layout shared the machine. The coverage step and the
+  planted faults took about half an hour each, and they start only after the
+  builds they need. It was not measured on an idle machine.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
