@@ -415,8 +415,8 @@ timing at 80 MHz.
   bits and column pair sums were registered.
 - CI takes longer than the aim of half an hour: 43 minutes on 8 cores in its
   last run, while a layout shared the machine. The coverage step and the
-  planted faults took about half an hour each, and they start only after the
-  builds they need. It was not measured on an idle machine.
+  planted faults took about half an hour each, and the planted faults are
+  the last step to get a job slot. It was not measured on an idle machine.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
