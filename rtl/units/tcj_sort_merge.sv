@@ -45,8 +45,18 @@ module tcj_sort_merge
     end
   end
 
-  // Count the kept entries above each candidate. Bit m of a sum is set when
-  // some split of m is covered by the thermometer codes it adds.
+  // Add a count to a second, shorter count, capped at N_RUN. Bit m of the sum
+  // is set when some split of m is covered by both thermometer codes.
+  function automatic logic [N_RUN:0] add_counts(input logic [N_RUN:0] a, input logic [N_ADD:0] b);
+    add_counts = '0;
+    for (int m = 0; m <= N_RUN; m++) begin
+      for (int i = 0; i <= m; i++) begin
+        if (m - i <= N_ADD) add_counts[m] = add_counts[m] | (a[i] & b[m-i]);
+      end
+    end
+  endfunction
+
+  // Count the kept entries above each candidate
   logic [N_RUN:0] next_count[N_ADD];
   logic add_above_q[N_RUN][N_ADD];
 
@@ -55,7 +65,6 @@ module tcj_sort_merge
       logic [N_RUN:0] run_count;
       logic [N_ADD:0] add_count;
       logic [N_ADD:0] near_count;
-      logic [N_RUN:0] far_count;
 
       run_count = '0;
       run_count[0] = 1'b1;
@@ -72,19 +81,7 @@ module tcj_sort_merge
       end
 
       // Add the running list and the older centre, then the newer centre
-      far_count = '0;
-      for (int m = 0; m <= N_RUN; m++) begin
-        for (int i = 0; i <= m; i++) begin
-          if (m - i <= N_ADD) far_count[m] = far_count[m] | (run_count[i] & add_count[m-i]);
-        end
-      end
-      next_count[j] = '0;
-      for (int m = 0; m <= N_RUN; m++) begin
-        for (int i = 0; i <= m; i++) begin
-          if (m - i <= N_ADD)
-            next_count[j][m] = next_count[j][m] | (far_count[i] & near_count[m-i]);
-        end
-      end
+      next_count[j] = add_counts(add_counts(run_count, add_count), near_count);
     end
   end
 
