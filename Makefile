@@ -8,7 +8,7 @@ YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
+BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all ci lint elab test unit-tests top-tests coverage formal mutants clean

@@ -15,7 +15,10 @@ tcj_file_list = $(if $(1),$(foreach word,$(filter-out -f +%,$(file <$(SRC)/$(1))
   $(filter %.f,$(word)),$(call tcj_file_list,$(word)),$(SRC)/$(word))))
 export VERILOG_FILES = $(call tcj_file_list,rtl/tcj_rtl.f)
 export VERILOG_INCLUDE_DIRS = $(SRC)/rtl
-export VERILOG_DEFINES = -D TCJ_SRAM_IHP
+# Take the parameters of a shipped build from its file list
+TCJ_BUILD ?= default
+tcj_build_defines = $(patsubst +define+%,-D %,$(filter +define+%,$(file <$(SRC)/rtl/tcj_$(TCJ_BUILD).f)))
+export VERILOG_DEFINES = -D TCJ_SRAM_IHP $(tcj_build_defines)
 endif
 export SDC_FILE = $(SRC)/syn/tcj_top.sdc
 

@@ -4,8 +4,9 @@
 # synthesis of their own (PNR_ALONE)
 PNR_CORES ?= 2
 PNR_JOBS ?= 2
-PNR_DIR := $(abspath $(BUILD))/pnr
-PNR_NETLIST ?= $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
+PNR_BUILD ?= default
+PNR_DIR := $(abspath $(BUILD))/pnr$(if $(filter-out default,$(PNR_BUILD)),-$(PNR_BUILD))
+PNR_NETLIST ?= $(SYNTH_DIR)/$(if $(filter-out default,$(PNR_BUILD)),$(PNR_BUILD),top)/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
 
 # Units under about 60,000 cells go whole. Of the larger units, the RAM banks
 # of tcj_cal and the largest repeated sub-modules go alone.
@@ -19,7 +20,7 @@ PNR_CUT = $(filter-out $(PNR_ALONE),$(PNR_BLOCKS))
 # Call the flow with make flags of its own, because it fails to find its
 # constraint copies when run with -k or -j
 PNR_FLOW = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(PNR_CORES) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(PNR_CORES) TCJ_BUILD=$(PNR_BUILD) \
   PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr/final.tcl
 
 .PHONY: pnr pnr-extract pnr-elab
@@ -33,7 +34,7 @@ pnr: synth-check-env
 	@if [ -n "$(strip $(PNR_ALONE))" ]; then $(MAKE) --no-print-directory pnr-elab; fi
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)); \
 	status=$$?; \
-	$(PYTHON) scripts/pnr_report.py --build default \
+	$(PYTHON) scripts/pnr_report.py --build $(PNR_BUILD) \
 	  $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) && [ $$status -eq 0 ]
 
 # Cut each block with its sub-modules out of the netlist
