@@ -34,6 +34,23 @@ module tcj_ctl
     $error("tcj_ctl has more events in flight than tags");
   end
 
+  // Capture the timing pins. Nothing else reads them, and every rule acts one edge later.
+  logic strobe;
+  logic orbit_mark;
+  logic resync_edge;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe <= 1'b0;
+      orbit_mark <= 1'b0;
+      resync_edge <= 1'b0;
+    end else begin
+      strobe <= bx_strobe;
+      orbit_mark <= orbit_marker;
+      resync_edge <= resync;
+    end
+  end
+
   // Load the live orbit length and slot, each in three voted copies
   logic [BUNCH_W-1:0] last_bunch;
   logic [BUNCH_W-1:0] half_bunch;
@@ -46,7 +63,7 @@ module tcj_ctl
   ) u_tmr_last_bunch (
       .clk(clk),
       .rst_n(rst_n),
-      .load(resync),
+      .load(resync_edge),
       .load_value(cfg.orbit_length - BUNCH_W'(1)),
       .value(last_bunch),
       .mismatch(live_mismatch[0])
@@ -58,7 +75,7 @@ module tcj_ctl
   ) u_tmr_half_bunch (
       .clk(clk),
       .rst_n(rst_n),
-      .load(resync),
+      .load(resync_edge),
       .load_value(cfg.orbit_length >> 1),
       .value(half_bunch),
       .mismatch(live_mismatch[1])
@@ -70,13 +87,11 @@ module tcj_ctl
   ) u_tmr_slot (
       .clk(clk),
       .rst_n(rst_n),
-      .load(resync),
+      .load(resync_edge),
       .load_value(cfg.slot),
       .value(slot),
       .mismatch(live_mismatch[2])
   );
-
-  assign status.ctl_tmr_mismatch = |live_mismatch;
 
   logic seen_strobe;
   logic synced;
@@ -97,15 +112,15 @@ module tcj_ctl
   logic [ORBIT_W-1:0] orbit_inc;
   logic [ORBIT_W-1:0] orbit_next;
 
-  assign marker = bx_strobe && orbit_marker;
+  assign marker = strobe && orbit_mark;
   assign at_last = bunch >= last_bunch;
   assign past_half = bunch >= half_bunch;
   assign good_marker = marker && seen_strobe && at_last;
-  assign marker_error = bx_strobe && synced && (orbit_marker ? !at_last : at_last);
+  assign marker_error = strobe && synced && (orbit_mark ? !at_last : at_last);
   assign bunch_flag = marker_error || (bunch_err && !good_marker);
 
   // A marker in the first half of the count follows a wrap the flywheel already counted
-  assign advance = bx_strobe && seen_strobe && (orbit_marker ? past_half : at_last);
+  assign advance = strobe && seen_strobe && (orbit_mark ? past_half : at_last);
 
   assign bunch_next = (marker || !seen_strobe || at_last) ? '0 : bunch + BUNCH_W'(1);
 
@@ -121,9 +136,9 @@ module tcj_ctl
       bunch_err <= 1'b0;
       bunch <= '0;
       orbit <= '0;
-    end else if (bx_strobe) begin
+    end else if (strobe) begin
       seen_strobe <= 1'b1;
-      synced <= synced || orbit_marker;
+      synced <= synced || orbit_mark;
       bunch_err <= bunch_flag;
       bunch <= bunch_next;
       orbit <= orbit_next;
@@ -133,12 +148,12 @@ module tcj_ctl
   // Count the rotation. A resync at a strobe edge clears it before the slot match.
   logic slot_match;
 
-  assign slot_match = bx_strobe && !resync && (rotation == slot);
+  assign slot_match = strobe && !resync_edge && (rotation == slot);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || resync) begin
+    if (!rst_n || resync_edge) begin
       rotation <= '0;
-    end else if (bx_strobe) begin
+    end else if (strobe) begin
       rotation <= rotation + ROT_BITS'(1);
     end
   end
@@ -161,7 +176,7 @@ module tcj_ctl
       resync_pending <= 1'b0;
       since_last <= DrainW'(DrainGap);
     end else begin
-      if (resync) begin
+      if (resync_edge) begin
         draining <= 1'b1;
         resync_pending <= 1'b1;
       end else if (event_start) begin
@@ -319,11 +334,13 @@ module tcj_ctl
     if (|done_hit) frame_done_bank <= record[done_hit_tag].bank;
   end
 
-  // Register the status pulses and the swap report
+  // Register the status pulses, the orbit advance and the swap report
   logic marker_out;
   logic marker_err_out;
   logic slot_drop_out;
   logic swap_out;
+  logic advance_out;
+  logic mismatch_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,11 +348,15 @@ module tcj_ctl
       marker_err_out <= 1'b0;
       slot_drop_out <= 1'b0;
       swap_out <= 1'b0;
+      advance_out <= 1'b0;
+      mismatch_out <= 1'b0;
     end else begin
       marker_out <= marker;
       marker_err_out <= marker_error;
       slot_drop_out <= slot_drop;
       swap_out <= swap;
+      advance_out <= advance;
+      mismatch_out <= |live_mismatch;
     end
   end
 
@@ -359,8 +380,9 @@ module tcj_ctl
   assign status.slot_drop = slot_drop_out;
   assign status.frame_sent = frame_done;
   assign status.synced = synced;
-  assign status.orbit_advance = rst_n && advance;
+  assign status.orbit_advance = advance_out;
   assign status.bunch = bunch;
   assign status.orbit = orbit;
+  assign status.ctl_tmr_mismatch = mismatch_out;
 
 endmodule

@@ -14,7 +14,14 @@ module tcj_ctl_chk
     input logic [TAG_W-1:0] frame_tag,
     input logic frame_done,
     input logic swap,
+    input logic advance,
     input logic orbit_advance,
+    input logic bx_strobe,
+    input logic orbit_marker,
+    input logic resync,
+    input logic strobe,
+    input logic orbit_mark,
+    input logic resync_edge,
     input logic rx_post,
     input logic [TAG_W-1:0] rx_post_tag,
     input logic cal_post,
@@ -49,7 +56,32 @@ module tcj_ctl_chk
   assert property (ev_start |=> !ev_start [* N_ETA - 1]);
 
   a_swap_on_advance :
-  assert property (swap |-> orbit_advance);
+  assert property (swap |-> advance);
+
+  // Act on the pins one edge after capture
+  a_pins_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> strobe == $past(
+      bx_strobe
+  ) && orbit_mark == $past(
+      orbit_marker
+  ) && resync_edge == $past(
+      resync
+  ));
+
+  a_pins_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) |-> !strobe && !orbit_mark && !resync_edge);
+
+  // Report the advance from a flop, one edge after it
+  a_advance_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) orbit_advance == ($past(
+      rst_n
+  ) && $past(
+      advance
+  )));
 
   // Post only to open records
   a_rx_post_open :
@@ -75,7 +107,14 @@ bind tcj_ctl tcj_ctl_chk u_chk (
     .frame_tag(timing.frame_tag),
     .frame_done(cfg.frame_done),
     .swap(swap),
+    .advance(advance),
     .orbit_advance(status.orbit_advance),
+    .bx_strobe(bx_strobe),
+    .orbit_marker(orbit_marker),
+    .resync(resync),
+    .strobe(strobe),
+    .orbit_mark(orbit_mark),
+    .resync_edge(resync_edge),
     .rx_post(rx_flag.valid),
     .rx_post_tag(rx_flag.tag),
     .cal_post(cal_flag.valid),

@@ -67,6 +67,7 @@ module tcj_ctl_tb;
   bit m_live_bank;
   bit m_arm_pending;
   bit last_swap;
+  bit last_advance;
   bit [31:0] m_arm_orbit;
 
   // Expected pulses by edge
@@ -142,7 +143,10 @@ module tcj_ctl_tb;
     foreach (keys[i]) exp_slot_drop.delete(keys[i]);
   endfunction
 
-  // Stimulus of the current edge
+  // Pins driven before this edge, and the captured values the rules act on at it
+  bit pin_strobe = 0;
+  bit pin_marker = 0;
+  bit pin_resync = 0;
   bit in_rst_n;
   bit in_strobe;
   bit in_marker;
@@ -203,10 +207,11 @@ module tcj_ctl_tb;
       model_reset();
       drop_after(now, 1);
       if (checking) begin
-        expect_eq("orbit_advance", status.orbit_advance, 0);
+        expect_eq("orbit_advance one edge later", status.orbit_advance, last_advance);
         expect_eq("swap", cfg.swap, last_swap);
       end
       last_swap = 0;
+      last_advance = 0;
       return;
     end
 
@@ -282,9 +287,10 @@ module tcj_ctl_tb;
       end
     end
 
-    expect_eq("orbit_advance", status.orbit_advance, advance);
+    expect_eq("orbit_advance one edge later", status.orbit_advance, last_advance);
     expect_eq("swap one edge later", cfg.swap, last_swap);
     last_swap = swap;
+    last_advance = advance;
 
     if (in_resync) begin
       m_rotation = 0;
@@ -390,14 +396,17 @@ module tcj_ctl_tb;
     forever begin
       @(negedge clk);
       now++;
-      in_rst_n  = !want_rst;
-      in_strobe = ((now % 2) == strobe_phase);
-      in_marker = 0;
-      if (in_strobe) begin
+      in_rst_n = !want_rst;
+      in_strobe = pin_strobe;
+      in_marker = pin_marker;
+      in_resync = pin_resync;
+      pin_strobe = ((now % 2) == strobe_phase);
+      pin_marker = 0;
+      if (pin_strobe) begin
         strobe_count++;
-        in_marker = marker_now();
+        pin_marker = marker_now();
       end
-      in_resync = want_resync;
+      pin_resync = want_resync;
       in_soft = want_soft;
       want_resync = 0;
       want_soft = 0;
@@ -406,9 +415,9 @@ module tcj_ctl_tb;
       in_slot = int'(cfg.slot);
 
       rst_n = in_rst_n;
-      bx_strobe = in_strobe;
-      orbit_marker = in_marker;
-      resync = in_resync;
+      bx_strobe = pin_strobe;
+      orbit_marker = pin_marker;
+      resync = pin_resync;
       cfg.soft_rst = in_soft;
       cfg.live_bank = m_live_bank;
       cfg.arm_pending = m_arm_pending;
@@ -417,6 +426,13 @@ module tcj_ctl_tb;
       #1;
       if (checking) check_outputs();
       model_edge();
+
+      // Capture the pins for the next edge, cleared by rst_n
+      if (!in_rst_n) begin
+        pin_strobe = 0;
+        pin_marker = 0;
+        pin_resync = 0;
+      end
       if (!in_rst_n) checking = 1;
     end
   end
