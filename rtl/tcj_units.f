@@ -9,6 +9,7 @@ rtl/tcj_ram_sp.sv
 rtl/units/tcj_tmr_copy.sv
 rtl/units/tcj_tmr.sv
 rtl/units/tcj_csr_cfg.sv
+rtl/units/tcj_csr_copy.sv
 rtl/units/tcj_csr_cnt.sv
 rtl/units/tcj_csr_status.sv
 rtl/units/tcj_csr.sv

@@ -14,7 +14,7 @@ interface tcj_cfg_if;
   logic [BUNCH_W-1:0] orbit_length;
   logic [ROT_BITS-1:0] slot;
 
-  // Armed swap, reported by ctl one edge after it swaps
+  // Armed swap, reported by ctl one edge after it swaps, when csr moves the live bank
   logic arm_pending;
   logic [ORBIT_W-1:0] arm_orbit;
   logic swap;

@@ -12,7 +12,7 @@ interface tcj_status_if;
   logic cal_parity;
   logic jet_parity;
 
-  // Timing; orbit_advance is combinational, high when this edge advances the orbit
+  // Timing, each from a flop. orbit_advance is high one edge after the edge that advanced the orbit.
   logic marker_err;
   logic slot_drop;
   logic frame_sent;

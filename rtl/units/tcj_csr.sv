@@ -82,6 +82,26 @@ module tcj_csr
     end
   end
 
+  // Register the status the reads return, so no APB output depends on another unit
+  logic [BUNCH_W-1:0] bunch_q;
+  logic [ORBIT_W-1:0] orbit_q;
+  logic synced_q;
+  logic [N_LANES-1:0] lane_locked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bunch_q <= '0;
+      orbit_q <= '0;
+      synced_q <= 1'b0;
+      lane_locked_q <= '0;
+    end else begin
+      bunch_q <= status.bunch;
+      orbit_q <= status.orbit;
+      synced_q <= status.synced;
+      lane_locked_q <= status.lane_locked;
+    end
+  end
+
   // Decode the address
   logic [3:0] page;
   logic [9:0] word;
@@ -138,15 +158,13 @@ module tcj_csr
   assign set_bits  = req_wdata & byte_mask;
 
   // ARM: the lower slices settle in the setup phase, the upper ones in the
-  // access phase. arm_ahead_low holds ARM - O for the orbit after the setup
-  // edge, O being the orbit counter before it plus its advance at that edge.
+  // access phase. Both take the orbit counter sampled at the setup edge,
+  // which is the value a read of ORBIT completing with this access returns.
   logic [HalfW-1:0] arm_merged_low;
   logic [HalfW-1:0] arm_merged_high;
   logic [HalfW:0] arm_ahead_low;
   logic [HalfW-1:0] arm_orbit_high;
-  logic [HalfW:0] arm_minus_one_low;
   logic [ORBIT_W-1:0] arm_ahead;
-  logic [ORBIT_W-1:0] arm_minus_one;
   logic arm_in_future;
 
   assign arm_merged_low = HalfW'(merge_bytes(arm_orbit, strobe_mask(pstrb), pwdata));
@@ -154,32 +172,21 @@ module tcj_csr
 
   always_ff @(posedge clk) begin
     if (setup) begin
-      arm_ahead_low <= {1'b0, arm_merged_low} + {1'b0, ~status.orbit[HalfW-1:0]}
-          + (HalfW + 1)'(!status.orbit_advance);
+      arm_ahead_low <= {1'b0, arm_merged_low} + {1'b0, ~status.orbit[HalfW-1:0]} + (HalfW + 1)'(1);
       arm_orbit_high <= status.orbit[ORBIT_W-1:HalfW];
-      arm_minus_one_low <= {1'b0, arm_merged_low} - (HalfW + 1)'(1);
     end
   end
 
   assign arm_ahead = {
     arm_merged_high + ~arm_orbit_high + HalfW'(arm_ahead_low[HalfW]), arm_ahead_low[HalfW-1:0]
   };
-  assign arm_minus_one = {
-    arm_merged_high - HalfW'(arm_minus_one_low[HalfW]), arm_minus_one_low[HalfW-1:0]
-  };
 
-  // ARM - O after the completing edge must be positive as a signed number
-  always_comb begin
-    if (status.orbit_advance) begin
-      arm_in_future = (!arm_ahead[ORBIT_W-1] && arm_ahead > ORBIT_W'(1))
-          || (arm_ahead == {1'b1, {(ORBIT_W - 1) {1'b0}}});
-    end else begin
-      arm_in_future = !arm_ahead[ORBIT_W-1] && arm_ahead != '0;
-    end
-  end
+  // ARM - ORBIT must be at least 2 as a signed number
+  assign arm_in_future = !arm_ahead[ORBIT_W-1] && (arm_ahead[ORBIT_W-2:1] != '0);
 
   // Access phase
   logic ram_busy;
+  logic answer;
   logic ram_is_jet;
   logic first_cycle;
   logic ram_page;
@@ -194,7 +201,7 @@ module tcj_csr
   logic [31:0] merged;
   logic writable;
 
-  assign first_cycle = access && !ram_busy && !spy_busy;
+  assign first_cycle = access && !ram_busy && !spy_busy && !answer;
   assign ram_page = is_cal_page || is_jet_page;
   assign ram_error = !(cal_hit || jet_hit) || idle_locked || (req_write && req_strb != 4'hF);
   assign ram_start = first_cycle && ram_page && !ram_error;
@@ -236,7 +243,7 @@ module tcj_csr
           reg_rdata[STATUS_LIVE_BANK] = live_bank;
           reg_rdata[STATUS_ARM_PENDING] = arm_pending;
           reg_rdata[STATUS_IDLE_LOCKED] = idle_locked;
-          reg_rdata[STATUS_SYNCED] = status.synced;
+          reg_rdata[STATUS_SYNCED] = synced_q;
         end
         10'(WORD_ORBIT_LENGTH): begin
           reg_rdata[BUNCH_W-1:0] = orbit_length;
@@ -250,8 +257,8 @@ module tcj_csr
           writable = 1'b1;
           reg_error = req_write && merged >= 32'(N_ROT);
         end
-        10'(WORD_BUNCH): reg_rdata[BUNCH_W-1:0] = status.bunch;
-        10'(WORD_ORBIT): reg_rdata = status.orbit;
+        10'(WORD_BUNCH): reg_rdata[BUNCH_W-1:0] = bunch_q;
+        10'(WORD_ORBIT): reg_rdata = orbit_q;
         10'(WORD_ARM): begin
           reg_rdata = arm_orbit;
           merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
@@ -268,7 +275,7 @@ module tcj_csr
           merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
-        10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = status.lane_locked;
+        10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = lane_locked_q;
         10'(WORD_LANE_FAIL): begin
           reg_rdata[N_LANES-1:0] = lane_fail_sticky;
           writable = 1'b1;
@@ -322,7 +329,6 @@ module tcj_csr
       .wr_thr(wr_reg_page && is_thr_idle),
       .wr_thr_index(thr_index),
       .wr_arm(wr_reg_page && word == 10'(WORD_ARM)),
-      .wr_arm_minus_one(arm_minus_one),
       .wr_cancel(wr_reg_page && word == 10'(WORD_ARM_CANCEL) && set_bits[0]),
       .wr_data(merged),
       .orbit(status.orbit),
@@ -435,26 +441,44 @@ module tcj_csr
   assign spy.wdata = req_wdata;
   assign spy.strb = req_strb;
 
-  // Answer the transfer
+  // Register the RAM and spy answers, which then end the access one edge later
   logic ram_ack;
-  logic [31:0] ram_rdata;
+  logic spy_ack;
+  logic answer_err;
+  logic [31:0] answer_rdata;
 
-  assign ram_ack   = ram_busy && (ram_is_jet ? jet_ram.ack : cal_ram.ack);
-  assign ram_rdata = ram_is_jet ? jet_ram.rdata : cal_ram.rdata;
+  assign ram_ack = ram_busy && (ram_is_jet ? jet_ram.ack : cal_ram.ack);
+  assign spy_ack = spy_busy && spy.ack;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer <= 1'b0;
+    end else begin
+      answer <= ram_ack || spy_ack;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_ack) begin
+      answer_err   <= 1'b0;
+      answer_rdata <= ram_is_jet ? jet_ram.rdata : cal_ram.rdata;
+    end else if (spy_ack) begin
+      answer_err   <= spy.err;
+      answer_rdata <= spy.rdata;
+    end
+  end
+
+  // Answer the transfer
   always_comb begin
     pready  = 1'b0;
     pslverr = 1'b0;
     prdata  = '0;
     if (rst_n && access) begin
-      if (ram_busy) begin
-        pready = ram_ack;
-        if (ram_ack && !req_write) prdata = ram_rdata;
-      end else if (spy_busy || spy_start) begin
-        pready  = spy_busy && spy.ack;
-        pslverr = pready && spy.err;
-        if (pready && !req_write && !pslverr) prdata = spy.rdata;
-      end else if (!ram_start) begin
+      if (answer) begin
+        pready  = 1'b1;
+        pslverr = answer_err;
+        if (!req_write && !answer_err) prdata = answer_rdata;
+      end else if (first_cycle && !ram_start && !spy_start) begin
         pready  = 1'b1;
         pslverr = ram_page || reg_error;
         if (!req_write && !pslverr) prdata = reg_rdata;

@@ -16,7 +16,6 @@ module tcj_csr_cfg
     input logic wr_thr,
     input logic [THR_INDEX_W-1:0] wr_thr_index,
     input logic wr_arm,
-    input logic [ORBIT_W-1:0] wr_arm_minus_one,
     input logic wr_cancel,
     input logic [31:0] wr_data,
 
@@ -46,20 +45,21 @@ module tcj_csr_cfg
 );
 
   localparam int ThrW = $bits(thr_t);
-  localparam int PlainRegs = 9;
+  localparam int PlainRegs = 8;
 
   // Bank lock from ARM to the end of the refill
   typedef enum logic [1:0] {
     BANK_OPEN   = 2'b00,
     BANK_ARMED  = 2'b01,
-    BANK_REFILL = 2'b10
+    BANK_REFILL = 2'b10,
+    BANK_CANCEL = 2'b11
   } bank_state_e;
 
   logic [1:0] bank_state_bits;
   bank_state_e bank_state;
   bank_state_e bank_state_next;
   logic cancel;
-  logic [ORBIT_W-1:0] arm_before;
+  logic cancel_done;
   logic [1:0] refill_seen;
   logic [1:0] refill_seen_next;
   logic cal_seen;
@@ -72,16 +72,20 @@ module tcj_csr_cfg
   assign cal_seen = refill_seen[0];
   assign jet_seen = refill_seen[1];
 
-  // Swap at the edge that moves the orbit counter onto the armed orbit
-  assign swap = arm_pending && orbit_advance && (orbit == arm_before);
+  // Follow the swap one edge after the event schedule took it, when the
+  // registered advance shows the orbit counter on the armed orbit
+  assign swap = (arm_pending || bank_state == BANK_CANCEL) && orbit_advance && (orbit == arm_orbit);
   assign unlock = refill_req && frame_done && (frame_done_bank == live_bank)
       && (cal_seen || cal_refill_done) && (jet_seen || jet_refill_done);
 
-  // A cancel loses against a swap at the same edge, which the event schedule has already taken
+  // A cancel withdraws the arm from the event schedule at once, but opens the
+  // lock only one edge later. The schedule may have swapped at the cancel
+  // edge itself, and that swap wins.
   assign cancel = wr_cancel && arm_pending && !swap;
-  assign lock_end = unlock || cancel;
+  assign cancel_done = (bank_state == BANK_CANCEL) && !swap;
+  assign lock_end = unlock || cancel_done;
 
-  // Step the bank lock. The code 3 only follows a double upset and opens the lock.
+  // Step the bank lock
   always_comb begin
     bank_state_next = bank_state;
     case (bank_state)
@@ -92,13 +96,15 @@ module tcj_csr_cfg
         if (swap) begin
           bank_state_next = BANK_REFILL;
         end else if (cancel) begin
-          bank_state_next = BANK_OPEN;
+          bank_state_next = BANK_CANCEL;
         end
       end
       BANK_REFILL: begin
         if (unlock) bank_state_next = BANK_OPEN;
       end
-      default: bank_state_next = BANK_OPEN;
+      default: begin
+        bank_state_next = swap ? BANK_REFILL : BANK_OPEN;
+      end
     endcase
   end
 
@@ -199,18 +205,6 @@ module tcj_csr_cfg
   );
 
   tcj_tmr #(
-      .WIDTH(ORBIT_W),
-      .RESET_VALUE('0)
-  ) u_tmr_arm_before (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(wr_arm),
-      .load_value(wr_arm_minus_one),
-      .value(arm_before),
-      .mismatch(copy_mismatch[7])
-  );
-
-  tcj_tmr #(
       .WIDTH(2),
       .RESET_VALUE('0)
   ) u_tmr_refill_seen (
@@ -219,7 +213,7 @@ module tcj_csr_cfg
       .load(1'b1),
       .load_value(refill_seen_next),
       .value(refill_seen),
-      .mismatch(copy_mismatch[8])
+      .mismatch(copy_mismatch[7])
   );
 
   // Write the idle thresholds, or refill them from the live bank at unlock

@@ -8,8 +8,12 @@ module tcj_csr_chk (
     input logic [15:0] paddr,
     input logic pwrite,
     input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [31:0] prdata,
     input logic pready,
     input logic pslverr,
+    input logic [31:0] orbit,
+    input logic answer,
     input logic ram_busy,
     input logic ram_start,
     input logic spy_busy,
@@ -59,6 +63,33 @@ module tcj_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && !ram_busy && !ram_start && !spy_busy && !spy_start |-> pready);
 
+  // Answer from flops only. A register access ends in its first access cycle,
+  // ORBIT and the ARM check use the counter sampled at the setup edge, and a
+  // RAM or spy answer ends the access one edge after its acknowledge.
+  a_orbit_read_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready && !pwrite && !pslverr && paddr == 16'(tcj_csr_pkg::WORD_ORBIT * 4)
+    |-> prdata == $past(
+      orbit
+  ));
+
+  a_arm_check_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready && pwrite && pstrb == 4'hF && !idle_locked
+        && paddr == 16'(tcj_csr_pkg::WORD_ARM * 4)
+    |-> pslverr == !($signed(pwdata - $past(orbit)) >= 32'sd2));
+
+  a_answer_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) (cal_ack || jet_ack || spy_ack) |-> !pready);
+
+  a_answer_ends_access :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> pready);
+
+  a_answer_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> $past(
+      cal_ack || jet_ack || spy_ack
+  ));
+
   // Spy forwarding
   a_spy_req_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) spy_req |=> !spy_req);
@@ -68,7 +99,7 @@ module tcj_csr_chk (
       && paddr >= 16'h3000);
 
   a_spy_waits_for_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> pready == spy_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> !pready);
 
   a_spy_one_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> !spy_req);
@@ -95,21 +126,14 @@ module tcj_csr_chk (
     (arm_pending || refill_req) |-> idle_locked && !(arm_pending && refill_req));
 
   a_swap_when_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> arm_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> idle_locked && !refill_req);
 
   a_unlock_after_refill :
   assert property (@(posedge clk) disable iff (!rst_n) unlock |-> refill_req);
 
-  // The event schedule swaps at the same edge, or reports it one cycle later
+  // The registers take the swap at the edge the event schedule reports it
   a_ctl_swap_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_swap |-> swap || $past(swap));
-
-  a_swap_seen_by_ctl :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      swap
-  ) && !$past(
-      ctl_swap
-  ) |-> ctl_swap);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_swap == swap);
 
   // Copy disagreement reaches IRQ_STATUS.TMR and CNT_TMR two edges later
   a_copies_agree_after_reset :
@@ -149,8 +173,12 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .paddr(paddr),
     .pwrite(pwrite),
     .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
+    .orbit(status.orbit),
+    .answer(answer),
     .ram_busy(ram_busy),
     .ram_start(ram_start),
     .spy_busy(spy_busy),
@@ -171,7 +199,7 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .own_mismatch(cfg_mismatch || soft_rst_mismatch),
     .copy_mismatch(tmr_mismatch),
     .tmr_seen(u_status.tmr_mismatch_q),
-    .cnt_clear(cnt_clear),
+    .cnt_clear(u_status.clear_copy[tcj_csr_pkg::CNT_TMR]),
     .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),
     .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR])
 );

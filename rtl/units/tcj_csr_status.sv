@@ -84,6 +84,21 @@ module tcj_csr_status
     end
   end
 
+  // Copy the counter clear, one flop per counter group, to bound its fanout.
+  // The counters clear one edge after the write.
+  localparam int ClearCopies = N_COUNTERS + N_LANES;
+
+  logic [ClearCopies-1:0] clear_copy;
+
+  for (genvar c = 0; c < ClearCopies; c++) begin : g_clear
+    tcj_csr_copy u_copy (
+        .clk(clk),
+        .rst_n(rst_n),
+        .d(cnt_clear),
+        .q(clear_copy[c])
+    );
+  end
+
   // Count the events
   tcj_csr_cnt #(
       .WIDTH(CNT_W),
@@ -91,7 +106,7 @@ module tcj_csr_status
   ) u_cnt_lane_fail (
       .clk  (clk),
       .rst_n(rst_n),
-      .clear(cnt_clear),
+      .clear(clear_copy[CNT_LANE_FAIL]),
       .inc  (lane_fail_count),
       .value(counter[CNT_LANE_FAIL])
   );
@@ -102,7 +117,7 @@ module tcj_csr_status
   ) u_cnt_crc (
       .clk  (clk),
       .rst_n(rst_n),
-      .clear(cnt_clear),
+      .clear(clear_copy[CNT_CRC]),
       .inc  (lane_crc_count),
       .value(counter[CNT_CRC])
   );
@@ -123,7 +138,7 @@ module tcj_csr_status
     ) u_cnt (
         .clk  (clk),
         .rst_n(rst_n),
-        .clear(cnt_clear),
+        .clear(clear_copy[c]),
         .inc  (single_event[c]),
         .value(counter[c])
     );
@@ -136,7 +151,7 @@ module tcj_csr_status
     ) u_fail (
         .clk  (clk),
         .rst_n(rst_n),
-        .clear(cnt_clear),
+        .clear(clear_copy[N_COUNTERS+l]),
         .inc  (lane_fail_q[l]),
         .value(lane_counter[l][LANE_CNT_W-1:0])
     );
@@ -147,7 +162,7 @@ module tcj_csr_status
     ) u_crc (
         .clk  (clk),
         .rst_n(rst_n),
-        .clear(cnt_clear),
+        .clear(clear_copy[N_COUNTERS+l]),
         .inc  (lane_crc_q[l]),
         .value(lane_counter[l][2*LANE_CNT_W-1:LANE_CNT_W])
     );

@@ -72,7 +72,7 @@ uint32_t merge(uint32_t old, uint32_t data, uint32_t strb) {
 }
 
 // Spec model of the register block
-enum class Lock { kOpen, kArmed, kRefill };
+enum class Lock { kOpen, kArmed, kRefill, kCancel };
 
 struct Model {
   bool parity_test = false;
@@ -112,6 +112,15 @@ uint32_t env_bunch = 0;
 std::set<uint64_t> advance_edges;
 bool env_synced = false;
 uint32_t env_lane_locked = 0;
+
+// Status as presented at the previous edge, which the reads and the ARM check see
+uint32_t seen_orbit = 0;
+uint32_t seen_bunch = 0;
+bool seen_synced = false;
+uint32_t seen_lane_locked = 0;
+
+// The event schedule's swap, reported one edge after it
+bool ctl_swap = false;
 
 struct Pulses {
   uint32_t lane_fail = 0;
@@ -167,6 +176,7 @@ uint32_t spy_error_data(uint32_t addr) { return 0xE0000000u | addr; }
 bool in_rst_n = true;
 bool expect_soft_rst = false;
 bool soft_rst_due = false;
+bool cnt_clear_due = false;
 int swaps = 0;
 int unlocks = 0;
 
@@ -246,13 +256,13 @@ Expect model_register(bool write, uint32_t addr, uint32_t data, uint32_t strb, u
     case TCJ_BUILD:
       return {write, write ? 0u : expected_build()};
     case TCJ_STATUS:
-      return {write, write ? 0u : model.status(env_synced)};
+      return {write, write ? 0u : model.status(seen_synced)};
     case TCJ_BUNCH:
-      return {write, write ? 0u : env_bunch};
+      return {write, write ? 0u : seen_bunch};
     case TCJ_ORBIT:
-      return {write, write ? 0u : env_orbit};
+      return {write, write ? 0u : seen_orbit};
     case TCJ_LANE_LOCKED:
-      return {write, write ? 0u : env_lane_locked};
+      return {write, write ? 0u : seen_lane_locked};
     case TCJ_TIMING:
       return {write, write ? 0u : expected_timing()};
     case TCJ_CTRL:
@@ -263,9 +273,8 @@ Expect model_register(bool write, uint32_t addr, uint32_t data, uint32_t strb, u
       return {write && merge(model.slot, data, strb) >= static_cast<uint32_t>(n_eta / 2),
               model.slot};
     case TCJ_ARM: {
-      uint32_t orbit_after = env_orbit + (adv_now(edge) ? 1u : 0u);
-      int32_t ahead = static_cast<int32_t>(merge(model.arm, data, strb) - orbit_after);
-      return {write && (locked || ahead <= 0), model.arm};
+      int32_t ahead = static_cast<int32_t>(merge(model.arm, data, strb) - seen_orbit);
+      return {write && (locked || ahead < 2), model.arm};
     }
     case TCJ_ARM_CANCEL:
       return {false, 0};
@@ -286,7 +295,8 @@ uint64_t saturate(uint64_t value, uint64_t limit) { return value > limit ? limit
 
 // Model of one edge: APB write, swap, unlock, soft reset and unit events
 void model_edge(uint64_t edge) {
-  bool swap_now = model.lock == Lock::kArmed && adv_now(edge) && env_orbit + 1u == model.arm;
+  bool armed = model.lock == Lock::kArmed || model.lock == Lock::kCancel;
+  bool swap_now = armed && adv_now(edge - 1) && env_orbit == model.arm;
   bool cal_done = pulse.cal_refill_done;
   bool jet_done = pulse.jet_refill_done;
   bool unlock_now = model.lock == Lock::kRefill && pulse.frame_done &&
@@ -319,10 +329,7 @@ void model_edge(uint64_t edge) {
         model.arm = merge(model.arm, completion.data, completion.strb);
         lock_next = Lock::kArmed;
       } else if (a == TCJ_ARM_CANCEL) {
-        if ((set & 1u) && model.lock == Lock::kArmed && !swap_now) {
-          lock_next = Lock::kOpen;
-          irq_set |= TCJ_IRQ_UNLOCK;
-        }
+        if ((set & 1u) && model.lock == Lock::kArmed && !swap_now) lock_next = Lock::kCancel;
       } else if (a == TCJ_IRQ_STATUS) {
         irq_clear = set;
       } else if (a == TCJ_IRQ_ENABLE) {
@@ -339,6 +346,10 @@ void model_edge(uint64_t edge) {
     }
   }
 
+  if (model.lock == Lock::kCancel && !swap_now) {
+    lock_next = Lock::kOpen;
+    irq_set |= TCJ_IRQ_UNLOCK;
+  }
   if (swap_now) {
     lock_next = Lock::kRefill;
     live_next ^= 1;
@@ -365,7 +376,7 @@ void model_edge(uint64_t edge) {
   counted.push_back(pulse);
   Pulses seen = counted.front();
   counted.pop_front();
-  if (cnt_clear) {
+  if (cnt_clear_due) {
     model.counter.fill(0);
     std::fill(model.lane_cnt.begin(), model.lane_cnt.end(), 0);
   } else {
@@ -401,13 +412,14 @@ void model_edge(uint64_t edge) {
   model.thr = thr_next;
   expect_soft_rst = soft_rst_next;
   soft_rst_due = soft_rst_next;
+  cnt_clear_due = cnt_clear;
 }
 
 void drive_env(uint64_t edge) {
   top->rst_n = in_rst_n;
   top->orbit = env_orbit;
   top->bunch = env_bunch;
-  top->orbit_advance = adv_now(edge);
+  top->orbit_advance = in_rst_n && adv_now(edge - 1);
   top->synced = env_synced;
   top->lane_locked = env_lane_locked;
   top->lane_fail = pulse.lane_fail;
@@ -433,8 +445,7 @@ void drive_env(uint64_t edge) {
   top->spy_play_done_event = pulse.play_done;
   top->eval();
 
-  // The event schedule swaps at the edge the orbit reaches the armed one
-  top->swap = top->arm_pending && top->orbit_advance && env_orbit + 1u == top->arm_orbit;
+  top->swap = ctl_swap;
   top->eval();
 }
 
@@ -518,7 +529,6 @@ void find_copies() {
       CSR_COPIES("LIVE_BANK", u_cfg__DOT__u_tmr_live_bank, 1),
       CSR_COPIES("bank lock", u_cfg__DOT__u_tmr_bank_state, 2),
       CSR_COPIES("ARM", u_cfg__DOT__u_tmr_arm_orbit, 32),
-      CSR_COPIES("orbit before ARM", u_cfg__DOT__u_tmr_arm_before, 32),
       CSR_COPIES("refill progress", u_cfg__DOT__u_tmr_refill_seen, 2),
       CSR_COPIES("soft reset request", u_tmr_soft_reset, 1),
   };
@@ -589,6 +599,9 @@ void tick() {
   drive_env(edge);
   bool spy_req = top->spy_req;
 
+  // The event schedule swaps at the edge the orbit reaches the armed one
+  bool ctl_swap_now = top->arm_pending && adv_now(edge) && env_orbit + 1u == top->arm_orbit;
+
   bool cal_req = top->cal_req;
   bool jet_req = top->jet_req;
   uint32_t cal_key = (top->cal_row << 4) | top->cal_word;
@@ -611,6 +624,7 @@ void tick() {
     counted.assign(1, Pulses());
     expect_soft_rst = false;
     soft_rst_due = false;
+    cnt_clear_due = false;
     cal_slave.ack_edge = 0;
     jet_slave.ack_edge = 0;
     spy_slave.ack_edge = 0;
@@ -630,6 +644,11 @@ void tick() {
     serve_ram(jet_slave, jet_req, jet_we, jet_key, jet_wdata, edge);
     if (spy_req) serve_spy(edge);
   }
+  seen_orbit = env_orbit;
+  seen_bunch = env_bunch;
+  seen_synced = env_synced;
+  seen_lane_locked = env_lane_locked;
+  ctl_swap = in_rst_n && ctl_swap_now;
   if (adv_now(edge)) env_orbit++;
   pulse = Pulses();
   if (in_rst_n) {
@@ -668,7 +687,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
           uint32_t stored = spy_slave.memory.count(addr) ? spy_slave.memory[addr] : ~addr;
           check("spy prdata, zero when refused", spy_refuses(addr) ? 0u : stored, r.data);
         }
-        check("spy wait states", spy_delay, r.waits);
+        check("spy wait states", spy_delay + 1, r.waits);
         check("spy request address", addr, spy_slave.last_addr);
         check("spy request direction", write, spy_slave.last_we);
         check("spy request strobes", write ? strb : 0u, spy_slave.last_strb);
@@ -687,7 +706,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
       break;
     }
     tick();
-    if (++r.waits > (spy_page(addr) ? spy_delay : 4)) {
+    if (++r.waits > (spy_page(addr) ? spy_delay + 1 : 5)) {
       check("pready in time", 1, 0);
       break;
     }
@@ -745,6 +764,13 @@ uint64_t advance_in(int edges) {
   uint64_t edge = cycle + edges;
   advance_edges.insert(edge);
   return edge;
+}
+
+// Arm two orbits ahead, then advance once, so the next advance swaps
+void arm_next() {
+  arm_for(env_orbit + 2);
+  advance_in(1);
+  idle(2);
 }
 
 // Run a swap and the refill of the first event on the new bank
@@ -806,8 +832,8 @@ std::vector<int> distinct_bits(int width, int n) {
 void swap_with_upset(const char* name, int copy, bool after_swap) {
   random_thresholds_to_idle();
   std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
-  arm_for(env_orbit + 1);
-  uint64_t swap_edge = advance_in(3);
+  arm_next();
+  uint64_t swap_edge = advance_in(3) + 1;
   int live_before = model.live;
   Copies& r = tmr_reg(name);
   while (cycle + 1 < swap_edge + (after_swap ? 1 : 0)) tick();
@@ -904,14 +930,17 @@ int main(int argc, char** argv) {
   env_orbit = 1000;
   check("ARM for a past orbit", 1, apb(true, TCJ_ARM, 999).err);
   check("ARM for the current orbit", 1, apb(true, TCJ_ARM, 1000).err);
+  check("ARM for the next orbit", 1, apb(true, TCJ_ARM, 1001).err);
   check("ARM half an orbit range behind", 1, apb(true, TCJ_ARM, 1000u + 0x80000000u).err);
 
-  // An orbit that starts at the completing edge is no longer ahead
+  // The counter sampled at the setup edge decides, with an advance at either edge
   advance_in(2);
   check("ARM for the orbit starting at its completing edge", 1, apb(true, TCJ_ARM, 1001).err);
   check("orbit advanced", 1001, env_orbit);
+  advance_in(1);
+  check("ARM one orbit past the one starting at its setup edge", 1, apb(true, TCJ_ARM, 1002).err);
   advance_in(2);
-  check("ARM one orbit past the one starting", 0, apb(true, TCJ_ARM, 1003).err);
+  check("ARM two orbits past the counter at its setup edge", 0, apb(true, TCJ_ARM, 1004).err);
   check("ARM while locked", 1, apb(true, TCJ_ARM, 5000).err);
   check("idle threshold write while locked", 1, apb(true, TCJ_THR_IDLE, 1).err);
   check("cal window read while locked", 1, apb(false, TCJ_CAL_ROW(0, 0)).err);
@@ -922,7 +951,7 @@ int main(int argc, char** argv) {
   check("idle threshold write after cancel", 0, apb(true, TCJ_THR_IDLE + 4, 77).err);
   phase_end();
 
-  phase("RAM windows: data through to the RAM owners, one to three wait states");
+  phase("RAM windows: data through to the RAM owners, two to four wait states");
   for (int delay = 1; delay <= 3; delay++) {
     ram_delay = delay;
     for (int i = 0; i < 6; i++) {
@@ -932,14 +961,14 @@ int main(int argc, char** argv) {
       uint32_t value = rng();
       Response w = apb(true, cal_addr, value);
       check("cal window write", 0, w.err);
-      check("cal window write waits", delay, w.waits);
+      check("cal window write waits", delay + 1, w.waits);
       Response r = apb(false, cal_addr);
       check("cal window read", value, r.data);
-      check("cal window read waits", delay, r.waits);
+      check("cal window read waits", delay + 1, r.waits);
       apb(true, jet_addr, value ^ 0x5555u);
       r = apb(false, jet_addr);
       check("jet window read", value ^ 0x5555u, r.data);
-      check("jet window read waits", delay, r.waits);
+      check("jet window read waits", delay + 1, r.waits);
       check("window ack not answered from the other RAM", 0, r.err);
     }
   }
@@ -1070,7 +1099,7 @@ int main(int argc, char** argv) {
 
   phase("a second armed update builds on the first");
   apb(true, TCJ_THR_IDLE + 4 * 3, 0xABCDu);
-  arm_for(env_orbit + 1);
+  arm_next();
   swap_and_refill(false);
   pulse.frame_done = true;
   pulse.frame_done_bank = model.live;
@@ -1082,10 +1111,11 @@ int main(int argc, char** argv) {
 
   phase("cancel meeting the swap edge loses, one edge earlier it wins");
   apb(true, TCJ_IRQ_STATUS, 0xFFu);
-  arm_for(env_orbit + 1);
+  arm_next();
   advance_in(2);
   int live_at_cancel = model.live;
   check("cancel at the swap edge", 0, apb(true, TCJ_ARM_CANCEL, 1).err);
+  idle(1);
   check("swap taken", live_at_cancel ^ 1, top->live_bank);
   check("no unlock interrupt from the lost cancel", TCJ_IRQ_SWAP, read_reg(TCJ_IRQ_STATUS));
   check("locked for the refill", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
@@ -1095,7 +1125,7 @@ int main(int argc, char** argv) {
   pulse.frame_done_bank = model.live;
   idle(2);
   check("unlocked", 0, read_reg(TCJ_STATUS) & 0x6u);
-  arm_for(env_orbit + 1);
+  arm_next();
   advance_in(3);
   live_at_cancel = model.live;
   apb(true, TCJ_ARM_CANCEL, 1);
@@ -1108,7 +1138,7 @@ int main(int argc, char** argv) {
   apb(true, TCJ_ORBIT_LENGTH, 100);
   apb(true, TCJ_SLOT, 3);
   apb(true, TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
-  arm_for(env_orbit + 1);
+  arm_next();
   swap_and_refill(true);
   apb(true, TCJ_CTRL, TCJ_CTRL_SOFT_RESET | TCJ_CTRL_PARITY_TEST);
   check("soft reset pulse at the next edge", 1, top->soft_rst);
@@ -1330,7 +1360,7 @@ int main(int argc, char** argv) {
   }
   phase_end();
 
-  phase("lock code 3 from a double upset: locked one cycle, open at the next edge, no interrupt");
+  phase("lock code 3 from a double upset: a cancel in progress, open at the next edge with UNLOCK");
   {
     Copies& lock = tmr_reg("bank lock");
     check("lock open before", 0, read_reg(TCJ_STATUS) & 0x6u);
@@ -1346,6 +1376,7 @@ int main(int argc, char** argv) {
     flip_bit(lock, 1, 0);
     flip_bit(lock, 0, 1);
     upset_now(lock, 1, {1});
+    model.lock = Lock::kCancel;
     top->penable = 1;
     drive_env(cycle + 1);
     check("no arm pending with code 3", 0, top->arm_pending);
@@ -1359,8 +1390,8 @@ int main(int argc, char** argv) {
     check("lock open at the next edge", 0, copy_bit(lock, 0, 0) || copy_bit(lock, 0, 1));
     check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("refused write not stored", model.thr[model.live ^ 1][2], read_reg(TCJ_THR_IDLE + 8));
-    check("no UNLOCK from the upset", irq_before & TCJ_IRQ_UNLOCK,
-          read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+    check("UNLOCK as after a cancel", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+    apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK & ~irq_before);
   }
   phase_end();
 
@@ -1369,7 +1400,7 @@ int main(int argc, char** argv) {
     for (bool after : {false, true}) {
       swap_with_upset("LIVE_BANK", copy, after);
       swap_with_upset("bank lock", copy, after);
-      swap_with_upset("orbit before ARM", copy, after);
+      swap_with_upset("ARM", copy, after);
       swap_with_upset("refill progress", copy, after);
     }
   }
