@@ -167,12 +167,12 @@ module tcj_csr
   logic [ORBIT_W-1:0] arm_ahead;
   logic arm_in_future;
 
-  assign arm_merged_low = HalfW'(merge_bytes(arm_orbit, strobe_mask(pstrb), pwdata));
+  assign arm_merged_low  = HalfW'(merge_bytes(arm_orbit, strobe_mask(pstrb), pwdata));
   assign arm_merged_high = HalfW'(merge_bytes(arm_orbit, byte_mask, req_wdata) >> HalfW);
 
   always_ff @(posedge clk) begin
     if (setup) begin
-      arm_ahead_low <= {1'b0, arm_merged_low} + {1'b0, ~status.orbit[HalfW-1:0]} + (HalfW + 1)'(1);
+      arm_ahead_low  <= {1'b0, arm_merged_low} + {1'b0, ~status.orbit[HalfW-1:0]} + (HalfW + 1)'(1);
       arm_orbit_high <= status.orbit[ORBIT_W-1:HalfW];
     end
   end

@@ -77,7 +77,9 @@ module tcj_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && pready && pwrite && pstrb == 4'hF && !idle_locked
         && paddr == 16'(tcj_csr_pkg::WORD_ARM * 4)
-    |-> pslverr == !($signed(pwdata - $past(orbit)) >= 32'sd2));
+    |-> pslverr == !($signed(
+      pwdata - $past(orbit)
+  ) >= 32'sd2));
 
   a_answer_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n) (cal_ack || jet_ack || spy_ack) |-> !pready);

@@ -766,6 +766,37 @@ uint64_t advance_in(int edges) {
   return edge;
 }
 
+// Register access whose status inputs move between the setup and the access edge
+Response apb_status_moves(bool write, uint32_t addr, uint32_t data, int orbit_step) {
+  Response r;
+  top->psel = 1;
+  top->penable = 0;
+  top->paddr = addr;
+  top->pwrite = write;
+  top->pwdata = data;
+  top->pstrb = write ? 0xFu : 0u;
+  tick();
+  top->penable = 1;
+  env_orbit += static_cast<uint32_t>(orbit_step);
+  env_bunch = (env_bunch + 7) % 3564;
+  env_synced = !env_synced;
+  env_lane_locked ^= lane_mask;
+  advance_edges.insert(cycle);
+  drive_env(cycle + 1);
+  check("register answer with moving status", 1, top->pready);
+  r.data = top->prdata;
+  r.err = top->pslverr;
+  Expect e = model_register(write, addr, data, write ? 0xFu : 0u, cycle + 1);
+  check("pslverr from the status sampled at the setup edge", e.err, r.err);
+  if (!write && !e.err) check("prdata from the status sampled at the setup edge", e.data, r.data);
+  completion = {true, write, addr, data, write ? 0xFu : 0u};
+  tick();
+  top->psel = 0;
+  top->penable = 0;
+  accesses++;
+  return r;
+}
+
 // Arm two orbits ahead, then advance once, so the next advance swaps
 void arm_next() {
   arm_for(env_orbit + 2);
@@ -949,6 +980,21 @@ int main(int argc, char** argv) {
   check("cancel", 0, apb(true, TCJ_ARM_CANCEL, 1).err);
   check("unlocked after cancel", 0, read_reg(TCJ_STATUS) & 0x6u);
   check("idle threshold write after cancel", 0, apb(true, TCJ_THR_IDLE + 4, 77).err);
+  phase_end();
+
+  phase("status moving in the access phase reaches no answer of that access");
+  for (uint32_t addr : {TCJ_BUNCH, TCJ_ORBIT, TCJ_STATUS, TCJ_LANE_LOCKED}) {
+    apb_status_moves(false, addr, 0, 1);
+  }
+  env_orbit = 2000;
+  idle(2);
+  check("ARM two ahead of the sampled orbit, one ahead of the live one", 0,
+        apb_status_moves(true, TCJ_ARM, 2002, 1).err);
+  apb(true, TCJ_ARM_CANCEL, 1);
+  idle(2);
+  check("ARM one ahead of the sampled orbit, two ahead of the live one", 1,
+        apb_status_moves(true, TCJ_ARM, 2002, -1).err);
+  check("no arm from the refused write", 0, read_reg(TCJ_STATUS) & 0x6u);
   phase_end();
 
   phase("RAM windows: data through to the RAM owners, two to four wait states");
