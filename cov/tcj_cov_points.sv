@@ -4,7 +4,7 @@
 module tcj_cov_tmr (
     input logic clk,
     input logic rst_n,
-    input logic [19:0] mismatch
+    input logic [18:0] mismatch
 );
 
   default clocking @(posedge clk);
@@ -28,28 +28,26 @@ module tcj_cov_tmr (
   cover property (rst_n && mismatch[7]);
   c_tmr_arm_orbit :
   cover property (rst_n && mismatch[8]);
-  c_tmr_arm_before :
-  cover property (rst_n && mismatch[9]);
   c_tmr_refill_seen :
-  cover property (rst_n && mismatch[10]);
+  cover property (rst_n && mismatch[9]);
   c_tmr_soft_reset :
-  cover property (rst_n && mismatch[11]);
+  cover property (rst_n && mismatch[10]);
   c_tmr_last_bunch :
-  cover property (rst_n && mismatch[12]);
+  cover property (rst_n && mismatch[11]);
   c_tmr_half_bunch :
-  cover property (rst_n && mismatch[13]);
+  cover property (rst_n && mismatch[12]);
   c_tmr_live_slot :
-  cover property (rst_n && mismatch[14]);
+  cover property (rst_n && mismatch[13]);
   c_tmr_spy_lane :
-  cover property (rst_n && mismatch[15]);
+  cover property (rst_n && mismatch[14]);
   c_tmr_spy_cond :
-  cover property (rst_n && mismatch[16]);
+  cover property (rst_n && mismatch[15]);
   c_tmr_spy_cond_orbit :
-  cover property (rst_n && mismatch[17]);
+  cover property (rst_n && mismatch[16]);
   c_tmr_spy_flag_mask :
-  cover property (rst_n && mismatch[18]);
+  cover property (rst_n && mismatch[17]);
   c_tmr_play_cfg :
-  cover property (rst_n && mismatch[19]);
+  cover property (rst_n && mismatch[18]);
 
 endmodule
 
@@ -144,7 +142,6 @@ bind tcj_top tcj_cov_tmr cov_tmr (
         u_ctl.u_tmr_last_bunch.mismatch,
         u_csr.u_tmr_soft_reset.mismatch,
         u_csr.u_cfg.u_tmr_refill_seen.mismatch,
-        u_csr.u_cfg.u_tmr_arm_before.mismatch,
         u_csr.u_cfg.u_tmr_arm_orbit.mismatch,
         u_csr.u_cfg.u_tmr_bank_state.mismatch,
         u_csr.u_cfg.u_tmr_live_bank.mismatch,
