@@ -266,9 +266,15 @@ Unit outputs
 Each unit is laid out alone against the chip's port budget in
 ``syn/tcj_top.sdc`` (5.0 ns of input delay and 5.0 ns of output delay at
 80 MHz), so a unit output comes from a flop wherever the schedule allows it.
-``tcj_ctl`` reports the bank swap on ``cfg.swap`` one edge after it swaps,
-because only checkers read it and ``tcj_csr`` swaps on its own compare.
-``tcj_lut_banks`` checks the parity of both banks' registered rows and
+``tcj_ctl`` captures the three timing pins in input flops and acts on them
+one edge later. Its timing outputs, ``status.orbit_advance`` (high one edge
+after the advancing edge) and ``cfg.swap`` (one edge after it swaps) all
+leave from flops. ``tcj_csr`` takes the swap at the edge that ``cfg.swap``
+reports it, from its own compare of the registered advance and the sampled
+orbit with ARM, so both units give the new bank to the same events. Because
+a cancel can meet a swap that ctl takes at the cancel edge, a cancel first
+withdraws the arm and ends the lock one edge later, once the registers know
+whether the swap was taken. ``tcj_lut_banks`` checks the parity of both banks' registered rows and
 selects the result. ``tcj_tx`` drives only flops. The paths below still
 run from a unit input to a unit output without a register, each through a
 few gates, because a register there would add a cycle that the schedule or
@@ -283,17 +289,8 @@ the APB timing does not have.
      - Reason
    * - tcj_csr
      - pready, pslverr, prdata
-     - rst_n, the spy and RAM owners' answers, ``status``
-     - registers answer with no wait state, windows in the owner's answer
-       cycle
-   * - tcj_csr
-     - pslverr of an ARM write
-     - ``status.orbit_advance``
-     - the ARM check uses the orbit after the completing edge
-   * - tcj_ctl
-     - ``status.orbit_advance``
-     - bx_strobe, orbit_marker
-     - the csr's ARM check and swap need the advance of the same edge
+     - rst_n
+     - the gate of the synchronous reset
    * - tcj_lut_banks
      - rd_mask, rd_gain, rd_parity_err
      - data_bank
@@ -308,12 +305,18 @@ Register block
 
 ``tcj_csr`` registers paddr, pwrite, pwdata and pstrb in the setup phase and
 decodes the access phase from those flops, so the APB outputs depend on no
-APB input but for the gate of rst_n. It decodes the page from paddr[15:12].
+APB input but for the gate of rst_n. They depend on no other unit either. The
+bunch, orbit, sync and lane-lock status that reads return is sampled into
+flops at every edge. The ARM check forms ARM − O in two 16-bit slices, the
+lower one at the setup edge from the orbit counter sampled there and the
+upper one in the access phase, and needs it to be at least 2, which covers an
+advance at the completing edge without reading it. It decodes the page from paddr[15:12].
 Page 0 holds the registers, which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
 pages 3 to 15 belong to ``tcj_spy``. An access to a window or a spy page
 sends one request in its first access cycle, on ``tcj_ram_if`` or on
-``tcj_spy_bus_if``, and holds pready low until the owner acknowledges, so at
-most one request is outstanding. The spy bus also brings the spy unit's
+``tcj_spy_bus_if``, and holds pready low until the owner acknowledges. The
+acknowledge, read data and error are registered and end the access one edge
+later, so at most one request is outstanding. The spy bus also brings the spy unit's
 interrupt events and the mismatch of its triplicated settings.
 
 Configuration lives in ``tcj_csr_cfg``. Each setting is a ``tcj_tmr``: three
@@ -322,10 +325,14 @@ drives the block and is loaded back into every copy at every edge, unless a
 write, a swap, an unlock or the lock logic loads a new value computed from the
 voted one. The bank lock is a two-bit state whose next value comes from the
 voted state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
+The counter clear is registered in one ``tcj_csr_copy`` per counter group, so
+no flop drives more than 48 clear loads, and the counters clear one edge
+after the write. Each copy keeps its hierarchy, because Yosys would merge
+flops with one driver and rebuild the wide net.
 ``tcj_ctl`` keeps the live orbit length and slot the same way. The mismatch
 outputs of the csr's copies and the spy unit's are ORed, sampled like a unit
 event and counted in CNT_TMR. In the default build the triplicated state is
-485 bits held in 1,455 flip-flops, 95 of the bits in the spy settings. The
+453 bits held in 1,359 flip-flops, 95 of the bits in the spy settings. The
 ``tmr_spy_settings`` test of ``make test-top`` finds every copy instance and
 checks its width against the specification.
 

@@ -105,7 +105,7 @@ Ports
    * - orbit_marker
      - in
      - 1
-     - orbit marker, sampled with the strobe
+     - orbit marker, captured with the strobe
    * - resync
      - in
      - 1
@@ -146,8 +146,9 @@ The first edge that samples rst_n high is edge R. From edge R on:
 
 * the APB slave accepts a setup phase at edge R, so an access can complete at
   edge R + 1,
-* the timing inputs are sampled from edge R, the bunch and orbit counters are
-  zero and unsynchronised and the rotation counter is zero,
+* the timing pins are captured from edge R, so edge R + 1 is the first edge
+  that can be a strobe, marker or resync edge, the bunch and orbit counters
+  are zero and unsynchronised and the rotation counter is zero,
 * every lane is UNLOCKED and locks at the first accepted orbit marker.
 
 The soft reset is requested by writing 1 to CTRL.SOFT_RESET. If that write
@@ -159,27 +160,46 @@ RAM contents, the bank pointer, a pending arm, the bank lock, the counters, the
 sticky status, and the bunch, orbit and rotation counters. The copies of the
 triplicated registers keep their values, and voting goes on through it. APB
 stays open during a soft reset, so a setup phase at edge a + 1 is accepted.
-The soft reset also cancels the lock attempts armed by orbit markers at edge
-a or earlier, so the lanes lock at the first orbit marker at edge a + 1 or
+The soft reset also cancels the lock attempts armed by marker edges at edge a
+or earlier, so the lanes lock at the first marker edge at edge a + 1 or
 later. The first event after a soft reset is the first slot match after edge
 a + 1.
 
 Timing inputs and the event schedule
 ------------------------------------
 
+Pin capture
+~~~~~~~~~~~
+
+``bx_strobe``, ``orbit_marker`` and ``resync`` are captured by input flops at
+every edge that samples rst_n high, and the input flops are cleared at every
+edge that samples rst_n low. No other logic reads the pins. The timing logic
+acts on the captured values one edge later, and every timing rule in this
+document is stated at the edge at which the block acts. A pin sampled high at
+edge t therefore makes edge t + 1 a *strobe edge* (bx_strobe), a *marker
+edge* (orbit_marker together with bx_strobe) or a *resync edge* (resync). A
+pin that is high at an edge that samples rst_n low has no effect.
+
+The reference edge E_k of an event is a strobe edge. Word 0 of every lane is
+expected at E_k + lead = t + 1 + lead, where t is the edge at which the strobe
+pin was sampled high. Every other rule keeps its edges relative to E_k and to
+the strobe, marker and resync edges defined here. The frame of event k starts
+at E_k + L.
+
 Bunch and orbit counters
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``bx_strobe`` is asserted at every second edge. Only edges with bx_strobe high
-(*strobe edges*) count. ``orbit_marker`` is sampled at strobe edges only and is
-ignored elsewhere. The live orbit length ORBIT_LENGTH is taken from the
-ORBIT_LENGTH register at rst_n and at every resync.
+``bx_strobe`` is asserted at every second edge, so every second edge is a
+strobe edge, and only strobe edges count. ``orbit_marker`` is captured with
+the strobe, and a marker captured without the strobe is ignored. The live
+orbit length ORBIT_LENGTH is taken from the ORBIT_LENGTH register at rst_n and
+at every resync edge.
 
 Each strobe edge gets a bunch number b and updates the 32-bit orbit counter O.
 The first strobe edge after rst_n gets bunch 0 and leaves O at 0. At every
 later strobe edge, let p be the bunch number of the previous strobe edge.
 
-* Marker present: b = 0. If p ≥ ORBIT_LENGTH − 1 the marker is good.
+* Marker edge: b = 0. If p ≥ ORBIT_LENGTH − 1 the marker is good.
   Otherwise it is misplaced, and O advances only if p ≥ ORBIT_LENGTH/2
   (integer division), because a marker in the first half of the count follows
   a wrap that the flywheel has already counted.
@@ -192,39 +212,41 @@ The counters are *synchronised* from the first marker after rst_n, which is
 never a marker error. A
 misplaced or missing marker while synchronised is a marker error. It counts in
 CNT_MARKER, sets IRQ_STATUS.MARKER and sets the FLAG_BUNCH event flag on every
-event that starts from that strobe edge up to the next good marker, exclusive.
+event that starts from that strobe edge up to the next good marker edge,
+exclusive.
 O starts at 0 after rst_n and wraps modulo 2^32.
 
 Rotation and event starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each strobe edge has a rotation value r, the number of strobe edges since the
-last resync or rst_n, modulo N_ETA/2. The first strobe edge after a resync or
-rst_n has r = 0. The live slot SLOT is taken from the SLOT register at rst_n
-and at every resync. An event starts at a strobe edge where r = SLOT. That
+last resync edge or rst_n, modulo N_ETA/2. The first strobe edge after a
+resync edge or rst_n has r = 0. The live slot SLOT is taken from the SLOT
+register at rst_n and at every resync edge. An event starts at a strobe edge where r = SLOT. That
 edge is the event's reference edge E_k, at which every lane nominally presents
 its word 0. Without resyncs, events start every N_ETA edges.
 
 The event takes the bunch number and orbit counter of its strobe edge, after
-that edge's update. An orbit marker and an event start at the same edge
-therefore give an event with bunch 0 in the new orbit. Event tags count
+that edge's update. A marker edge that is also an event start therefore gives
+an event with bunch 0 in the new orbit. Event tags count
 events modulo 8.
 
 Resync
 ~~~~~~
 
-``resync`` high at an edge clears the rotation counter (the next strobe edge
-has r = 0), loads SLOT and ORBIT_LENGTH from their registers and makes every
-lane UNLOCKED for events that start after that edge. A strobe edge that
-carries the resync still counts its bunch with the old ORBIT_LENGTH. An event already started
+A resync edge clears the rotation counter (the next strobe edge has r = 0),
+loads SLOT and ORBIT_LENGTH from their registers and makes every lane UNLOCKED
+for events that start after that edge. A strobe edge that is also a resync
+edge still counts its bunch with the old ORBIT_LENGTH. An event already started
 finishes normally. The bunch and orbit counters are not changed.
 
-After a resync, a slot match at edge t starts an event only if t ≥ E_last +
+After a resync edge, a slot match at edge t starts an event only if t ≥ E_last +
 N_ETA + D_MIN, where E_last is the reference edge of the last event started. A
 slot match before then starts no event, sends no frame and counts in
 CNT_SLOT_DROP (IRQ_STATUS.SLOT_DROP). The first event that starts after a
-resync carries FLAG_RESYNC, even when a soft reset then drops it. A resync at the same edge as a slot match
-suppresses that match, because the rotation value is cleared first.
+resync edge carries FLAG_RESYNC, even when a soft reset then drops it. A
+resync edge that is also a slot match suppresses that match, because the
+rotation value is cleared first.
 
 Input lanes
 -----------
@@ -294,10 +316,10 @@ Lane states
      - rst_n, soft reset, and for events after a resync
      - zero, event flagged FLAG_LANE
    * - LOCKED
-     - at an orbit marker (edge m), a lane that is not LOCKED locks on the
+     - at a marker edge m, a lane that is not LOCKED locks on the
        first event with E_k ≥ m if exactly one of its words at E_k − 1, E_k
        and E_k + 1 carries rx_valid and rx_first; that offset becomes the
-       lane's lead. A resync between the marker and that event does not
+       lane's lead. A resync edge between the marker edge and that event does not
        cancel the attempt.
      - the lane's words
    * - FAILED
@@ -305,16 +327,16 @@ Lane states
        the next event)
      - zero, event flagged FLAG_LANE
 
-Every orbit marker at a strobe edge arms the lock attempt, whether it is good
-or misplaced. A LOCKED lane expects, for every event, rx_valid high at all N_ETA words
+Every marker edge arms the lock attempt, whether the marker is good or
+misplaced. A LOCKED lane expects, for every event, rx_valid high at all N_ETA words
 E_k + lead .. E_k + lead + N_ETA − 1 and rx_first high at word 0 only. The
 first word that breaks this (valid low, rx_first missing at word 0 or present
 at another word) fails the lane. Its towers are zero from that word to the end
 of the event and in later events. A CRC mismatch at the end of an event keeps
 that event's towers, sets FLAG_CRC on it and fails the lane from the next
 event, even when a marker has armed a lock attempt on that next event. A lane
-that fails inside an event is not CRC-checked in that event. An UNLOCKED or FAILED lane tries to lock at every accepted orbit
-marker. Masking never moves timing. A lane entering FAILED sets its
+that fails inside an event is not CRC-checked in that event. An UNLOCKED or
+FAILED lane tries to lock at every marker edge. Masking never moves timing. A lane entering FAILED sets its
 LANE_FAIL bit, counts in CNT_LANE_FAIL and its LANE_CNT, and sets
 IRQ_STATUS.LANE. A CRC mismatch sets LANE_CRC, counts in CNT_CRC and its
 LANE_CNT and sets IRQ_STATUS.CRC.
@@ -666,13 +688,20 @@ Registers
 
 The APB4 slave runs on ``clk``. Addresses are byte addresses of 32-bit
 registers. Register accesses complete with no wait state. RAM window accesses
-insert two wait states, except one that is refused, which completes with no
+insert three wait states, except one that is refused, which completes with no
 wait state. ``pprot`` is ignored. For registers, pstrb
 selects the bytes written.
 
+PRDATA, PREADY and PSLVERR depend only on the block's own flops and the APB
+inputs, never on a unit's status in the same cycle. A read of BUNCH, ORBIT,
+STATUS.SYNCED or LANE_LOCKED that completes at edge a therefore returns the
+value after the updates of edge a − 2, one edge older than the other
+registers. A RAM window or spy access completes one edge after the RAM owner
+or the spy unit answers.
+
 Every access at 0x3000 or above goes to the spy unit, aligned or not, with
 its address, direction, write data and pstrb unchanged. The spy unit decides
-the wait states (at least one), the read data and PSLVERR, as its own section
+the wait states (at least two), the read data and PSLVERR, as its own section
 specifies. A read that the spy unit refuses returns zero. These pages stay
 open while STATUS.IDLE_LOCKED is set and during a soft reset. An access whose
 setup phase is at edge R, the first edge after rst_n, is forwarded like any
@@ -686,8 +715,10 @@ Below 0x3000, PSLVERR answers, with no other effect:
   STATUS.IDLE_LOCKED is set,
 * a RAM window write with pstrb other than 0xF,
 * an ARM write while STATUS.IDLE_LOCKED is set, or one whose orbit is not
-  ahead: (ARM − O) as a signed 32-bit number is not positive, where O is the
-  orbit counter after the edge that completes the write,
+  far enough ahead: (ARM − O) as a signed 32-bit number is less than 2, where
+  O is the orbit counter after the updates of edge a − 2 for a write that
+  completes at edge a (the value a read of ORBIT completing at edge a
+  returns),
 * an ORBIT_LENGTH write below 2, or a SLOT write of N_ETA/2 or more.
 
 .. list-table:: Register map
@@ -855,8 +886,10 @@ Below 0x3000, PSLVERR answers, with no other effect:
 
 Counters are 32 bits (16 in LANE_CNT) and saturate. Counters, sticky bits and
 IRQ_STATUS change two edges after the edge of the event that sets them, so you
-see them settled once the event's frame has been sent. CTRL.CNT_CLEAR clears
-them all. IRQ_STATUS bits are set by the events named in this document.
+see them settled once the event's frame has been sent. A CTRL.CNT_CLEAR write
+that completes at edge a clears every counter at edge a + 1, so an event
+counted at edge a + 1 is lost and one counted at edge a is cleared with the
+rest. The sticky bits and IRQ_STATUS are not cleared by it. IRQ_STATUS bits are set by the events named in this document.
 ``irq`` is high while any IRQ_STATUS bit is set with its IRQ_ENABLE bit.
 SWAP is set at a bank swap and UNLOCK when the bank lock ends. SPY_FROZEN and
 PLAY_DONE are set by the spy unit's events, with the same two-edge delay as
@@ -923,9 +956,11 @@ from that bank. APB writes and reads the idle bank.
 
 To change the configuration, you write the idle bank and then write ARM with
 an orbit number that is still ahead. The write sets STATUS.ARM_PENDING and
-STATUS.IDLE_LOCKED. At the strobe edge where the orbit counter advances to the
-armed orbit, the banks swap: LIVE_BANK flips, ARM_PENDING clears and
-IRQ_STATUS.SWAP is set. Events with E_k at or after that edge use the new bank.
+STATUS.IDLE_LOCKED. At the strobe edge s where the orbit counter advances to
+the armed orbit, the banks swap, and events with E_k ≥ s use the new bank.
+The registers take the swap at edge s + 1: LIVE_BANK flips, ARM_PENDING
+clears and IRQ_STATUS.SWAP is set, so a read that completes at edge s + 2 or
+later sees them.
 During the first event on the new bank, the block copies every calibration and
 jet gain row it reads into the idle bank. Each word is copied with the parity
 it was stored with, so a row with bad parity stays bad in the copy. When the last word of that event's
@@ -933,10 +968,12 @@ frame is sent, the live thresholds are copied into the idle bank, IDLE_LOCKED
 clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge is
 still refused. Each armed update therefore builds on the one before.
 
-Writing 1 to ARM_CANCEL while ARM_PENDING is set clears the arm and the lock
-at once, sets IRQ_STATUS.UNLOCK, and the idle bank keeps what you wrote. After
-the swap, a cancel has no effect. A cancel that completes at the swap edge
-itself is too late, and the swap happens. The bank pointer, a pending arm and the lock survive a soft reset.
+Writing 1 to ARM_CANCEL while ARM_PENDING is set withdraws the arm. If that
+write completes at edge c, ARM_PENDING clears at edge c, so no swap happens
+after edge c. The lock ends at edge c + 1, which sets IRQ_STATUS.UNLOCK, and
+the idle bank keeps what you wrote. A cancel that completes at the swap edge s
+itself is too late. The swap happens as above, the lock stays for the refill,
+and UNLOCK is not set. After the swap, a cancel has no effect. The bank pointer, a pending arm and the lock survive a soft reset.
 A soft reset during the lock restarts the copy with the next event on the live
 bank, and the lock ends with that event's frame.
 
@@ -1106,7 +1143,7 @@ event. The lane state machines keep following the pins during playback, so
 lane locking, failures, CRC checks, their status bits and their counts go on
 as without playback, and the first live event after playback is delivered by
 lanes in the states the pins have led them to. A slot match that a resync
-suppresses is not an event and is not played.
+edge suppresses is not an event and is not played.
 
 START is refused while the spy is armed by ARM, and ARM is refused during
 playback, so input rows are never played while they are written. While the
@@ -1121,11 +1158,11 @@ records or the freeze state.
 Spy registers
 ~~~~~~~~~~~~~
 
-The spy answers every access at 0x3000 and above, served or refused, with two
-wait states. It acts on the access at edge a − 1, one edge before the edge a
-that completes it. A write changes the spy's state at edge a − 1. A read
-returns, and the refusal rules below test, the state held just before edge
-a − 1. For registers, pstrb selects the bytes written.
+The spy answers every access at 0x3000 and above, served or refused, with
+three wait states. It acts on the access at edge a − 2, two edges before the
+edge a that completes it. A write changes the spy's state at edge a − 2. A
+read returns, and the refusal rules below test, the state held just before
+edge a − 2. For registers, pstrb selects the bytes written.
 
 .. list-table:: Spy registers
    :header-rows: 1
@@ -1272,12 +1309,17 @@ Requests that meet
        bank, and the idle bank is locked while the datapath uses it
    * - ARM for an orbit already started or passed
      - PSLVERR, no arm
-   * - ARM write completing at the edge where the orbit counter advances to
-       the named orbit
-     - PSLVERR, because the orbit is no longer ahead
+   * - ARM write for the orbit after O, whether or not the orbit counter
+       advances at the write's setup or completing edge
+     - PSLVERR, because ARM − O is 1
+   * - ARM write for O + 2 completing at an edge where the orbit counter
+       advances to O + 1
+     - accepted, and the swap happens at the next advance
+   * - ARM_CANCEL write completing at the swap edge
+     - the swap wins, the lock stays, no UNLOCK
    * - resync during an event
      - the event finishes normally, later slot matches obey the drain rule
-   * - orbit marker and event start at the same edge
+   * - a marker edge that is also an event start
      - the event gets bunch 0 of the new orbit and, if that orbit was armed,
        the new bank; lanes waiting to lock lock on this event
    * - soft reset and an APB access at the next edge
@@ -1293,11 +1335,13 @@ Requests that meet
        disagreement before it still counts in CNT_TMR
    * - the same bit of a triplicated register upset in two copies
      - the upset wins, see `Triplicated configuration`_
-   * - a copy disagreement counted and CTRL.CNT_CLEAR at the same edge
+   * - a copy disagreement counted at the edge at which CTRL.CNT_CLEAR
+       clears the counters
      - the clear wins, as for every counter, but IRQ_STATUS.TMR is still set
    * - two register writes to the same address
      - APB serialises them, the later one wins
-   * - a counted event and CTRL.CNT_CLEAR at the same edge
+   * - a counted event at the edge at which CTRL.CNT_CLEAR clears the
+       counters (one edge after the write completes)
      - the clear wins, so that event is not counted
    * - a status event and a W1C clear of its bit at the same edge
      - the event wins, so the bit stays set
@@ -1410,15 +1454,11 @@ same reset value.
    * - bank lock (STATUS.ARM_PENDING, STATUS.IDLE_LOCKED)
      - ``u_csr.u_cfg.u_tmr_bank_state``
      - 2
-     - [0] armed, [1] refilling
+     - 0 open, 1 armed, 2 refilling, 3 cancelling
    * - ARM
      - ``u_csr.u_cfg.u_tmr_arm_orbit``
      - 32
      - the armed orbit, as read
-   * - orbit before the armed one
-     - ``u_csr.u_cfg.u_tmr_arm_before``
-     - 32
-     - ARM − 1, which the orbit counter is compared with for the swap
    * - refill progress
      - ``u_csr.u_cfg.u_tmr_refill_seen``
      - 2
@@ -1430,15 +1470,15 @@ same reset value.
    * - live ORBIT_LENGTH − 1
      - ``u_ctl.u_tmr_last_bunch``
      - 12
-     - loaded from ORBIT_LENGTH at resync
+     - loaded from ORBIT_LENGTH at a resync edge
    * - live ORBIT_LENGTH / 2 (rounded down)
      - ``u_ctl.u_tmr_half_bunch``
      - 12
-     - loaded from ORBIT_LENGTH at resync
+     - loaded from ORBIT_LENGTH at a resync edge
    * - live SLOT
      - ``u_ctl.u_tmr_slot``
      - log2(N_ETA/2)
-     - loaded from SLOT at resync
+     - loaded from SLOT at a resync edge
    * - SPY_LANE
      - ``u_spy.u_lane_select``
      - log2(N_PHI/4)
@@ -1464,16 +1504,19 @@ The packed thresholds hold, from bit 131 down: JET_SEED_THR [131:116], HT_THR
 [115:100], EG_SEED_THR [99:84], EG_CLUS_THR [83:68], EG_HOE_MAX [67:65],
 EG_SHAPE_EN [64], EG_ISO_BASE [63:48], EG_ISO_SLOPE [47:40], TAU_CLUS_THR
 [39:24], TAU_ISO_BASE [23:8] and TAU_ISO_SLOPE [7:0]. The bank lock is 0
-when open,
-1 while armed and 2 while the idle bank is refilled. A lock value of 3, which
-only an upset of the same bit in two copies can make, reads as IDLE_LOCKED
-without ARM_PENDING and opens the lock at the next edge with no interrupt.
+when open, 1 while armed, 2 while the idle bank is refilled and 3 for the one
+cycle after an accepted cancel. The value 3 reads as IDLE_LOCKED without
+ARM_PENDING. At the next edge it becomes 2 if the swap was taken at the cancel
+edge, and otherwise 0 with IRQ_STATUS.UNLOCK set. An upset of the same bit in
+two copies that makes it 3 acts the same way.
 
 Note that SPY_COND and PLAY_CFG are packed in their copies, so the bit
 positions of ``q`` differ from the register's. Everything else is held once. This covers the counters, the
 sticky registers and IRQ_STATUS, the samples of unit events, the state of an
-APB transfer that waits for a RAM owner or the spy unit, the ARM check's
-registers (loaded at every setup phase and read once in the access phase),
+APB transfer that waits for a RAM owner or the spy unit, the registered
+answer of such a transfer, the status samples that reads return, the ARM
+check's registers (loaded at every setup phase and read once in the access
+phase), the copies of the counter clear,
 the bunch, orbit and rotation counters and the rest of the datapath.
 
 Voting and counting
@@ -1497,8 +1540,9 @@ corrected at the next edge. A copy that is held at a wrong value for n edges
 counts n. CNT_TMR saturates at 2^32 − 1 and is cleared by CTRL.CNT_CLEAR.
 ``irq`` follows IRQ_STATUS.TMR when IRQ_ENABLE.TMR is set.
 
-The live ORBIT_LENGTH and SLOT copies in ``u_ctl`` are voted, corrected and
-counted by the same rule.
+The live ORBIT_LENGTH and SLOT copies in ``u_ctl`` are voted and corrected by
+the same rule. Their disagreement reaches the registers one edge later, so
+it counts at edge e + 2 for a disagreement at edge e.
 
 When the same bit is upset in two copies in the same cycle, the upset wins.
 The voted value takes the upset bit from that cycle on, the block acts on it
