@@ -372,19 +372,28 @@ saturates. A carry in enters an add as a forced low bit of both operands, so
 that every add of these stages is a single two-input add.
 The jet latency stays at h + 15.
 
-The tower calibration registers each tower's ET bin in one-hot form and three
-times its ET in the first stage. The second stage selects the gain with an
-AND-OR over the bins, forms the five radix-4 digit rows of E · g and reduces
-them to three in two carry-save levels. A masked tower takes a gain of zero,
-so its product is zero with no select after the adder. The bits below the
-rounding point are summed apart in the same stage, and their carry (at most
-two) fills the empty low bits of the top digit's row. The third stage holds
-the last carry-save level and one 15-bit add. The row's parity check ends late
-in the second stage, so the products are formed from the stored gains and
-mask, and a row with bad parity selects the unity-gain product E · 32 after
-the add and unmasks the tower's other fields there. Each tower's output
-register has its own copy of the enable, and every eight towers share a copy
-of the parity select.
+The tower calibration registers each tower's ET bin in one-hot form and
+three, five and seven times its ET in the first stage, each from an add of its
+own. The second stage selects the gain with an AND-OR over the bins and
+recodes it into three radix-16 Booth digits, from −8 to 8 for the two low
+ones and from 0 to 4 for the top one. Each digit selects one of the
+registered or shifted multiples of E and complements it when it is negative.
+The three rows are added modulo 2^19, which holds every product, so no row
+needs sign extension. The +1 of each complemented row and the rounding term 8
+take free low bits of the rows above it, the carry out of the low four bits
+is formed beside the rows, and one carry-save level leaves two 15-bit rows.
+The third stage holds only the 15-bit add. A masked tower takes a gain of
+zero, so its product is zero with no select after the adder. The row of a
+strip leaves its RAM output register in the second stage, so the gain select
+stays in that stage, because an earlier row would need a read two strips
+ahead, which the first two strips of an event, whose bank and start are not
+known in time, do not allow.
+
+The row's parity check ends late in the second stage, so the products are
+formed from the stored gains and mask, and a row with bad parity selects the
+unity-gain product E · 32 after the add and unmasks the tower's other fields
+there. Each tower's output register has its own copy of the enable, and
+every eight towers share a copy of the parity select.
 
 The clusterer keeps the last six strips in a tower shift register. When strip
 c + 2 enters, entries 0 to 4 hold the window rows of centre c. One edge before

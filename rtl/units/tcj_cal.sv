@@ -15,14 +15,12 @@ module tcj_cal
 
   localparam int MaskWords = N_PHI / 32;
   localparam int RoundBits = 4;
-  localparam int RoundHalf = 1 << (RoundBits - 1);
-  localparam int LowW = 6;
-  localparam int Digits = GAIN_W / 2;
   localparam int TripleW = RAW_ET_W + 2;
+  localparam int MultipleW = RAW_ET_W + 3;
   localparam int ProductW = RAW_ET_W + GAIN_W;
 
-  if (MaskWords < 1 || GAIN_W != 10) begin : g_check
-    $error("tcj_cal needs N_PHI of at least 32 and 10-bit gains");
+  if (MaskWords < 1 || GAIN_W != 10 || ProductW - RoundBits != CET_W) begin : g_check
+    $error("tcj_cal needs N_PHI of at least 32, 10-bit gains and 15-bit calibrated ET");
   end
 
   typedef struct packed {
@@ -30,35 +28,63 @@ module tcj_cal
     logic [CET_W-1:0] carry;
   } carry_save_t;
 
-  typedef logic [2:0][CET_W-1:0] rows_t;
-
   function automatic carry_save_t compress(input logic [CET_W-1:0] a, input logic [CET_W-1:0] b,
                                            input logic [CET_W-1:0] c);
     return '{sum: a ^ b ^ c, carry: ((a & b) | (a & c) | (b & c)) << 1};
   endfunction
 
-  // Partial products of (e * g + 8) >> 4, reduced to three rows
-  // Each radix-4 digit of g selects 0, e, 2e or 3e. The bits below 4 are
-  // summed apart, and their carry (at most 2) fills the free low bits of the
-  // top digit's row, so only the CET_W bits of the result are ever added.
-  function automatic rows_t gain_rows(input logic [RAW_ET_W-1:0] e,
-                                      input logic [TripleW-1:0] triple,
-                                      input logic [GAIN_W-1:0] g);
-    logic [Digits-1:0][TripleW-1:0] multiple;
-    logic [Digits-1:0][CET_W-1:0] row;
-    logic [LowW-1:0] low;
-    carry_save_t [1:0] level;
+  // Magnitude of one radix-16 Booth digit times E
+  // A negative digit has the magnitude of its four low bits inverted.
+  function automatic logic [MultipleW-1:0] booth_multiple(
+      input logic [4:0] digit_bits, input logic [RAW_ET_W-1:0] e, input logic [TripleW-1:0] triple,
+      input logic [MultipleW-1:0] five, input logic [MultipleW-1:0] seven);
+    logic [3:0] select;
+    logic [MultipleW-1:0] multiple;
 
-    for (int k = 0; k < Digits; k++) begin
-      multiple[k] = g[2*k+1] ? (g[2*k] ? triple : TripleW'(e) << 1) : (g[2*k] ? TripleW'(e) : '0);
-      row[k] = CET_W'((ProductW'(multiple[k]) << (2 * k)) >> RoundBits);
-    end
-    low = LowW'(RoundHalf) + LowW'(multiple[0][RoundBits-1:0]) + (LowW'(multiple[1][1:0]) << 2);
-    row[Digits-1] = row[Digits-1] | CET_W'(low >> RoundBits);
+    select = digit_bits[3:0] ^ {4{digit_bits[4]}};
+    case (select)
+      4'b0001, 4'b0010: multiple = MultipleW'(e);
+      4'b0011, 4'b0100: multiple = MultipleW'(e) << 1;
+      4'b0101, 4'b0110: multiple = MultipleW'(triple);
+      4'b0111, 4'b1000: multiple = MultipleW'(e) << 2;
+      4'b1001, 4'b1010: multiple = five;
+      4'b1011, 4'b1100: multiple = MultipleW'(triple) << 1;
+      4'b1101, 4'b1110: multiple = seven;
+      4'b1111: multiple = MultipleW'(e) << 3;
+      default: multiple = '0;
+    endcase
+    return multiple;
+  endfunction
 
-    level[0] = compress(row[0], row[1], row[2]);
-    level[1] = compress(level[0].sum, level[0].carry, row[3]);
-    return {level[1].sum, level[1].carry, row[4]};
+  // Form (e * g + 8) >> 4 as two rows
+  // The three Booth rows are added modulo 2^19, where the product always fits,
+  // so a negative row needs no sign extension. The +1 of each negative row and
+  // the rounding 8 take free low bits of the rows above, and the carry out of
+  // the low four bits takes the free low bit of the carry row.
+  function automatic carry_save_t product_rows(
+      input logic [RAW_ET_W-1:0] e, input logic [TripleW-1:0] triple,
+      input logic [MultipleW-1:0] five, input logic [MultipleW-1:0] seven,
+      input logic [GAIN_W-1:0] g);
+    logic low_negative;
+    logic middle_negative;
+    logic [ProductW-1:0] low_row;
+    logic [CET_W-1:0] middle_row;
+    logic [CET_W-1:0] top_row;
+    logic low_carry;
+    carry_save_t level;
+
+    low_negative = g[3];
+    middle_negative = g[7];
+    low_row = ProductW'(booth_multiple({g[3:0], 1'b0}, e, triple, five, seven)) ^
+        {ProductW{low_negative}};
+    middle_row = CET_W'(booth_multiple(g[7:3], e, triple, five, seven)) ^ {CET_W{middle_negative}};
+    top_row = (CET_W'(booth_multiple({2'b00, g[9:7]}, e, triple, five, seven)) << 4) |
+        CET_W'(middle_negative);
+    low_carry = low_row[3] || (low_row[2:0] == '1 && low_negative);
+
+    level = compress(low_row[ProductW-1:RoundBits], middle_row, top_row);
+    level.carry[0] = low_carry;
+    return level;
   endfunction
 
   logic clear;
@@ -141,13 +167,15 @@ module tcj_cal
       .ram(ram)
   );
 
-  // Register the incoming strip with its one-hot ET bin and 3 * ET
+  // Register the incoming strip with its one-hot ET bin and 3, 5 and 7 * ET
   logic in_first;
   logic in_last;
   logic [TAG_W-1:0] in_tag;
   raw_tower_t [N_PHI-1:0] in_tower;
   logic [N_PHI-1:0][N_BINS-1:0] in_bin;
   logic [N_PHI-1:0][TripleW-1:0] in_triple;
+  logic [N_PHI-1:0][MultipleW-1:0] in_five;
+  logic [N_PHI-1:0][MultipleW-1:0] in_seven;
   logic [N_PHI-1:0] in_sat;
 
   always_ff @(posedge clk) begin
@@ -172,11 +200,13 @@ module tcj_cal
     for (int p = 0; p < N_PHI; p++) begin
       in_bin[p] <= N_BINS'(1) << et_bin(raw.tower[p].et);
       in_triple[p] <= TripleW'(raw.tower[p].et) + (TripleW'(raw.tower[p].et) << 1);
+      in_five[p] <= MultipleW'(raw.tower[p].et) + (MultipleW'(raw.tower[p].et) << 2);
+      in_seven[p] <= (MultipleW'(raw.tower[p].et) << 3) - MultipleW'(raw.tower[p].et);
       in_sat[p] <= raw.tower[p].et == RAW_ET_SAT;
     end
   end
 
-  // Select each tower's gain and reduce its partial products to three rows
+  // Select each tower's gain and reduce its Booth rows to two
   // The parity check of the row ends late in this stage, so the products
   // are formed from the stored gains and mask, and the output stage selects
   // the unity-gain product after the add.
@@ -191,7 +221,7 @@ module tcj_cal
   logic [N_PHI-1:0][HOE_W-1:0] prod_hoe;
   logic [N_PHI-1:0] prod_mask;
   logic [N_PHI-1:0][RAW_ET_W-1:0] prod_et;
-  rows_t [N_PHI-1:0] prod_rows;
+  carry_save_t [N_PHI-1:0] prod_rows;
   logic [N_PHI-1:0][GAIN_W-1:0] gain;
 
   always_comb begin
@@ -222,7 +252,7 @@ module tcj_cal
       prod_hoe[p]  <= in_tower[p].hoe;
       prod_mask[p] <= rd_mask[p];
       prod_et[p]   <= in_tower[p].et;
-      prod_rows[p] <= gain_rows(in_tower[p].et, in_triple[p], gain[p]);
+      prod_rows[p] <= product_rows(in_tower[p].et, in_triple[p], in_five[p], in_seven[p], gain[p]);
     end
   end
 
@@ -270,19 +300,17 @@ module tcj_cal
       .q    (fallback)
   );
 
-  // Add the last three rows, or take the unity-gain product of a bad row
+  // Add the two rows, or take the unity-gain product of a bad row
   // A bad row also masks no tower.
-  carry_save_t [N_PHI-1:0] last_level;
   logic [N_PHI-1:0][CET_W-1:0] unity;
   logic [N_PHI-1:0] bad_row;
   logic [N_PHI-1:0] zeroed;
 
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
-      last_level[p] = compress(prod_rows[p][0], prod_rows[p][1], prod_rows[p][2]);
-      unity[p] = CET_W'((ProductW'(prod_et[p]) << GAIN_FRAC) >> RoundBits);
+      unity[p]   = CET_W'((ProductW'(prod_et[p]) << GAIN_FRAC) >> RoundBits);
       bad_row[p] = fallback[p/FallbackGroup];
-      zeroed[p] = prod_mask[p] && !bad_row[p];
+      zeroed[p]  = prod_mask[p] && !bad_row[p];
     end
   end
 
@@ -310,7 +338,7 @@ module tcj_cal
         strip.tower[p].sat <= prod_sat[p] && !zeroed[p];
         strip.tower[p].em  <= prod_em[p] && !zeroed[p];
         strip.tower[p].hoe <= zeroed[p] ? '0 : prod_hoe[p];
-        strip.tower[p].et  <= bad_row[p] ? unity[p] : last_level[p].sum + last_level[p].carry;
+        strip.tower[p].et  <= bad_row[p] ? unity[p] : prod_rows[p].sum + prod_rows[p].carry;
       end
     end
   end
