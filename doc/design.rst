@@ -375,8 +375,8 @@ The jet latency stays at h + 15.
 The tower calibration registers each tower's ET bin in one-hot form and
 three, five and seven times its ET in the first stage, each from an add of its
 own. The second stage selects the gain with an AND-OR over the bins and
-recodes it into three radix-16 Booth digits, from −8 to 8 for the two low
-ones and from 0 to 4 for the top one. Each digit selects one of the
+recodes it into three radix-16 Booth digits, which range from −8 to 7, from
+−8 to 8 and from 0 to 4. Each digit selects one of the
 registered or shifted multiples of E and complements it when it is negative.
 The three rows are added modulo 2^19, which holds every product, so no row
 needs sign extension. The +1 of each complemented row and the rounding term 8
@@ -384,10 +384,10 @@ take free low bits of the rows above it, the carry out of the low four bits
 is formed beside the rows, and one carry-save level leaves two 15-bit rows.
 The third stage holds only the 15-bit add. A masked tower takes a gain of
 zero, so its product is zero with no select after the adder. The row of a
-strip leaves its RAM output register in the second stage, so the gain select
-stays in that stage, because an earlier row would need a read two strips
-ahead, which the first two strips of an event, whose bank and start are not
-known in time, do not allow.
+strip leaves its RAM output register in the second stage, so the gain is
+selected there. A select one stage earlier would need a read two strips
+ahead, and the first two strips of an event cannot be read that early because
+their bank and their start are not known yet.
 
 The row's parity check ends late in the second stage, so the products are
 formed from the stored gains and mask, and a row with bad parity selects the
