@@ -342,12 +342,16 @@ Jet and cluster arithmetic
 The eta sums and the seed test do not decode the strip records in the cycle
 that uses them. They decode ``ctl_next``, the value that the record shift
 register takes at the next edge, and register every accumulator select, clear
-and ownership bit in copies of ``tcj_jet_copy``. One copy serves
-``SUM_COPY_COLS`` (two) phi columns of the eta sums or ``SEED_COPY_COLS``
-(16) columns of the seed test, so that no select bit drives more than about
-32 loads, where a single strip record bit drove about 1,600. Like
-``tcj_tmr_copy``, the copy module carries ``keep_hierarchy``, because Yosys
-would otherwise merge copies that share their input.
+and ownership bit in copies of ``tcj_jet_copy``, which ``tcj_jet_copies``
+instantiates for both. The eta sums split their selects into six groups by
+the registers that read them (side terms, side accumulators, annulus, window
+terms, window accumulators and the output select), and every phi column has
+its own copy of each group (``SUM_COPY_COLS`` is one). A copy then feeds about
+50 flops, where one copy of all selects for two columns fed about 500. One
+copy of the seed selects serves ``SEED_COPY_COLS`` (16) columns, about 50
+flops as well. Like ``tcj_tmr_copy``, the copy module carries
+``keep_hierarchy``, because Yosys would otherwise merge copies that share
+their input.
 
 The jet annulus is built from the window ring sums of its two outer strips and
 a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers

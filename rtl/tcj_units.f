@@ -23,6 +23,7 @@ rtl/units/tcj_lut_banks.sv
 rtl/units/tcj_cal.sv
 rtl/units/tcj_csa.sv
 rtl/units/tcj_jet_copy.sv
+rtl/units/tcj_jet_copies.sv
 rtl/units/tcj_jet_ring.sv
 rtl/units/tcj_jet_eta.sv
 rtl/units/tcj_jet_seed.sv

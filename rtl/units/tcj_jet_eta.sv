@@ -21,26 +21,37 @@ module tcj_jet_eta
   localparam int PairLine = WIN + 3;
   localparam int Copies = (N_PHI + SUM_COPY_COLS - 1) / SUM_COPY_COLS;
 
+  // Selects, grouped by the registers that read them
   typedef struct packed {
-    logic [1:0] side_enter;
-    logic [1:0] side_leave;
-    logic [1:0] side_clear_lo;
-    logic [1:0] side_clear_hi;
-    logic centre_sel_lo;
-    logic centre_sel_hi;
+    logic [1:0] enter;
+    logic [1:0] leave;
+  } side_select_t;
+
+  typedef struct packed {
+    logic [1:0] lo;
+    logic [1:0] hi;
+  } clear_select_t;
+
+  typedef struct packed {
+    logic centre_lo;
+    logic centre_hi;
     logic lower_lo;
     logic lower_hi;
     logic upper_lo;
     logic upper_hi;
+  } annulus_select_t;
+
+  typedef struct packed {
     logic [1:0] enter_lo;
     logic [1:0] leave_lo;
     logic [1:0] enter_hi;
     logic [1:0] leave_hi;
-    logic [1:0] clear_lo;
-    logic [1:0] clear_hi;
-    logic out_sel_lo;
-    logic out_sel_hi;
-  } select_t;
+  } window_select_t;
+
+  typedef struct packed {
+    logic lo;
+    logic hi;
+  } out_select_t;
 
   function automatic logic owned(input strip_ctl_t record, input logic sel);
     // verilator lint_off UNUSEDSIGNAL
@@ -61,43 +72,100 @@ module tcj_jet_eta
   endfunction
 
   // Decode the selects a cycle ahead
-  // Each select is decoded from the strip record one age younger and registered in one
-  // copy per SUM_COPY_COLS columns, because a single flop drove about 1,600 loads.
-  select_t next_select;
-  select_t [Copies-1:0] select;
+  // Each group of selects is decoded from the strip record one age younger and
+  // registered in one copy per SUM_COPY_COLS columns. A copy then feeds one group
+  // of registers of its columns, about 50 flops, where one shared copy of every
+  // select drove about 500.
+  side_select_t next_side;
+  clear_select_t next_side_clear;
+  annulus_select_t next_annulus;
+  window_select_t next_window;
+  clear_select_t next_window_clear;
+  out_select_t next_out;
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      next_select.side_enter[a] = owned(ctl_next[0], 1'(a));
-      next_select.side_leave[a] = owned(ctl_next[1+WIN], 1'(a));
-      next_select.side_clear_lo[a] = clears(ctl_next[1], 1'(a));
-      next_select.side_clear_hi[a] = clears(ctl_next[2], 1'(a));
-      next_select.enter_lo[a] = owned(ctl_next[3], 1'(a));
-      next_select.leave_lo[a] = owned(ctl_next[3+WIN], 1'(a));
-      next_select.enter_hi[a] = owned(ctl_next[4], 1'(a));
-      next_select.leave_hi[a] = owned(ctl_next[4+WIN], 1'(a));
-      next_select.clear_lo[a] = clears(ctl_next[4], 1'(a));
-      next_select.clear_hi[a] = clears(ctl_next[5], 1'(a));
+      next_side.enter[a] = owned(ctl_next[0], 1'(a));
+      next_side.leave[a] = owned(ctl_next[1+WIN], 1'(a));
+      next_side_clear.lo[a] = clears(ctl_next[1], 1'(a));
+      next_side_clear.hi[a] = clears(ctl_next[2], 1'(a));
+      next_window.enter_lo[a] = owned(ctl_next[3], 1'(a));
+      next_window.leave_lo[a] = owned(ctl_next[3+WIN], 1'(a));
+      next_window.enter_hi[a] = owned(ctl_next[4], 1'(a));
+      next_window.leave_hi[a] = owned(ctl_next[4+WIN], 1'(a));
+      next_window_clear.lo[a] = clears(ctl_next[4], 1'(a));
+      next_window_clear.hi[a] = clears(ctl_next[5], 1'(a));
     end
-    next_select.centre_sel_lo = ctl_next[3+HALF].sel;
-    next_select.centre_sel_hi = ctl_next[4+HALF].sel;
-    next_select.lower_lo = owned(ctl_next[3+WIN], ctl_next[3+HALF].sel);
-    next_select.lower_hi = owned(ctl_next[4+WIN], ctl_next[4+HALF].sel);
-    next_select.upper_lo = owned(ctl_next[3], ctl_next[4+HALF].sel);
-    next_select.upper_hi = owned(ctl_next[4], ctl_next[5+HALF].sel);
-    next_select.out_sel_lo = ctl_next[5+HALF].sel;
-    next_select.out_sel_hi = ctl_next[6+HALF].sel;
+    next_annulus.centre_lo = ctl_next[3+HALF].sel;
+    next_annulus.centre_hi = ctl_next[4+HALF].sel;
+    next_annulus.lower_lo = owned(ctl_next[3+WIN], ctl_next[3+HALF].sel);
+    next_annulus.lower_hi = owned(ctl_next[4+WIN], ctl_next[4+HALF].sel);
+    next_annulus.upper_lo = owned(ctl_next[3], ctl_next[4+HALF].sel);
+    next_annulus.upper_hi = owned(ctl_next[4], ctl_next[5+HALF].sel);
+    next_out.lo = ctl_next[5+HALF].sel;
+    next_out.hi = ctl_next[6+HALF].sel;
   end
 
-  for (genvar g = 0; g < Copies; g++) begin : g_copy
-    tcj_jet_copy #(
-        .WIDTH($bits(select_t))
-    ) u_copy (
-        .clk(clk),
-        .d  (next_select),
-        .q  (select[g])
-    );
-  end
+  side_select_t [Copies-1:0] side_select;
+  clear_select_t [Copies-1:0] side_clear;
+  annulus_select_t [Copies-1:0] annulus_select;
+  window_select_t [Copies-1:0] window_select;
+  clear_select_t [Copies-1:0] window_clear;
+  out_select_t [Copies-1:0] out_select;
+
+  tcj_jet_copies #(
+      .WIDTH ($bits(side_select_t)),
+      .COPIES(Copies)
+  ) u_side_copies (
+      .clk(clk),
+      .d  (next_side),
+      .q  (side_select)
+  );
+
+  tcj_jet_copies #(
+      .WIDTH ($bits(clear_select_t)),
+      .COPIES(Copies)
+  ) u_side_clear_copies (
+      .clk(clk),
+      .d  (next_side_clear),
+      .q  (side_clear)
+  );
+
+  tcj_jet_copies #(
+      .WIDTH ($bits(annulus_select_t)),
+      .COPIES(Copies)
+  ) u_annulus_copies (
+      .clk(clk),
+      .d  (next_annulus),
+      .q  (annulus_select)
+  );
+
+  tcj_jet_copies #(
+      .WIDTH ($bits(window_select_t)),
+      .COPIES(Copies)
+  ) u_window_copies (
+      .clk(clk),
+      .d  (next_window),
+      .q  (window_select)
+  );
+
+  tcj_jet_copies #(
+      .WIDTH ($bits(clear_select_t)),
+      .COPIES(Copies)
+  ) u_window_clear_copies (
+      .clk(clk),
+      .d  (next_window_clear),
+      .q  (window_clear)
+  );
+
+  tcj_jet_copies #(
+      .WIDTH ($bits(out_select_t)),
+      .COPIES(Copies)
+  ) u_out_copies (
+      .clk(clk),
+      .d  (next_out),
+      .q  (out_select)
+  );
 
   // Form the side pairs and delay lines
   lo_t [PairLine-1:0][N_PHI-1:0] side;
@@ -141,8 +209,8 @@ module tcj_jet_eta
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        side_enter[a][p] = select[p/SUM_COPY_COLS].side_enter[a] ? side[0][p] : '0;
-        side_leave[a][p] = select[p/SUM_COPY_COLS].side_leave[a] ? side[WIN+1][p] : '0;
+        side_enter[a][p] = side_select[p/SUM_COPY_COLS].enter[a] ? side[0][p] : '0;
+        side_leave[a][p] = side_select[p/SUM_COPY_COLS].leave[a] ? side[WIN+1][p] : '0;
       end
     end
   end
@@ -172,7 +240,7 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        {side_acc_carry[a][p], side_acc_lo[a][p]} <= (LO_W + 1)'(select[p/SUM_COPY_COLS].side_clear_lo[a]
+        {side_acc_carry[a][p], side_acc_lo[a][p]} <= (LO_W + 1)'(side_clear[p/SUM_COPY_COLS].lo[a]
             ? '0 : side_acc_lo[a][p]) + (LO_W + 1)'(side_term_lo[a][p]);
       end
     end
@@ -181,7 +249,7 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        side_acc_hi[a][p] <= (select[p/SUM_COPY_COLS].side_clear_hi[a] ? '0 : side_acc_hi[a][p])
+        side_acc_hi[a][p] <= (side_clear[p/SUM_COPY_COLS].hi[a] ? '0 : side_acc_hi[a][p])
             + side_term_hi[a][p] + HI_W'(side_acc_carry[a][p]);
       end
     end
@@ -207,9 +275,9 @@ module tcj_jet_eta
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
-      {base_carry[p], base_lo[p]} <= (LO_W + 1)'(side_acc_lo[select[p/SUM_COPY_COLS].centre_sel_lo][p])
-          + (LO_W + 1)'(select[p/SUM_COPY_COLS].lower_lo ? lower_lo[p] : '0);
-      base_hi[p] <= side_acc_hi[select[p/SUM_COPY_COLS].centre_sel_hi][p] + (select[p/SUM_COPY_COLS].lower_hi ? lower_hi[p] : '0)
+      {base_carry[p], base_lo[p]} <= (LO_W + 1)'(side_acc_lo[annulus_select[p/SUM_COPY_COLS].centre_lo][p])
+          + (LO_W + 1)'(annulus_select[p/SUM_COPY_COLS].lower_lo ? lower_lo[p] : '0);
+      base_hi[p] <= side_acc_hi[annulus_select[p/SUM_COPY_COLS].centre_hi][p] + (annulus_select[p/SUM_COPY_COLS].lower_hi ? lower_hi[p] : '0)
           + HI_W'(base_carry[p]);
     end
   end
@@ -222,8 +290,8 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
       {annulus_carry[p], annulus_lo[p]} <= (LO_W + 1)'(base_lo[p])
-          + (LO_W + 1)'(select[p/SUM_COPY_COLS].upper_lo ? ring_lo[p] : '0);
-      annulus_hi[p] <= base_hi[p] + (select[p/SUM_COPY_COLS].upper_hi ? ring_hi[p] : '0) + HI_W'(annulus_carry[p]);
+          + (LO_W + 1)'(annulus_select[p/SUM_COPY_COLS].upper_lo ? ring_lo[p] : '0);
+      annulus_hi[p] <= base_hi[p] + (annulus_select[p/SUM_COPY_COLS].upper_hi ? ring_hi[p] : '0) + HI_W'(annulus_carry[p]);
     end
   end
 
@@ -240,10 +308,10 @@ module tcj_jet_eta
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        enter_lo[a][p] = select[p/SUM_COPY_COLS].enter_lo[a] ? ring_lo_at[0][p] : '0;
-        leave_lo[a][p] = select[p/SUM_COPY_COLS].leave_lo[a] ? ring_lo_at[WIN][p] : '0;
-        enter_hi[a][p] = select[p/SUM_COPY_COLS].enter_hi[a] ? ring_hi_at[0][p] : '0;
-        leave_hi[a][p] = select[p/SUM_COPY_COLS].leave_hi[a] ? ring_hi_at[WIN][p] : '0;
+        enter_lo[a][p] = window_select[p/SUM_COPY_COLS].enter_lo[a] ? ring_lo_at[0][p] : '0;
+        leave_lo[a][p] = window_select[p/SUM_COPY_COLS].leave_lo[a] ? ring_lo_at[WIN][p] : '0;
+        enter_hi[a][p] = window_select[p/SUM_COPY_COLS].enter_hi[a] ? ring_hi_at[0][p] : '0;
+        leave_hi[a][p] = window_select[p/SUM_COPY_COLS].leave_hi[a] ? ring_hi_at[WIN][p] : '0;
       end
     end
   end
@@ -273,7 +341,7 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        {acc_carry[a][p], acc_lo[a][p]} <= (LO_W + 1)'(select[p/SUM_COPY_COLS].clear_lo[a]
+        {acc_carry[a][p], acc_lo[a][p]} <= (LO_W + 1)'(window_clear[p/SUM_COPY_COLS].lo[a]
             ? '0 : acc_lo[a][p]) + (LO_W + 1)'(term_lo[a][p]);
       end
     end
@@ -282,7 +350,7 @@ module tcj_jet_eta
   always_ff @(posedge clk) begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < N_PHI; p++) begin
-        acc_hi[a][p] <= (select[p/SUM_COPY_COLS].clear_hi[a] ? '0 : acc_hi[a][p]) + term_hi[a][p]
+        acc_hi[a][p] <= (window_clear[p/SUM_COPY_COLS].hi[a] ? '0 : acc_hi[a][p]) + term_hi[a][p]
             + HI_W'(acc_carry[a][p]);
       end
     end
@@ -291,8 +359,8 @@ module tcj_jet_eta
   // Select the centre's accumulator
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
-      sum_lo[p] = acc_lo[select[p/SUM_COPY_COLS].out_sel_lo][p];
-      sum_hi[p] = acc_hi[select[p/SUM_COPY_COLS].out_sel_hi][p];
+      sum_lo[p] = acc_lo[out_select[p/SUM_COPY_COLS].lo][p];
+      sum_hi[p] = acc_hi[out_select[p/SUM_COPY_COLS].hi][p];
     end
   end
 

@@ -32,8 +32,8 @@ package tcj_jet_pkg;
     logic [ETA_BITS-1:0] eta;
   } strip_ctl_t;
 
-  // Phi columns served by one copy of a stage select, about 32 loads for each bit
-  localparam int SUM_COPY_COLS = 2;
+  // Phi columns served by one copy of a stage select, about 50 flops for each copy
+  localparam int SUM_COPY_COLS = 1;
   localparam int SEED_COPY_COLS = 16;
 
   // Centre c leaves the output register h + 14 cycles after strip c is sampled

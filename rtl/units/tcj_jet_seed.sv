@@ -54,15 +54,14 @@ module tcj_jet_seed
     end
   end
 
-  for (genvar g = 0; g < Copies; g++) begin : g_copy
-    tcj_jet_copy #(
-        .WIDTH($bits(select_t))
-    ) u_copy (
-        .clk(clk),
-        .d  (next_select),
-        .q  (select[g])
-    );
-  end
+  tcj_jet_copies #(
+      .WIDTH ($bits(select_t)),
+      .COPIES(Copies)
+  ) u_copies (
+      .clk(clk),
+      .d  (next_select),
+      .q  (select)
+  );
 
   // Compare pairs and equal neighbours
   // A closed ring always has its lowest tower below phi h, so only those towers are compared
