@@ -366,10 +366,14 @@ selects and complements each slot's seven digit rows, and keeps each row as a
 25-bit multiple of A and its sign. The next stage is a carry-save tree alone,
 which reduces those rows and the row of 1024 · S with the rounding constant to
 two rows in four levels, and the stage after it holds only the low 16-bit add.
-The calibration product E · g recodes all 16 gains of the row while the bins
-are found, so each slot registers the digits of its gain. Its top digit is 0
-or 1, and that row carries the rounding term 2^14, as (E + 16) · 2^10 or
-alone, so six rows reduce to two in three levels. The stage after that holds
+The calibration product E · g starts from a registered row of digits. The
+gain row leaves the bank select one stage before the slots need it, is
+recoded into radix-4 digits for all 16 gains and registered, so the stage that
+finds each slot's bin holds the bin select alone and each slot registers the
+digits of its gain. Every slot has its own registered copy of the row's
+parity error, which replaces the digits with those of unity gain. The top
+digit of a gain is 0 or 1, and its row carries the rounding term 2^14, as
+(E + 16) · 2^10 or alone, so six rows reduce to two in three levels. The stage after that holds
 the low add and the middle slice for both values of the low carry, so the
 output stage only selects, tests the overflow, zeroes a negative E and
 saturates. A carry in enters an add as a forced low bit of both operands, so
@@ -486,8 +490,12 @@ cycles after the read, in the macro mapping and in the behavioural model
 alike. Both units issue the read one cycle earlier than the row is used, so
 their latencies do not change.
 
-The jet finder reads the gain row of a centre from its strip record two
-cycles before the bin is known. The calibration unit reads the row of the
+The jet finder reads the gain row of a centre from its strip record three
+cycles before its bin select. The row arrives two cycles after the read, and
+the jet finder registers it once more after the bank select, together with
+the parity error, which it posts from that register. Its refill done comes
+from a flop in the cycle after the last refill write. The calibration unit
+reads the row of the
 strip that follows the one at its input. Within an event that is the next eta
 in the same bank. After the last strip of an event, in idle cycles and after
 a reset, the next strip can only be the first of an event, whose bank is not

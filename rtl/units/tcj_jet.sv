@@ -151,7 +151,7 @@ module tcj_jet
       .slot_negative(slot_negative)
   );
 
-  // Read the gain row two cycles ahead of the bin
+  // Read the gain row three cycles ahead of the bin
   logic read_valid;
   logic data_valid;
   logic data_first;
@@ -162,6 +162,7 @@ module tcj_jet
   logic refill_spent;
   logic refill_now;
   logic refill_wr;
+  logic refill_done;
   logic [N_BINS-1:0][GAIN_W-1:0] gain_row;
   logic gain_bad;
   logic unused_mask;
@@ -195,8 +196,16 @@ module tcj_jet
     end
   end
 
-  // Report the copy done with its last write
-  assign cfg.jet_refill_done = refill_wr && data_last;
+  // Report the copy done after its last write
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      refill_done <= 1'b0;
+    end else begin
+      refill_done <= refill_wr && data_last;
+    end
+  end
+
+  assign cfg.jet_refill_done = refill_done;
 
   tcj_lut_banks #(
       .ROWS(N_ETA),
@@ -265,9 +274,14 @@ module tcj_jet
   assign cand.slot = slot;
 
   // Post gain parity per centre
+  logic gain_bad_q;
   logic parity_event;
 
-  assign parity_event = data_valid && gain_bad;
+  always_ff @(posedge clk) begin
+    gain_bad_q <= gain_bad;
+  end
+
+  assign parity_event = ctl[GAIN_ROW_AGE].valid && gain_bad_q;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -280,7 +294,7 @@ module tcj_jet
   end
 
   always_ff @(posedge clk) begin
-    flag.tag   <= ctl[GAIN_DATA_AGE].tag;
+    flag.tag   <= ctl[GAIN_ROW_AGE].tag;
     flag.flags <= parity_event ? flags_t'(1 << FLAG_JET_PARITY) : '0;
   end
 

@@ -43,13 +43,24 @@ module tcj_jet_cal
     return digits;
   endfunction
 
-  // Recode every gain of the row
-  // The row is recoded while the bins are found, so that the product stage starts from digits.
+  // Recode and register every gain of the row
+  // The row leaves the bank select a stage ahead of the slots, so the digit stage
+  // holds only the bin select. Every slot has its own copy of the parity select.
   digits_t [N_BINS-1:0] row_digits;
+  logic [N_JET_SLOTS-1:0] row_bad;
 
-  always_comb begin
-    for (int b = 0; b < N_BINS; b++) row_digits[b] = gain_digits(gain_row[b]);
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < N_BINS; b++) row_digits[b] <= gain_digits(gain_row[b]);
   end
+
+  tcj_jet_copies #(
+      .WIDTH (1),
+      .COPIES(N_JET_SLOTS)
+  ) u_bad_copies (
+      .clk(clk),
+      .d  (gain_bad),
+      .q  (row_bad)
+  );
 
   // Select the gain of each slot's bin
   // E + 16 is formed here so that the top row can carry the rounding term. E stays
@@ -64,7 +75,9 @@ module tcj_jet_cal
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
-      digits_1[j] <= gain_bad ? gain_digits(GAIN_UNITY) : row_digits[jet_bin(slot_et[j][E_W-1:8])];
+      logic [BIN_W-1:0] bin;
+      bin = jet_bin(slot_et[j][E_W-1:8]);
+      digits_1[j] <= row_bad[j] ? gain_digits(GAIN_UNITY) : row_digits[bin];
       et_up_1[j]  <= slot_et[j] + E_W'(1 << (RoundBit - TopShift));
     end
     et_1 <= slot_et;

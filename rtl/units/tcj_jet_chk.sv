@@ -85,9 +85,9 @@ module tcj_jet_chk
     assert property (cand_valid && !cand_slot[j].valid |-> cand_slot[j].obj == '0);
   end
 
-  // Check that the refill ends with a write
+  // Check that the refill done follows its last write
   a_refill_done :
-  assert property (refill_done |-> refill_wr);
+  assert property (refill_done |-> $past(refill_wr));
 
   // Cover a centre with a full set of slots and a refill
   c_all_slots :

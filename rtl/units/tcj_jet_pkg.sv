@@ -40,9 +40,10 @@ package tcj_jet_pkg;
   localparam int UNIT_LAT = HALF + 15;
   localparam int CTL_DEPTH = HALF + 14;
 
-  // Strip record ages of the gain read, its registered data and the output slots
-  localparam int GAIN_READ_AGE = HALF + 8;
-  localparam int GAIN_DATA_AGE = HALF + 10;
+  // Strip record ages of the gain read, its RAM data, its recoded row and the output slots
+  localparam int GAIN_READ_AGE = HALF + 7;
+  localparam int GAIN_DATA_AGE = HALF + 9;
+  localparam int GAIN_ROW_AGE = HALF + 10;
   localparam int SLOT_OUT_AGE = HALF + 13;
 
   // Radix-4 Booth digit of 0, 1 or 2 with a sign
