@@ -32,17 +32,18 @@ package tcj_jet_pkg;
     logic [ETA_BITS-1:0] eta;
   } strip_ctl_t;
 
-  // Phi columns served by one copy of a stage select, about 32 loads for each bit
-  localparam int SUM_COPY_COLS = 2;
+  // Phi columns served by one copy of a stage select, about 50 flops for each copy
+  localparam int SUM_COPY_COLS = 1;
   localparam int SEED_COPY_COLS = 16;
 
   // Centre c leaves the output register h + 14 cycles after strip c is sampled
   localparam int UNIT_LAT = HALF + 15;
   localparam int CTL_DEPTH = HALF + 14;
 
-  // Strip record ages of the gain read, its registered data and the output slots
-  localparam int GAIN_READ_AGE = HALF + 8;
-  localparam int GAIN_DATA_AGE = HALF + 10;
+  // Strip record ages of the gain read, its RAM data, its recoded row and the output slots
+  localparam int GAIN_READ_AGE = HALF + 7;
+  localparam int GAIN_DATA_AGE = HALF + 9;
+  localparam int GAIN_ROW_AGE = HALF + 10;
   localparam int SLOT_OUT_AGE = HALF + 13;
 
   // Radix-4 Booth digit of 0, 1 or 2 with a sign
