@@ -20,6 +20,14 @@ package tcj_perm_pkg;
   localparam int RAM_MIN_BITS = 4096;
   localparam int RAM_MIN_ROWS = 32;
 
+  // Every exchange select is a registered copy per group of towers, so that
+  // no select flop drives more than 52 mux inputs: two position pairs of a
+  // serial-parallel exchange, or two positions of a serial-serial one.
+  localparam int PAIRS_PER_SELECT = 2;
+  localparam int POSITIONS_PER_SELECT = 2;
+  localparam int SP_COPIES = N_PHI / 2 / PAIRS_PER_SELECT;
+  localparam int SS_COPIES = N_PHI / POSITIONS_PER_SELECT;
+
   typedef logic [7:0] slot_index_t;
 
   // Serial-parallel: serial slot high with parallel slot low.

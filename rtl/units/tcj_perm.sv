@@ -39,11 +39,15 @@ module tcj_perm
   word_t arrival_word;
   word_t sorted_word;
 
+  logic clear;
+
+  assign clear = !rst_n || cfg.soft_rst;
+
   // Take only whole events, from their first item on
-  assign accept = rst_n && !cfg.soft_rst && arrival.valid && (arrival.first || open_q);
+  assign accept = !clear && arrival.valid && (arrival.first || open_q);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.soft_rst) begin
+    if (clear) begin
       open_q <= 1'b0;
     end else if (accept) begin
       open_q <= !arrival.last;
@@ -64,7 +68,7 @@ module tcj_perm
     side_t [Delay:1] side_q;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || cfg.soft_rst) begin
+      if (clear) begin
         valid_q <= '0;
       end else begin
         valid_q <= valid_tap[Delay-1:0];
@@ -85,9 +89,27 @@ module tcj_perm
   // Lane and slot already form the word position
   assign arrival_word = arrival.tower;
 
-  // Exchange stages, each steered by its own input's word index. An idle
-  // cycle steers like index zero, which is what the tail of the last event
-  // needs to leave the buffers.
+  // Selects of every stage and the taps they stand for, read by the checker
+  localparam int Checked = (Stages > 0) ? Stages : 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Checked-1:0][SS_COPIES-1:0] stage_select;
+  logic [Checked-1:0] stage_live;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Look one edge ahead of each stage input. Past the first stage this is
+  // the previous tap. At the reorderer input an open event steps its index,
+  // and anything else (a new event, idle, reset) steers like index zero.
+  logic ahead_valid;
+  logic [ETA_BITS-1:0] ahead_index;
+
+  assign ahead_valid = accept && !arrival.last;
+  assign ahead_index = arrival.index + ETA_BITS'(1);
+
+  // Exchange stages, each steered by selects registered one edge before its
+  // item arrives, so that no input reaches a select. An idle cycle steers
+  // like index zero, which is what the tail of the last event needs to leave
+  // the buffers.
   for (genvar s = 0; s < Stages; s++) begin : g_stage
     localparam exchange_t Exchange = Plan.exchange[s];
     localparam int Offset = stage_offset(Plan.exchange, s);
@@ -96,6 +118,8 @@ module tcj_perm
 
     word_t stage_in;
     word_t stage_out;
+    logic next_valid;
+    logic [ETA_BITS-1:0] next_index;
 
     if (s == 0) begin : g_first
       assign stage_in = arrival_word;
@@ -103,11 +127,29 @@ module tcj_perm
       assign stage_in = g_stage[s-1].stage_out;
     end
 
-    if (Exchange.serial_serial) begin : g_serial
-      logic bypass;
+    if (Offset == 0) begin : g_at_input
+      assign next_valid = ahead_valid;
+      assign next_index = ahead_index;
+    end else begin : g_at_tap
+      assign next_valid = valid_tap[Offset-1];
+      assign next_index = side_tap[Offset-1].index;
+    end
 
-      assign bypass = valid_tap[Offset] && side_tap[Offset].index[High] &&
+    if (Exchange.serial_serial) begin : g_serial
+      logic [SS_COPIES-1:0] bypass;
+
+      assign stage_select[s] = bypass;
+      assign stage_live[s] = valid_tap[Offset] && side_tap[Offset].index[High] &&
           !side_tap[Offset].index[Low];
+
+      tcj_sum_copies #(
+          .COPIES(SS_COPIES)
+      ) u_bypass (
+          .clk(clk),
+          .clear(clear),
+          .d(next_valid && next_index[High] && !next_index[Low]),
+          .q(bypass)
+      );
 
       tcj_perm_ss #(
           .HIGH_BIT(High),
@@ -121,9 +163,21 @@ module tcj_perm
           .out_word(stage_out)
       );
     end else begin : g_parallel
-      logic swap;
+      logic [SP_COPIES-1:0] swap;
 
-      assign swap = valid_tap[Offset] && side_tap[Offset].index[High];
+      for (genvar c = 0; c < SS_COPIES; c++) begin : g_select
+        assign stage_select[s][c] = swap[c%SP_COPIES];
+      end
+      assign stage_live[s] = valid_tap[Offset] && side_tap[Offset].index[High];
+
+      tcj_sum_copies #(
+          .COPIES(SP_COPIES)
+      ) u_swap (
+          .clk(clk),
+          .clear(clear),
+          .d(next_valid && next_index[High]),
+          .q(swap)
+      );
 
       tcj_perm_sp #(
           .SERIAL_BIT  (High),
@@ -140,7 +194,9 @@ module tcj_perm
   end
 
   if (Stages == 0) begin : g_wired
-    assign sorted_word = arrival_word;
+    assign sorted_word  = arrival_word;
+    assign stage_select = '0;
+    assign stage_live   = '0;
   end else begin : g_staged
     assign sorted_word = g_stage[Stages-1].stage_out;
   end
@@ -176,8 +232,10 @@ module tcj_perm
     assign strip.tower = g_wire[Swaps-1].wire_out;
   end
 
-  // Present nothing while the next unit is held in reset
-  assign strip_valid = valid_tap[Delay] && rst_n && !cfg.soft_rst;
+  // Drive the markers from the last tap's flops. A reset clears them at its
+  // first edge, and cal ignores its input while it is held in reset itself.
+  // A map with no exchange has no flop, so its markers are the accepted ones.
+  assign strip_valid = valid_tap[Delay];
 
   assign strip.valid = strip_valid;
   assign strip.first = strip_valid && side_tap[Delay].first;

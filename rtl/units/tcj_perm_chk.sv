@@ -199,10 +199,10 @@ module tcj_perm_chk
       assert (in_reset || !(arrival_valid && arrival_first && !open_q) || gap_q == '0 ||
               gap_q >= delay);
 
-      // Strips follow accepted items by exactly D_MIN
+      // Strips follow accepted items by exactly D_MIN. A reset clears them
+      // from its first edge on, so a strip may still leave in its first cycle.
       a_strip_timing :
-      assert (strip_valid == (delay == '0 ? accept :
-                              !in_reset && settle_q >= delay && accept_then));
+      assert (strip_valid == (delay == '0 ? accept : settle_q >= delay && accept_then));
       a_strip_markers :
       assert (!strip_valid || (strip_first == (strip_eta == '0) &&
                                strip_last == (strip_eta == ETA_BITS'(LastIndex))));
@@ -245,10 +245,11 @@ module tcj_perm_chk
   assert property (@(posedge clk) disable iff (!armed || in_reset)
     arrival_valid && arrival_first && !open_q |-> gap_q == '0 || gap_q >= delay);
 
-  // Strips follow accepted items by exactly D_MIN
+  // Strips follow accepted items by exactly D_MIN. A reset clears them from
+  // its first edge on, so a strip may still leave in its first cycle.
   a_strip_timing :
   assert property (@(posedge clk) disable iff (!armed)
-    strip_valid == (delay == '0 ? accept : !in_reset && settle_q >= delay && accept_then));
+    strip_valid == (delay == '0 ? accept : settle_q >= delay && accept_then));
 
   // Markers agree with the strip index
   a_strip_markers :

@@ -200,7 +200,9 @@ module tb_perm;
       delay = map_delay[n];
       if (delay == 0) item = current;
       else item = history[(edge_count-delay+HistoryDepth)%HistoryDepth];
-      expect_valid = edge_count >= delay && item.accepted && !in_reset &&
+      // A reset clears the strips in flight at its first edge, so the strip
+      // of its first cycle still leaves
+      expect_valid = edge_count >= delay && item.accepted &&
           (delay == 0 || last_reset_edge < edge_count - delay);
 
       if (current.accepted && current.first && first_in_edge[n] < 0) first_in_edge[n] = edge_count;

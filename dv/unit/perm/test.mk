@@ -9,8 +9,8 @@ PERM_SEED := 7
 PERM_DELAY_SEEDS := 1 2 3 4 5 6 7 8
 PERM_RTL := rtl/tcj_pkg.sv rtl/tcj_perm_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_arrival_if.sv \
 	rtl/if/tcj_raw_strip_if.sv rtl/tcj_ram_sp.sv rtl/units/tcj_perm_delay.sv \
-	rtl/units/tcj_perm_sp.sv rtl/units/tcj_perm_ss.sv rtl/units/tcj_perm.sv \
-	rtl/units/tcj_perm_chk.sv
+	rtl/units/tcj_sum_copies.sv rtl/units/tcj_perm_sp.sv rtl/units/tcj_perm_ss.sv \
+	rtl/units/tcj_perm.sv rtl/units/tcj_perm_chk.sv rtl/units/tcj_perm_select_chk.sv
 PERM_TB := dv/unit/perm/tb_perm.sv
 PERM_VFLAGS := --cc --exe --main --timing --assert --x-initial unique \
 	-CFLAGS -O1 -Irtl -Idv/unit/perm
@@ -59,7 +59,7 @@ $(PERM_BUILD)/delay/Vtb_perm_delay: $(PERM_DELAY_RTL) dv/unit/perm/tb_perm_delay
 # A map that is not a bijection must stop elaboration
 test-perm-elab:
 	@mkdir -p $(PERM_BUILD)
-	@if $(SLANG) -Irtl $(filter-out rtl/units/tcj_perm_chk.sv,$(PERM_RTL)) \
+	@if $(SLANG) -Irtl $(filter-out %_chk.sv,$(PERM_RTL)) \
 		dv/unit/perm/bad_map.sv --top bad_map > $(PERM_BUILD)/bad_map.log 2>&1; then \
 		echo "FAIL test-perm-elab: a bad link map elaborated"; exit 1; \
 	elif grep -q "not a bijection" $(PERM_BUILD)/bad_map.log; then \
