@@ -23,27 +23,92 @@ module tcj_rx
 
   // Sequence the event words. Word j is read in the cycle before edge E_k + j + 2, one
   // edge after its latest allowed arrival.
-  logic reading;
-  logic [ETA_BITS-1:0] index;
+  typedef struct packed {
+    logic reading;
+    logic first;
+    logic last;
+    logic [ETA_BITS-1:0] index;
+  } sequence_t;
+
+  localparam int LaneGroup = 2;
+  localparam int LaneCopies = (N_LANES + LaneGroup - 1) / LaneGroup;
+
+  typedef struct packed {
+    logic reading;
+    logic first;
+    logic last;
+  } lane_sequence_t;
+
+  typedef struct packed {
+    logic reading;
+    logic last;
+    logic [ETA_BITS-1:0] index;
+  } count_t;
+
+  sequence_t sequence_next;
+  count_t count_q;
   logic [TAG_W-1:0] tag;
   logic bank;
-  logic first_word;
   logic last_word;
 
-  assign first_word = reading && (index == '0);
-  assign last_word  = reading && (index == ETA_BITS'(N_ETA - 1));
+  always_comb begin
+    sequence_next = '{
+        reading: count_q.reading,
+        first: 1'b0,
+        last: count_q.last,
+        index: count_q.index
+    };
+    if (!rst_n || cfg.soft_rst) begin
+      sequence_next.reading = 1'b0;
+      sequence_next.index   = '0;
+    end else if (timing.ev_start) begin
+      sequence_next.reading = 1'b1;
+      sequence_next.index   = '0;
+    end else if (count_q.reading) begin
+      sequence_next.reading = !count_q.last;
+      sequence_next.index   = count_q.index + ETA_BITS'(1);
+    end
+    sequence_next.first = sequence_next.reading && (sequence_next.index == '0);
+    sequence_next.last  = sequence_next.reading && (sequence_next.index == ETA_BITS'(N_ETA - 1));
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.soft_rst) begin
-      reading <= 1'b0;
-      index   <= '0;
-    end else if (timing.ev_start) begin
-      reading <= 1'b1;
-      index   <= '0;
-    end else if (reading) begin
-      reading <= !last_word;
-      index   <= index + ETA_BITS'(1);
-    end
+    count_q <= {sequence_next.reading, sequence_next.last, sequence_next.index};
+  end
+
+  assign last_word = count_q.last;
+
+  // Copy the sequence for each consumer and each pair of lanes, so that no
+  // flop drives more than a few dozen loads. Each copy loads the same next
+  // value as the master, reset included.
+  sequence_t arrival_copy;
+  count_t spy_copy;
+  lane_sequence_t [LaneCopies-1:0] lane_copy;
+
+  tcj_jet_copy #(
+      .WIDTH($bits(sequence_t))
+  ) u_arrival_copy (
+      .clk(clk),
+      .d(sequence_next),
+      .q(arrival_copy)
+  );
+
+  tcj_jet_copy #(
+      .WIDTH($bits(count_t))
+  ) u_spy_copy (
+      .clk(clk),
+      .d({sequence_next.reading, sequence_next.last, sequence_next.index}),
+      .q(spy_copy)
+  );
+
+  for (genvar g = 0; g < LaneCopies; g++) begin : g_lane_copy
+    tcj_jet_copy #(
+        .WIDTH($bits(lane_sequence_t))
+    ) u_copy (
+        .clk(clk),
+        .d({sequence_next.reading, sequence_next.first, sequence_next.last}),
+        .q(lane_copy[g])
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -74,7 +139,15 @@ module tcj_rx
   logic [N_LANES-1:0] fail;
   logic [N_LANES-1:0] locked;
 
+  logic [N_LANES-1:0] lane_reading;
+  logic [N_LANES-1:0] lane_first;
+  logic [N_LANES-1:0] lane_last;
+
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
+    assign lane_reading[l] = lane_copy[l/LaneGroup].reading;
+    assign lane_first[l] = lane_copy[l/LaneGroup].first;
+    assign lane_last[l] = lane_copy[l/LaneGroup].last;
+
     tcj_rx_lane u_lane (
         .clk(clk),
         .rst_n(rst_n),
@@ -87,9 +160,9 @@ module tcj_rx
         .starting(timing.ev_start),
         .unlock(unlock),
         .armed(lock_armed),
-        .reading(reading),
-        .first_word(first_word),
-        .last_word(last_word),
+        .reading(lane_reading[l]),
+        .first_word(lane_first[l]),
+        .last_word(lane_last[l]),
         .word(word[l]),
         .masked(masked[l]),
         .crc_error(crc_error[l]),
@@ -157,10 +230,10 @@ module tcj_rx
     end
   end
 
-  assign arrival.valid = reading;
-  assign arrival.first = first_word;
-  assign arrival.last = last_word;
-  assign arrival.index = index;
+  assign arrival.valid = arrival_copy.reading;
+  assign arrival.first = arrival_copy.first;
+  assign arrival.last = arrival_copy.last;
+  assign arrival.index = arrival_copy.index;
   assign arrival.tag = tag;
   assign arrival.bank = bank;
 
@@ -168,9 +241,9 @@ module tcj_rx
   assign flag.tag = post_tag;
   assign flag.flags = post_flags;
 
-  assign spy.valid = reading;
-  assign spy.last = last_word;
-  assign spy.index = index;
+  assign spy.valid = spy_copy.reading;
+  assign spy.last = spy_copy.last;
+  assign spy.index = spy_copy.index;
   // Give the spy the lane words and the registered CRC result, so that no spy
   // output depends on the playback inputs or waits on the CRC tree. Input
   // capture and playback never run together.

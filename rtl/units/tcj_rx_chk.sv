@@ -16,12 +16,30 @@ module tcj_rx_chk
     input logic [TAG_W-1:0] post_tag,
     input logic [N_LANES-1:0] lane_locked,
     input logic [N_LANES-1:0] lane_fail,
-    input logic [N_LANES-1:0] lane_crc
+    input logic [N_LANES-1:0] lane_crc,
+    input logic master_reading,
+    input logic master_last,
+    input logic [ETA_BITS-1:0] master_index,
+    input logic spy_valid,
+    input logic spy_last,
+    input logic [ETA_BITS-1:0] spy_index,
+    input logic [N_LANES-1:0] lane_reading,
+    input logic [N_LANES-1:0] lane_first,
+    input logic [N_LANES-1:0] lane_last
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || soft_rst);
+
+  // Keep every sequence copy equal to the master
+  a_arrival_copy :
+  assert property (valid == master_reading && last == master_last && index == master_index
+      && first == (master_reading && master_index == '0));
+
+  a_spy_copy :
+  assert property (spy_valid == master_reading && spy_last == master_last
+      && spy_index == master_index);
 
   // Start events only between events
   a_start_between_events :
@@ -54,6 +72,10 @@ module tcj_rx_chk
 
     a_crc_fails :
     assert property (lane_crc[l] |-> lane_fail[l]);
+
+    a_lane_copy :
+    assert property (lane_reading[l] == master_reading && lane_last[l] == master_last
+        && lane_first[l] == (master_reading && master_index == '0));
   end
 
 endmodule
@@ -72,5 +94,14 @@ bind tcj_rx tcj_rx_chk u_chk (
     .post_tag(flag.tag),
     .lane_locked(status.lane_locked),
     .lane_fail(status.lane_fail),
-    .lane_crc(status.lane_crc)
+    .lane_crc(status.lane_crc),
+    .master_reading(count_q.reading),
+    .master_last(count_q.last),
+    .master_index(count_q.index),
+    .spy_valid(spy.valid),
+    .spy_last(spy.last),
+    .spy_index(spy.index),
+    .lane_reading(lane_reading),
+    .lane_first(lane_first),
+    .lane_last(lane_last)
 );
