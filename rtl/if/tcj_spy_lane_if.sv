@@ -12,10 +12,19 @@ interface tcj_spy_lane_if;
   logic [N_LANES-1:0] masked;
   logic [N_LANES-1:0] crc_error;
 
-  // Played event: play is high over its whole word sequence
+  // Played event: play is high over its whole word sequence, and play_ready
+  // says that an event starting now will be played. Each played word is
+  // given in the cycle before the one in which rx delivers it.
   logic play;
+  logic play_ready;
   lane_word_t [N_LANES-1:0] play_word;
 
-  modport rx(output valid, last, index, word, masked, crc_error, input play, play_word);
-  modport spy(input valid, last, index, word, masked, crc_error, output play, play_word);
+  modport rx(
+      output valid, last, index, word, masked, crc_error,
+      input play, play_ready, play_word
+  );
+  modport spy(
+      input valid, last, index, word, masked, crc_error,
+      output play, play_ready, play_word
+  );
 endinterface

@@ -133,6 +133,7 @@ module tcj_rx
   end
 
   // Align and check each lane
+  lane_word_t [N_LANES-1:0] word_next;
   lane_word_t [N_LANES-1:0] word;
   logic [N_LANES-1:0] masked;
   logic [N_LANES-1:0] crc_error;
@@ -160,9 +161,12 @@ module tcj_rx
         .starting(timing.ev_start),
         .unlock(unlock),
         .armed(lock_armed),
+        .reading_next(sequence_next.reading),
+        .first_next(sequence_next.first),
         .reading(lane_reading[l]),
         .first_word(lane_first[l]),
         .last_word(lane_last[l]),
+        .word_next(word_next[l]),
         .word(word[l]),
         .masked(masked[l]),
         .crc_error(crc_error[l]),
@@ -216,20 +220,26 @@ module tcj_rx
     end
   end
 
-  // Replace the aligned words of a played event with the stored ones
+  // Replace the words of a played event with the stored ones, one edge
+  // ahead, and register the towers without the spare bits. Playback of an
+  // event is known in the cycle of its start, and the spy gives each played
+  // word in the cycle before its delivery.
+  logic play_next;
   lane_word_t [N_LANES-1:0] taken;
+  raw_tower_t [N_LANES-1:0][TOWERS_PER_WORD-1:0] tower_q;
 
-  assign taken = spy.play ? spy.play_word : word;
+  assign play_next = (timing.ev_start && spy.play_ready) || (spy.play && !last_word);
+  assign taken = play_next ? spy.play_word : word_next;
 
-  // Drive the arrival stream without the spare bits
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int l = 0; l < N_LANES; l++) begin
       for (int s = 0; s < TOWERS_PER_WORD; s++) begin
-        arrival.tower[l][s] = raw_tower_t'(taken[l][s*TowerW+:RawW]);
+        tower_q[l][s] <= raw_tower_t'(taken[l][s*TowerW+:RawW]);
       end
     end
   end
 
+  assign arrival.tower = tower_q;
   assign arrival.valid = arrival_copy.reading;
   assign arrival.first = arrival_copy.first;
   assign arrival.last = arrival_copy.last;

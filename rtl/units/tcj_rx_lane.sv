@@ -16,10 +16,15 @@ module tcj_rx_lane
     input logic starting,
     input logic unlock,
     input logic armed,
+
+    // Word read in the next cycle, and the word read now
+    input logic reading_next,
+    input logic first_next,
     input logic reading,
     input logic first_word,
     input logic last_word,
 
+    output lane_word_t word_next,
     output lane_word_t word,
     output logic masked,
     output logic crc_error,
@@ -40,18 +45,20 @@ module tcj_rx_lane
     FAILED
   } lane_state_e;
 
-  // Capture the pins every cycle. Position 0 holds a lead of +1 and position 2 a lead of -1.
-  lane_word_t buf_data[Depth];
-  logic [Depth-1:0] buf_valid;
-  logic [Depth-1:0] buf_first;
-  logic [CRC_W-1:0] buf_crc[Depth];
+  // Capture the pins every cycle. The word of the next read cycle is taken
+  // one edge ahead, so position 0 is the pins (a lead of +1) and position 2
+  // the older buffer word (a lead of -1).
+  lane_word_t buf_data[Depth-1];
+  logic [Depth-2:0] buf_valid;
+  logic [Depth-2:0] buf_first;
+  logic [CRC_W-1:0] buf_crc[Depth-1];
 
   always_ff @(posedge clk) begin
     buf_data[0]  <= pin_data;
     buf_valid[0] <= pin_valid;
     buf_first[0] <= pin_first;
     buf_crc[0]   <= pin_crc;
-    for (int p = 1; p < Depth; p++) begin
+    for (int p = 1; p < Depth - 1; p++) begin
       buf_data[p]  <= buf_data[p-1];
       buf_valid[p] <= buf_valid[p-1];
       buf_first[p] <= buf_first[p-1];
@@ -59,8 +66,56 @@ module tcj_rx_lane
     end
   end
 
+  lane_word_t window_data[Depth];
+  logic [Depth-1:0] window_valid;
+  logic [Depth-1:0] window_first;
+  logic [CRC_W-1:0] window_crc[Depth];
+
+  always_comb begin
+    window_data[0]  = pin_data;
+    window_valid[0] = pin_valid;
+    window_first[0] = pin_first;
+    window_crc[0]   = pin_crc;
+    for (int p = 1; p < Depth; p++) begin
+      window_data[p]  = buf_data[p-1];
+      window_valid[p] = buf_valid[p-1];
+      window_first[p] = buf_first[p-1];
+      window_crc[p]   = buf_crc[p-1];
+    end
+  end
+
   lane_state_e state;
   logic [PosW-1:0] position;
+
+  // Check the CRC of the word read now. A mismatch fails the lane from the
+  // next word on, which is word 0 of the next event, decided in this cycle.
+  logic [CRC_W-1:0] crc;
+  logic [CRC_W-1:0] crc_next;
+  logic [CRC_W-1:0] word_crc;
+  logic delivered;
+
+  assign crc_next = tcj_crc_pkg::crc16_update64(first_word ? CRC_INIT : crc, word);
+
+  always_ff @(posedge clk) begin
+    if (reading) crc <= crc_next;
+  end
+
+  assign crc_error = delivered && last_word && (crc_next != word_crc);
+
+  // State seen by the word decided now
+  lane_state_e state_now;
+
+  assign state_now = unlock ? UNLOCKED : crc_error ? FAILED : state;
+
+  // Try to lock on the event that starts now if the lane was not LOCKED at
+  // the marker
+  logic pending;
+  logic try_lock;
+  logic try_lock_now;
+  logic missed_marker;
+
+  assign try_lock_now = !starting ? try_lock :
+      unlock ? (armed || marker) : (pending || (marker && missed_marker));
 
   // Find word 0 as the only first-word flag in the window
   logic [Depth-1:0] starts;
@@ -69,7 +124,7 @@ module tcj_rx_lane
   logic found;
   logic [PosW-1:0] found_position;
 
-  assign starts = buf_valid & buf_first;
+  assign starts = window_valid & window_first;
 
   always_comb begin
     seen = 1'b0;
@@ -87,75 +142,88 @@ module tcj_rx_lane
   assign found = seen && !twice;
 
   // Select the word at the lane's lead
-  logic try_lock;
   logic lock_now;
   logic [PosW-1:0] read_position;
   lane_word_t read_data;
   logic read_valid;
   logic read_first;
-  logic [CRC_W-1:0] read_crc;
 
-  assign lock_now = reading && first_word && try_lock && (state != LOCKED) && found;
+  assign lock_now = reading_next && first_next && try_lock_now && (state_now != LOCKED) && found;
   assign read_position = lock_now ? found_position : position;
-  assign read_data = buf_data[read_position];
-  assign read_valid = buf_valid[read_position];
-  assign read_first = buf_first[read_position];
-  assign read_crc = buf_crc[read_position];
+  assign read_data = window_data[read_position];
+  assign read_valid = window_valid[read_position];
+  assign read_first = window_first[read_position];
 
   // Check the protocol of a locked lane
   logic protocol_error;
   logic delivering;
 
-  assign protocol_error = reading && (state == LOCKED) && !(read_valid && (read_first == first_word));
-  assign delivering = lock_now || (reading && (state == LOCKED) && !protocol_error);
+  assign protocol_error = reading_next && (state_now == LOCKED) &&
+      !(read_valid && (read_first == first_next));
+  assign delivering = lock_now || (reading_next && (state_now == LOCKED) && !protocol_error);
 
-  // Accumulate the CRC over the event
-  logic [CRC_W-1:0] crc;
-  logic [CRC_W-1:0] crc_next;
-
-  assign crc_next = tcj_crc_pkg::crc16_update64(first_word ? CRC_INIT : crc, read_data);
+  // Register the masked word for the next read cycle
+  assign word_next = delivering ? read_data : '0;
 
   always_ff @(posedge clk) begin
-    if (reading) crc <= crc_next;
+    word <= word_next;
+    word_crc <= window_crc[read_position];
   end
 
-  assign crc_error = delivering && last_word && (crc_next != read_crc);
+  // Keep this cycle's decision for the read cycle, where the marker and the
+  // status see it as before
+  logic lock_seen;
+  logic protocol_seen;
+  lane_state_e state_seen;
 
-  // Try to lock on the next event if the lane was not LOCKED at the marker. A failure
-  // read in the marker cycle happened before the marker unless the lane is one word late.
-  logic pending;
-  logic missed_marker;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      delivered <= 1'b0;
+      masked <= 1'b0;
+      lock_seen <= 1'b0;
+      protocol_seen <= 1'b0;
+      state_seen <= UNLOCKED;
+    end else begin
+      delivered <= delivering;
+      masked <= reading_next && !delivering;
+      lock_seen <= lock_now;
+      protocol_seen <= protocol_error;
+      state_seen <= state_now;
+    end
+  end
 
-  assign missed_marker = (state != LOCKED && !lock_now) || (fail && position != LateLead);
+  // A failure read in the marker cycle happened before the marker unless the
+  // lane is one word late
+  assign missed_marker = (state_seen != LOCKED && !lock_seen) ||
+      (fail && position != LateLead);
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
       pending  <= 1'b0;
       try_lock <= 1'b0;
     end else begin
-      pending <= !starting && (pending || (marker && missed_marker));
-      if (starting) begin
-        try_lock <= unlock ? (armed || marker) : (pending || (marker && missed_marker));
-      end
+      pending  <= !starting && (pending || (marker && missed_marker));
+      try_lock <= try_lock_now;
     end
   end
 
   // Update the lane state
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_rst || unlock) begin
+    if (!rst_n || soft_rst) begin
       state <= UNLOCKED;
       position <= '0;
     end else if (lock_now) begin
       state <= LOCKED;
       position <= found_position;
-    end else if (protocol_error || crc_error) begin
+    end else if (protocol_error) begin
       state <= FAILED;
+    end else begin
+      state <= state_now;
+      if (unlock) position <= '0;
     end
   end
 
-  assign word   = delivering ? read_data : '0;
-  assign masked = reading && !delivering;
-  assign fail   = protocol_error || crc_error;
-  assign locked = state == LOCKED;
+  assign fail   = protocol_seen || crc_error;
+  assign locked = state_seen == LOCKED;
 
 endmodule

@@ -344,6 +344,8 @@ module tcj_spy
 
   // Playback
   logic play_read;
+  logic play_hold;
+  logic play_take;
   logic playing_next;
   logic [SPY_ROW_W-1:0] play_row;
 
@@ -359,7 +361,10 @@ module tcj_spy
       .playing(playing),
       .playing_next(playing_next),
       .play(lane.play),
+      .play_ready(lane.play_ready),
       .read(play_read),
+      .read_hold(play_hold),
+      .take(play_take),
       .read_row(play_row),
       .done(bus.play_done_event)
   );
@@ -385,6 +390,17 @@ module tcj_spy
       && (int'(early_frame_row) < FRAME_ROWS) && (int'(early_frame_row[2:0]) < FRAME_WORDS)
       && !armed_next;
 
+  // Predict a served window write the same way, so that the buffers take its
+  // address, enable and mask from flops at the acting edge
+  logic early_in_write;
+  logic early_frame_write;
+
+  assign early_in_write = bus.req && bus.we && early_aligned && (early_page == PAGE_SPY_IN)
+      && !bus.addr[11] && (bus.strb == 4'hF) && !armed_next && !playing_next;
+  assign early_frame_write = bus.req && bus.we && early_aligned
+      && (early_page == PAGE_SPY_FRAME) && (int'(early_frame_row) < FRAME_ROWS)
+      && (int'(early_frame_row[2:0]) < FRAME_WORDS) && (bus.strb == 4'hF) && !armed_next;
+
   // Buffers
   logic in_capture;
   logic [31:0] in_rdata;
@@ -400,6 +416,8 @@ module tcj_spy
       .capture_row({capture_slot, lane.index}),
       .capture_word(lane.word),
       .play_read(play_read),
+      .play_hold(play_hold),
+      .play_take(play_take),
       .play_row(play_row),
       .play_word(lane.play_word),
       .early_read(early_in),
@@ -407,10 +425,9 @@ module tcj_spy
       .early_row(bus.addr[10:3]),
       .early_half(bus.addr[2]),
       .early_rdata(in_rdata),
-      .write(in_access && req_we),
-      .write_lane(lane_select),
-      .write_row(req_addr[10:3]),
-      .write_half(req_addr[2]),
+      .early_write(early_in_write),
+      .early_write_row(bus.addr[10:3]),
+      .early_write_half(bus.addr[2]),
       .write_data(req_wdata)
   );
 
@@ -435,9 +452,9 @@ module tcj_spy
       .early_row(FRAME_ROW_W'(early_frame_row)),
       .early_word(bus.addr[4:2]),
       .early_rdata(frame_rdata),
-      .write(frame_access && req_we),
-      .write_row(FRAME_ROW_W'(frame_row_full)),
-      .write_word(req_addr[4:2]),
+      .early_write(early_frame_write),
+      .early_write_row(FRAME_ROW_W'(early_frame_row)),
+      .early_write_word(bus.addr[4:2]),
       .write_data(req_wdata)
   );
 

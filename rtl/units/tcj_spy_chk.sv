@@ -20,6 +20,8 @@ module tcj_spy_chk
     input logic frozen_event,
     input logic playing,
     input logic play,
+    input logic play_ready,
+    input logic play_begin,
     input logic lane_valid,
     input logic lane_last,
     input logic capture,
@@ -46,7 +48,15 @@ module tcj_spy_chk
     input logic flag_hit,
     input logic play_endless,
     input logic play_stopping,
-    input logic play_pass_end
+    input logic play_pass_end,
+    input logic [15:0] access_addr,
+    input logic [LANE_BITS-1:0] lane_select,
+    input logic [N_LANES-1:0] in_write_hit,
+    input logic [SPY_ROW_W-1:0] in_write_row,
+    input logic [N_LANES-1:0] in_write_half,
+    input logic frame_write,
+    input logic [FRAME_ROW_W-1:0] frame_write_row,
+    input logic [OUT_W/32-1:0] frame_write_word
 );
 
   default clocking cb @(posedge clk);
@@ -62,6 +72,21 @@ module tcj_spy_chk
 
   a_ack_only_after_pending :
   assert property (ack |-> $past(pending));
+
+  // Keep every registered window write copy equal to the decoded request
+  a_in_write_copy :
+  assert property (in_write_hit == ((in_access && access_we) ? N_LANES'(1) << lane_select : '0));
+
+  a_in_write_address :
+  assert property (pending |-> in_write_row == access_addr[10:3]
+      && in_write_half == {N_LANES{access_addr[2]}});
+
+  a_frame_write_copy :
+  assert property (frame_write == (frame_access && access_we));
+
+  a_frame_write_address :
+  assert property (pending |-> frame_write_row == FRAME_ROW_W'(access_addr[11:5])
+      && frame_write_word == (OUT_W / 32)'(1) << access_addr[4:2]);
 
   // Capture and freeze states
   a_armed_or_frozen :
@@ -100,6 +125,13 @@ module tcj_spy_chk
 
   a_play_within_playing :
   assert property (play |-> playing);
+
+  // Start a played event only between the events that rx reads
+  a_play_ready_playing :
+  assert property (play_ready |-> playing);
+
+  a_play_begins_between_events :
+  assert property (disable iff (!rst_n || soft_rst) play_begin |-> !lane_valid || lane_last);
 
   // Keep every RAM port to one user
   a_in_port_one_user :
@@ -228,6 +260,8 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .frozen_event(bus.frozen_event),
     .playing(playing),
     .play(lane.play),
+    .play_ready(lane.play_ready),
+    .play_begin(u_play.begin_event),
     .lane_valid(lane.valid),
     .lane_last(lane.last),
     .capture(u_in.capture),
@@ -254,5 +288,13 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .flag_hit(frame_done && |(done_flags & flag_mask)),
     .play_endless(u_play.endless),
     .play_stopping(u_play.stop_req || u_play.stopping),
-    .play_pass_end(u_play.pass_end)
+    .play_pass_end(u_play.pass_end),
+    .access_addr(req_addr),
+    .lane_select(lane_select),
+    .in_write_hit(u_in.write_hit),
+    .in_write_row(u_in.write_row),
+    .in_write_half(u_in.write_half),
+    .frame_write(u_frame.write),
+    .frame_write_row(u_frame.write_row),
+    .frame_write_word(u_frame.write_word)
 );

@@ -31,10 +31,10 @@ module tcj_spy_frame
     input logic [FRAME_WORD_W-1:0] early_word,
     output logic [31:0] early_rdata,
 
-    // Window write, at the acting edge
-    input logic write,
-    input logic [FRAME_ROW_W-1:0] write_row,
-    input logic [FRAME_WORD_W-1:0] write_word,
+    // Window write, issued one edge before it acts
+    input logic early_write,
+    input logic [FRAME_ROW_W-1:0] early_write_row,
+    input logic [FRAME_WORD_W-1:0] early_write_word,
     input logic [31:0] write_data
 );
 
@@ -105,8 +105,27 @@ module tcj_spy_frame
   logic [OUT_W-1:0] rdata;
   logic [OUT_W-1:0] write_mask;
 
+  // Register the window write, with one word select per 32 mask bits, so
+  // that the decoded request reaches the macros from flops only
+  logic write;
+  logic [FRAME_ROW_W-1:0] write_row;
+  logic [Words-1:0] write_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write <= 1'b0;
+    end else begin
+      write <= early_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_row <= early_write_row;
+    for (int w = 0; w < Words; w++) write_word[w] <= early_write_word == FRAME_WORD_W'(w);
+  end
+
   for (genvar w = 0; w < Words; w++) begin : g_mask
-    assign write_mask[32*w+:32] = {32{write_word == FRAME_WORD_W'(w)}};
+    assign write_mask[32*w+:32] = {32{write_word[w]}};
   end
 
   tcj_ram_sp #(

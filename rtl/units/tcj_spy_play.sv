@@ -18,7 +18,10 @@ module tcj_spy_play
     output logic playing,
     output logic playing_next,
     output logic play,
+    output logic play_ready,
     output logic read,
+    output logic read_hold,
+    output logic take,
     output logic [SPY_ROW_W-1:0] read_row,
     output logic done
 );
@@ -40,61 +43,90 @@ module tcj_spy_play
   logic [PLAY_EVENTS_W-1:0] events_left;
   logic [PLAY_PASSES_W-1:0] passes_left;
 
-  // Play an event only from its start, once word 0 has been fetched. A stop
-  // stays out of the start test for one edge, so an event that starts at the
-  // edge the stop completes is still played.
-  logic boundary;
+  // Play an event only from its start, once words 0 and 1 have been fetched.
+  // A stop stays out of the start test for one edge, so an event that starts
+  // at the edge the stop completes is still played. Whether an event that
+  // starts now is played is held in a flop, so that rx can select its words
+  // in the cycle of the start.
   logic begin_event;
   logic last_of_count;
   logic ending_active;
   logic finish;
 
-  assign boundary = (state == WAIT) || (state == ACTIVE && last_word);
-  assign begin_event = ev_start && boundary && ready && !stopping && !final_event;
+  assign begin_event = ev_start && play_ready;
   assign last_of_count = !endless && (events_left == PLAY_EVENTS_W'(1))
       && (passes_left == PLAY_PASSES_W'(1));
   assign ending_active = (state == ACTIVE) && last_word && !begin_event;
   assign finish = ((state == WAIT) && (stop_req || stopping) && !begin_event)
       || (ending_active && (final_event || stop_req || stopping));
 
+  play_state_e state_next;
+  logic ready_next;
+  logic stop_req_next;
+  logic stopping_next;
+  logic final_event_next;
+
+  always_comb begin
+    state_next = state;
+    ready_next = ready;
+    stop_req_next = stop_req;
+    stopping_next = stopping;
+    final_event_next = final_event;
+    if (!rst_n || soft_rst) begin
+      state_next = IDLE;
+      ready_next = 1'b0;
+      stop_req_next = 1'b0;
+      stopping_next = 1'b0;
+      final_event_next = 1'b0;
+    end else if (start) begin
+      state_next = WAIT;
+      ready_next = 1'b0;
+      stop_req_next = 1'b0;
+      stopping_next = 1'b0;
+      final_event_next = 1'b0;
+    end else begin
+      if (fetch) ready_next = 1'b1;
+      if (stop && state != IDLE) stop_req_next = 1'b1;
+      if (stop_req) stopping_next = 1'b1;
+
+      if (begin_event) begin
+        state_next = ACTIVE;
+        final_event_next = last_of_count;
+      end else if (finish) begin
+        state_next = IDLE;
+        ready_next = 1'b0;
+        stop_req_next = 1'b0;
+        stopping_next = 1'b0;
+        final_event_next = 1'b0;
+      end else if (ending_active) begin
+        state_next = WAIT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state <= state_next;
+    ready <= ready_next;
+    stop_req <= stop_req_next;
+    stopping <= stopping_next;
+    final_event <= final_event_next;
+    play <= state_next == ACTIVE;
+    play_ready <= (state_next != IDLE) && ready_next && !stopping_next && !final_event_next;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
-      state <= IDLE;
       fetch <= 1'b0;
-      ready <= 1'b0;
-      stop_req <= 1'b0;
-      stopping <= 1'b0;
-      final_event <= 1'b0;
       burst <= '0;
     end else if (start) begin
-      state <= WAIT;
       fetch <= 1'b1;
-      ready <= 1'b0;
-      stop_req <= 1'b0;
-      stopping <= 1'b0;
-      final_event <= 1'b0;
       burst <= '0;
     end else begin
       fetch <= 1'b0;
-      if (fetch) ready <= 1'b1;
-      if (stop && state != IDLE) stop_req <= 1'b1;
-      if (stop_req) stopping <= 1'b1;
-
       if (begin_event) begin
-        state <= ACTIVE;
-        final_event <= last_of_count;
         burst <= ETA_BITS'(N_ETA - 1);
-      end else begin
-        if (burst != '0) burst <= burst - ETA_BITS'(1);
-        if (finish) begin
-          state <= IDLE;
-          ready <= 1'b0;
-          stop_req <= 1'b0;
-          stopping <= 1'b0;
-          final_event <= 1'b0;
-        end else if (ending_active) begin
-          state <= WAIT;
-        end
+      end else if (burst != '0) begin
+        burst <= burst - ETA_BITS'(1);
       end
     end
   end
@@ -119,16 +151,20 @@ module tcj_spy_play
     end
   end
 
-  // Walk the rows. Word 0 of an event is fetched ahead, at the end of the
-  // previous event or after START, and words 1 on are read from the event's
-  // start, each one edge before the datapath takes it.
+  // Walk the rows. Words 0 and 1 of an event are fetched ahead, at the end
+  // of the previous event or at START and one edge after it, and words 2 on are read from the
+  // event's start, each two edges before rx selects it. Word 1 is left at the
+  // RAM output, which nothing else reads while playback runs, and taken at
+  // the start, because the flop after the RAM holds word 0 until then.
   logic [SPY_ROW_W-1:0] row;
   logic [ETA_BITS-1:0] row_word;
   logic [PLAY_EVENTS_W-1:0] row_event;
   logic pass_end;
 
-  assign read = fetch || begin_event || (burst != '0);
-  assign read_row = row;
+  assign read = start || fetch || begin_event || (burst != '0);
+  assign read_row = start ? cfg.first_row : row;
+  assign read_hold = !start && read && (row_word == ETA_BITS'(1));
+  assign take = begin_event;
   assign pass_end = (row_word == ETA_BITS'(N_ETA - 1))
       && (row_event == cfg.events - PLAY_EVENTS_W'(1));
 
@@ -138,8 +174,8 @@ module tcj_spy_play
       row_word <= '0;
       row_event <= '0;
     end else if (start) begin
-      row <= cfg.first_row;
-      row_word <= '0;
+      row <= cfg.first_row + SPY_ROW_W'(1);
+      row_word <= ETA_BITS'(1);
       row_event <= '0;
     end else if (read) begin
       row_word <= row_word + ETA_BITS'(1);
@@ -163,7 +199,6 @@ module tcj_spy_play
   end
 
   assign playing = state != IDLE;
-  assign playing_next = rst_n && !soft_rst && (start || (playing && !finish));
-  assign play = state == ACTIVE;
+  assign playing_next = state_next != IDLE;
 
 endmodule

@@ -46,6 +46,7 @@ module tcj_rx_tb;
 
   // Leave playback off
   assign spy.play = 1'b0;
+  assign spy.play_ready = 1'b0;
   assign spy.play_word = '0;
 
   // Pins of every lane at every edge

@@ -311,6 +311,9 @@
     if (rst_n && bus.play_done_event) done_edge = now;
   end
 
+  // Each played word is given one cycle before the cycle that delivers it
+  lane_word_t [N_LANES-1:0] given_word;
+
   always @(posedge clk) begin
     longint t;
     int k;
@@ -333,13 +336,14 @@
         row = (play_first_row + (play_order[k] % play_events) * N_ETA + j) % 256;
         for (int l = 0; l < N_LANES; l++) begin
           checks++;
-          if (lane.play_word[l] !== rows[l][row]) begin
+          if (given_word[l] !== rows[l][row]) begin
             fail($sformatf("event %0d lane %0d word %0d: played 0x%0h, row %0d holds 0x%0h",
-                           k, l, j, lane.play_word[l], row, rows[l][row]));
+                           k, l, j, given_word[l], row, rows[l][row]));
           end
         end
       end
     end
+    given_word = lane.play_word;
   end
 
   task automatic load_rows();
