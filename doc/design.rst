@@ -33,8 +33,9 @@ Units
      - Function
      - Latency
    * - tcj_rx
-     - three-word deskew buffer per lane written from the pins, alignment
-       state machine, 64-bit parallel CRC-16, lane masking
+     - three-word deskew window per lane (the pins and two words written
+       from them), alignment state machine, 64-bit parallel CRC-16, lane
+       masking and playback select into the output register
      - 2
    * - tcj_perm
      - reorderer built from the link map by elementary bit exchanges
@@ -97,6 +98,20 @@ buffers and two multiplexers on one control, replicated over the other
 parallel dimensions. A serial-serial exchange of weights 2^j and 2^k is a
 buffer of 2^j − 2^k. Every exchange moves its two bits toward their targets
 and never past them, so the stage delays add up to D_MIN.
+
+Every exchange select is a flop. The stage at the reorderer input takes its
+select from the open event's next word index, which steps by one within an
+event, and any later stage from the tap one edge ahead of its input. An idle
+cycle, a new event and a reset steer like index zero. Each select is kept in
+one copy per two position pairs of a serial-parallel exchange, or per two
+positions of a serial-serial one (``tcj_sum_copies``), so no copy drives more
+than 52 multiplexer inputs. The strip markers leave from the last tap's
+flops, so the towers through the wiring and one select per stage are the
+only path from an input of ``tcj_perm`` to an output. The strip of a reset's
+first cycle can therefore still be presented, and ``tcj_cal`` ignores it
+because it is held in the same reset. A map with D_MIN 0 has no stage, so its
+markers are the accepted arrival markers. ``tcj_perm_select_chk`` asserts
+that every select copy equals the select that its stage tap stands for.
 
 A buffer is a shift register of full-strip words. It moves to the RAM
 wrapper only when it exceeds 4,096 bits and its two-word rows fill at least
@@ -197,8 +212,9 @@ of 64-bit macros: 64 × 64 for N_ETA 32 and 64 (64 and 32 rows) and
 rows in both buffers, so a row address is the slot concatenated with the word
 index, with no multiply.
 
-Capture writes the live lane word that ``tcj_rx`` hands to the reorderer in
-the cycle it is taken, so the capture adds no register on the lane path. The
+Capture writes the registered lane word of ``tcj_rx`` (aligned and masked,
+with its spare bits) in the cycle that the reorderer takes the towers, so the
+capture adds no register on the lane path. The
 lane CRC results reach the record one edge after the last word, from the
 register that also drives the CRC status pulses. The frame
 spy samples ``tx_data`` and writes it one edge later, and the freeze compare
@@ -207,12 +223,18 @@ frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
 in the pipeline (parity, saturation) select its own event.
 
 The playback mux is one 2:1 level after the lane's deskew mux and mask in
-``tcj_rx``, in the cycle that already ends at the reorderer's input register,
-so the latency is unchanged (RX_LAT stays 2). The played word comes from a
-register after the RAM, not from the macro output. Word 0 of each played
-event is fetched ahead (after START, or at the end of the previous played
-event) and words 1 onwards are read from the event's start, each one edge
-before it is taken. The played event's flag post from ``tcj_rx`` carries
+``tcj_rx``, in front of the output register that ``tcj_rx`` loads one edge
+before it delivers the word, so the latency is unchanged (RX_LAT stays 2).
+The spy therefore gives each played word one cycle before its delivery, and
+whether an event that starts now is played is held in the flop
+``play_ready``, so that ``tcj_rx`` selects word 0 in the cycle of the event
+start from flops and the start strobe only. The played word comes from a
+register after the RAM, not from the macro output. Words 0 and 1 of each
+played event are fetched ahead (after START, or at the end of the previous
+played event) and words 2 onwards are read from the event's start, each two
+edges before ``tcj_rx`` selects it. Word 1 is left at the RAM output and
+taken into the register at the event start, which is safe because nothing
+else reads or writes the input rows while playback runs. The played event's flag post from ``tcj_rx`` carries
 FLAG_PLAYBACK and no lane flags, and reaches the event record in ``tcj_ctl``
 through the existing flag post, so ``tcj_ctl`` needs no change for it.
 
@@ -226,7 +248,12 @@ slot whose record stays invalid, so it is dropped. The frame store at a
 freeze edge is the frozen event's last word, so it moves one edge later,
 when the port is free, and a read of that row returns the stored word from
 the sample register. A playback read at the edge where playback ends is
-never used, so it is dropped. After ARM_FRAME the frame spy captures as after ARM while the input
+never used, so it is dropped. A window write that will be served is decoded
+in the request cycle, like the early read, and registered, so the macros take
+its enable, row and mask from flops (one enable and half select per input
+lane macro, one word select per 32 mask bits of the frame buffer). The
+checker asserts that each of these registered copies equals the request it
+was decoded from. After ARM_FRAME the frame spy captures as after ARM while the input
 rows are left to playback, and a played event's record gets zero lane bits
 from the played flag at its last word. The bound checker ``tcj_spy_chk``
 asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
@@ -269,7 +296,17 @@ Each unit is laid out alone against the chip's port budget in
 ``tcj_ctl`` reports the bank swap on ``cfg.swap`` one edge after it swaps,
 because only checkers read it and ``tcj_csr`` swaps on its own compare.
 ``tcj_lut_banks`` checks the parity of both banks' registered rows and
-selects the result. ``tcj_tx`` drives only flops. The paths below still
+selects the result. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
+and ``tcj_rx`` loads its word sequence into one kept copy per consumer (the
+arrival stream, the spy lane interface and every pair of lanes), each equal
+to the master by assertion. ``tcj_perm`` drives its towers from the last
+exchange select (a flop) and its markers from flops. The spy outputs toward
+``tcj_rx`` (``play``, ``play_ready``, ``play_word``) are flops, and its
+answers to the csr are selects of flops and of the RAM output registers on
+flop selects. The one exception is ``tmr_mismatch``, the OR of the compares of
+the spy settings' copies, which ``tcj_csr`` ORs with its own compares and
+registers, because a flop in the spy would count an upset one edge later than
+an upset of the csr's own copies. The paths below still
 run from a unit input to a unit output without a register, each through a
 few gates, because a register there would add a cycle that the schedule or
 the APB timing does not have.
@@ -298,10 +335,6 @@ the APB timing does not have.
      - rd_mask, rd_gain, rd_parity_err
      - data_bank
      - the calibration takes the row in the cycle its bank is known
-   * - tcj_rx
-     - ``arrival.tower``
-     - ``spy.play``, ``spy.play_word``
-     - the playback mux sits on the lane path, whose latency is fixed
 
 Register block
 --------------

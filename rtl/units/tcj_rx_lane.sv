@@ -183,12 +183,14 @@ module tcj_rx_lane
       lock_seen <= 1'b0;
       protocol_seen <= 1'b0;
       state_seen <= UNLOCKED;
+      locked <= 1'b0;
     end else begin
       delivered <= delivering;
       masked <= reading_next && !delivering;
       lock_seen <= lock_now;
       protocol_seen <= protocol_error;
       state_seen <= state_now;
+      locked <= state_now == LOCKED;
     end
   end
 
@@ -223,7 +225,6 @@ module tcj_rx_lane
     end
   end
 
-  assign fail   = protocol_seen || crc_error;
-  assign locked = state_seen == LOCKED;
+  assign fail = protocol_seen || crc_error;
 
 endmodule
