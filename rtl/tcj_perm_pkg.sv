@@ -154,15 +154,13 @@ package tcj_perm_pkg;
     return offset;
   endfunction
 
-  // Towers whose word position has the given values of two position bits. A
-  // negative bit index takes any value.
+  // Towers whose word position has the given values of two position bits
   function automatic word_t position_mask(input int bit_a, input bit value_a, input int bit_b,
                                           input bit value_b);
     word_t mask;
     mask = '0;
     for (int r = 0; r < N_PHI; r++) begin
-      if (((r >> bit_a) & 1) == int'(value_a) &&
-          (bit_b < 0 || ((r >> bit_b) & 1) == int'(value_b))) begin
+      if (((r >> bit_a) & 1) == int'(value_a) && ((r >> bit_b) & 1) == int'(value_b)) begin
         mask[TOWER_W*r+:TOWER_W] = '1;
       end
     end
