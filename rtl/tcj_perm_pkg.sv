@@ -20,6 +20,14 @@ package tcj_perm_pkg;
   localparam int RAM_MIN_BITS = 4096;
   localparam int RAM_MIN_ROWS = 32;
 
+  // Every exchange select is a registered copy per group of towers, so that
+  // no select flop drives more than 52 mux inputs: two position pairs of a
+  // serial-parallel exchange, or two positions of a serial-serial one.
+  localparam int PAIRS_PER_SELECT = 2;
+  localparam int POSITIONS_PER_SELECT = 2;
+  localparam int SP_COPIES = N_PHI / 2 / PAIRS_PER_SELECT;
+  localparam int SS_COPIES = N_PHI / POSITIONS_PER_SELECT;
+
   typedef logic [7:0] slot_index_t;
 
   // Serial-parallel: serial slot high with parallel slot low.
@@ -146,15 +154,13 @@ package tcj_perm_pkg;
     return offset;
   endfunction
 
-  // Towers whose word position has the given values of two position bits. A
-  // negative bit index takes any value.
+  // Towers whose word position has the given values of two position bits
   function automatic word_t position_mask(input int bit_a, input bit value_a, input int bit_b,
                                           input bit value_b);
     word_t mask;
     mask = '0;
     for (int r = 0; r < N_PHI; r++) begin
-      if (((r >> bit_a) & 1) == int'(value_a) &&
-          (bit_b < 0 || ((r >> bit_b) & 1) == int'(value_b))) begin
+      if (((r >> bit_a) & 1) == int'(value_a) && ((r >> bit_b) & 1) == int'(value_b)) begin
         mask[TOWER_W*r+:TOWER_W] = '1;
       end
     end
