@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesis and timing report of the default build."""
+"""Synthesis and timing report of a shipped build."""
 
 import argparse
 import re
@@ -221,6 +221,27 @@ def instance_counts(top, children):
     return counts
 
 
+# List every module below a top once, depth first in the order of first use,
+# with its depth and its instance count over the whole design
+def distinct_modules(top, modules):
+    children = {name: [i["type"] for i in module["instances"] if i["type"] in modules]
+                for name, module in modules.items()}
+    counts = instance_counts(top, children)
+    order = []
+    seen = set()
+
+    def walk(name, depth):
+        for kind in children[name]:
+            if kind in seen:
+                continue
+            seen.add(kind)
+            order.append((depth, kind, counts[kind]))
+            walk(kind, depth + 1)
+
+    walk(top, 0)
+    return order
+
+
 # Check every triplicated register against the elaborated design. Identical
 # registers share one module, so the voters are counted as instances.
 def check_triplication(modules, library, elaborated, top, cache):
@@ -318,7 +339,7 @@ def run_time(log_folder):
 
 
 def build_report(args):
-    lines = []
+    lines = [f"Build: {args.build}", ""]
     reference = read_summary(args.reference)
     limit = reference["internal_delay"]
 
@@ -351,6 +372,18 @@ def build_report(args):
                      f"{total['area'] + total['macro_area']:.0f}"])
     lines += format_table(["unit", "cells", "cell um2", "flops", "latches", "macros",
                            "macro um2", "total um2"], rows)
+    lines.append("")
+
+    # Every distinct module below the units, once, with its instance count
+    lines.append("Distinct modules (figures per instance, sub-modules included)")
+    rows = []
+    for depth, name, count in distinct_modules(top, modules):
+        total = count_module(name, modules, library, cache)
+        rows.append(["  " * depth + name, count, total["cells"], total["flops"],
+                     f"{total['area']:.0f}", sum(total["macros"].values()),
+                     f"{total['area'] + total['macro_area']:.0f}"])
+    lines += format_table(["module", "instances", "cells", "flops", "cell um2", "macros",
+                           "total um2"], rows)
     lines.append("")
 
     lines.append("Macros")
@@ -453,7 +486,8 @@ def read_netlist_modules(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reference", required=True, help="STA folder of the reference stage")
-    parser.add_argument("--sta", help="STA folder of the default build, with one folder per corner")
+    parser.add_argument("--sta", help="STA folder of the build, with one folder per corner")
+    parser.add_argument("--build", default="default", help="name of the shipped build")
     parser.add_argument("--netlist", help="synthesized netlist")
     parser.add_argument("--elaborated", help="elaborated design before synthesis (RTLIL)")
     parser.add_argument("--liberty", nargs="+", help="Liberty files of the cells and macros")

@@ -39,15 +39,6 @@ netlist-test: synth-check-env
 	  bash dv/gl/run_netlist.sh $(NETLIST_STEPS)
 
 # Synthesize the corner build for Icarus with the flow of make synth
-NETLIST_CORNER_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(NETLIST_CORNER).f)))
-
 .PHONY: netlist-synth-corner
-netlist-synth-corner: synth-check-env
-	@test -f rtl/tcj_$(NETLIST_CORNER).f || { echo "netlist: rtl/tcj_$(NETLIST_CORNER).f is missing"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)/$(NETLIST_CORNER)
-	@echo "netlist: synthesizing the $(NETLIST_CORNER) build ($(NETLIST_CORNER_DEFINES)), log in $(SYNTH_DIR)/$(NETLIST_CORNER)/synth.log"
-	@start=$$(date +%s); \
-	$(SYNTH_FLOW) WORK_HOME=$(SYNTH_DIR)/$(NETLIST_CORNER) \
-	  VERILOG_DEFINES="-D TCJ_SRAM_IHP $(NETLIST_CORNER_DEFINES)" synth \
-	  > $(SYNTH_DIR)/$(NETLIST_CORNER)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/$(NETLIST_CORNER)/synth.log; exit 1; }; \
-	echo "netlist: the $(NETLIST_CORNER) build took $$(( $$(date +%s) - start )) s"
+netlist-synth-corner:
+	@$(MAKE) --no-print-directory synth-build SYNTH_BUILD=$(NETLIST_CORNER)
