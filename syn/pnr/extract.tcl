@@ -1,10 +1,25 @@
 # Block netlists for layout
 
+# List the objects of a selection, one a line
+proc selected {args} {
+  set text [string trim [tee -q -s result.string select -list {*}$args]]
+  if {$text eq ""} {
+    return {}
+  }
+  return [split $text "\n"]
+}
+
 yosys -import
 
-# Index the modules of the netlist and the tcj_ modules each instantiates.
-# Parsing the whole default build takes Yosys well over 6 GB, so only the
-# modules of one block are parsed at a time.
+# Sub-modules of at least this many cells leave a unit's remainder block
+set rest_minimum 5000
+if {[info exists ::env(PNR_REST_MIN)]} {
+  set rest_minimum $::env(PNR_REST_MIN)
+}
+
+# Index the modules of the netlist, the tcj_ modules each instantiates and its
+# own cells. Parsing the whole default build takes Yosys well over 6 GB, so only
+# the modules of one block are parsed at a time.
 set netlist [open $::env(PNR_NETLIST)]
 fconfigure $netlist -buffersize 4194304 -encoding iso8859-1 -translation lf
 set module ""
@@ -13,12 +28,15 @@ while {[gets $netlist line] >= 0} {
     if {[regexp {^module \\?(\S+?) ?\(} $line -> module]} {
       set start($module) [expr {[tell $netlist] - [string length $line] - 1}]
       set children($module) {}
+      set own_cells($module) 0
     }
   } elseif {$line eq "endmodule"} {
     set finish($module) [tell $netlist]
     set module ""
   } elseif {[regexp {^  \\?(tcj_\S+) } $line -> child]} {
     lappend children($module) $child
+  } elseif {[regexp {^  \\?[A-Za-z]\S* \\?\S+ +\($} $line]} {
+    incr own_cells($module)
   }
 }
 if {$module ne ""} {
@@ -26,17 +44,90 @@ if {$module ne ""} {
 }
 puts "pnr: [array size start] modules in the netlist"
 
+# Count the cells of a module and every module below it
+proc cells_below {module} {
+  global children own_cells cell_count
+  if {![info exists cell_count($module)]} {
+    set total $own_cells($module)
+    foreach child $children($module) {
+      incr total [cells_below $child]
+    }
+    set cell_count($module) $total
+  }
+  return $cell_count($module)
+}
+
+# Turn a unit into its remainder block. The unit's large sub-module instances
+# are removed and the nets at their pins become ports of the block. A port that
+# would only repeat a unit input or a constant (the clock, the reset and the
+# configuration passing through to the sub-modules) is dropped, because it holds
+# none of the unit's own logic.
+proc cut_remainder {unit block} {
+  global children rest_minimum
+  set large {}
+  foreach child [lsort -unique $children($unit)] {
+    set cells [cells_below $child]
+    if {$cells >= $rest_minimum} {
+      lappend large $child
+      puts "pnr: $block leaves out $child ($cells cells)"
+    }
+  }
+  if {[llength $large] == 0} {
+    error "pnr: $unit has no sub-module of $rest_minimum cells or more to leave out"
+  }
+  yosys rename $unit $block
+
+  # Remove the instances and bring their pins out
+  set before [selected $block/x:*]
+  expose -evert -sep . {*}[lmap child $large {string cat $block/t:$child}]
+  set added {}
+  foreach port [selected $block/x:*] {
+    if {[lsearch -exact $before $port] < 0} {
+      lappend added [string range $port [string length $block/] end]
+    }
+  }
+
+  # Name the new ports with plain identifiers
+  yosys cd $block
+  set ports {}
+  foreach name $added {
+    set plain [string trim [regsub -all {[^A-Za-z0-9_]+} $name _] _]
+    yosys rename $name $plain
+    lappend ports $plain
+  }
+  yosys cd ..
+
+  # Drop the ports that repeat an input or a constant
+  set dropped 0
+  foreach port $ports {
+    if {[llength [selected $block/o:$port]] == 0} {
+      continue
+    }
+    if {[llength [selected $block/w:$port %ci1 $block/w:$port %d $block/i:* %d]] == 0} {
+      delete -port $block/w:$port
+      incr dropped
+    }
+  }
+  opt_clean -purge
+  puts "pnr: $block has [expr {[llength $ports] - $dropped}] ports of its own, $dropped pass-through ports dropped"
+}
+
 foreach block $::env(PNR_BLOCKS) {
-  if {![info exists start($block)]} {
+  # Take a unit's remainder (<unit>_rest) from the unit itself
+  set unit $block
+  if {![info exists start($block)] && [regexp {^(.+)_rest$} $block -> base] && [info exists start($base)]} {
+    set unit $base
+  }
+  if {![info exists start($unit)]} {
     error "pnr: no module $block in the netlist"
   }
 
-  # Collect the block and every module below it
-  set wanted [list $block]
+  # Collect the unit and every module below it
+  set wanted [list $unit]
   for {set index 0} {$index < [llength $wanted]} {incr index} {
     foreach child [lsort -unique $children([lindex $wanted $index])] {
       if {![info exists start($child)]} {
-        error "pnr: module $child of $block is not in the netlist"
+        error "pnr: module $child of $unit is not in the netlist"
       }
       if {[lsearch -exact $wanted $child] < 0} {
         lappend wanted $child
@@ -57,6 +148,9 @@ foreach block $::env(PNR_BLOCKS) {
     read_liberty -lib $lib
   }
   read_verilog $target.part
+  if {$unit ne $block} {
+    cut_remainder $unit $block
+  }
   hierarchy -check -top $block
   write_verilog -noattr $target.new
   file delete $target.part
