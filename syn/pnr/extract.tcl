@@ -152,16 +152,17 @@ foreach block $::env(PNR_BLOCKS) {
     cut_remainder $unit $block
   }
   hierarchy -check -top $block
+  set written [llength [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]]
   write_verilog -noattr $target.new
   file delete $target.part
 
   # Keep an unchanged file's date, so that the block is not laid out again
   if {[file exists $target] && ![catch {exec cmp -s $target.new $target}]} {
     file delete $target.new
-    puts "pnr: $block unchanged, [llength $wanted] modules"
+    puts "pnr: $block unchanged, $written modules"
   } else {
     file rename -force $target.new $target
-    puts "pnr: $block written, [llength $wanted] modules"
+    puts "pnr: $block written, $written modules"
   }
 }
 close $netlist
