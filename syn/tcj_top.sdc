@@ -11,6 +11,13 @@ if {[llength $reset_ports] > 0} {
   set data_inputs [delete_from_list $data_inputs $reset_ports]
 }
 
+# Drive and load at the ports. The synchronous reset reaches every flop
+# through its data logic and takes the input delays of the data ports, but its
+# net is buffered only during placement, so it gets no driving cell, which
+# before placement would charge the whole unbuffered fanout to one port buffer.
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.02 [all_outputs]
+
 # The neighbouring chips launch and capture on the same clock through the
 # board. Their clock-to-output time and the trace take up to 40% of the period
 # (5.0 ns) on the way in, and the receiver's setup time and the trace take the
@@ -18,26 +25,83 @@ if {[llength $reset_ports] > 0} {
 # fastest launch register plus the shortest trace). A receiver needs its data
 # held for 0.3 ns after the edge, which the minimum output delay of -0.3 ns
 # demands of every output.
-set input_max 5.0
-set input_min 1.0
-set output_max 5.0
-set output_min -0.3
+set board_input_max 5.0
+set board_input_min 1.0
+set board_output_max 5.0
+set board_output_min -0.3
 
-# Drive and load at the ports
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
-set_load 0.02 [all_outputs]
+# A unit or a block of one is laid out alone, so its ports are timed against
+# the budgets of its neighbours. Every figure is a time after the clock edge
+# at the block's clock pin, which the chip's clock tree reaches at the same time
+# in every unit. A unit output comes from a flop and must be at the port 4.0 ns
+# after the edge, which covers the unit's own clock tree (about 1.3 ns at the
+# slow corner in the large units), the clock-to-output time and the buffers to
+# the die edge. The wiring between two units takes up to 1.5 ns, so a unit
+# input arrives 5.5 ns after the edge and leaves the receiving unit 7.0 ns
+# plus its own clock tree delay for its first stage of logic. On the short
+# side, a unit output must not change before 0.5 ns after the edge, which its
+# clock tree and clock-to-output time at the fast corner give without buffers,
+# and the receiver must accept an input that changes 0.5 ns after the edge
+# with no wire delay at all. A chip pin reaches its unit through up to 1.5 ns
+# of wire after its board budget. The unit output budget is tighter than the
+# board budget plus that wire, so an output to a chip pin needs nothing more.
+set unit_output_ready 4.0
+set unit_wire 1.5
+set unit_hold 0.5
+set unit_input_max [expr {$unit_output_ready + $unit_wire}]
+set unit_input_min $unit_hold
+set unit_output_max [expr {$clk_period - $unit_output_ready}]
+set unit_output_min [expr {-$unit_hold}]
+set pin_input_max [expr {$board_input_max + $unit_wire}]
+set pin_input_min $board_input_min
 
-# Input and output delays
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# The reorderer passes the tower data from the rx output flops to the
+# calibration's first flops in the same cycle, through wiring and one select
+# per exchange stage. The three units sit in a row, so each crossing gets
+# 1.0 ns of wire. The rx must have the towers at its port 3.5 ns after the
+# edge, the reorderer passes them from 4.5 ns to 8.0 ns, and the calibration
+# gets them 9.0 ns after the edge, which leaves 3.5 ns plus its clock tree for
+# the ET bins and the 3 · E add. The short side keeps the unit figures.
+set tower_rx_ready 3.5
+set tower_wire 1.0
+set tower_perm_ready 8.0
+set tower_perm_arrival [expr {$tower_rx_ready + $tower_wire}]
+set tower_cal_arrival [expr {$tower_perm_ready + $tower_wire}]
 
-# The synchronous reset reaches every flop through its data logic, so it gets
-# the same input delays as the data ports. Its net is buffered only during
-# placement, so it has no driving cell, which before placement would charge
-# the whole unbuffered fanout to one port buffer.
-if {[llength $reset_ports] > 0} {
-  set_input_delay -max $input_max -clock clk $reset_ports
-  set_input_delay -min $input_min -clock clk $reset_ports
+# Apply the board budgets to the chip
+if {[current_design] eq "tcj_top"} {
+  set_input_delay -max $board_input_max -clock clk [concat $data_inputs $reset_ports]
+  set_input_delay -min $board_input_min -clock clk [concat $data_inputs $reset_ports]
+  set_output_delay -max $board_output_max -clock clk [all_outputs]
+  set_output_delay -min $board_output_min -clock clk [all_outputs]
+} else {
+  # Apply the unit budgets to every port
+  set_input_delay -max $unit_input_max -clock clk [concat $data_inputs $reset_ports]
+  set_input_delay -min $unit_input_min -clock clk [concat $data_inputs $reset_ports]
+  set_output_delay -max $unit_output_max -clock clk [all_outputs]
+  set_output_delay -min $unit_output_min -clock clk [all_outputs]
+
+  # Give the inputs from chip pins the board budget and the wire
+  set pin_inputs [get_ports -quiet {rst_n rx_data* rx_valid* rx_first* rx_crc* bx_strobe
+    orbit_marker resync paddr* psel penable pwrite pwdata* pstrb* pprot*}]
+  if {[llength $pin_inputs] > 0} {
+    set_input_delay -max $pin_input_max -clock clk $pin_inputs
+    set_input_delay -min $pin_input_min -clock clk $pin_inputs
+  }
+
+  # Give the tower path through the reorderer its own budget
+  switch -exact -- [current_design] {
+    tcj_rx {
+      set_output_delay -max [expr {$clk_period - $tower_rx_ready}] -clock clk \
+        [get_ports {arrival.tower*}]
+    }
+    tcj_perm {
+      set_input_delay -max $tower_perm_arrival -clock clk [get_ports {arrival.tower*}]
+      set_output_delay -max [expr {$clk_period - $tower_perm_ready}] -clock clk \
+        [get_ports {strip.tower*}]
+    }
+    tcj_cal {
+      set_input_delay -max $tower_cal_arrival -clock clk [get_ports {raw.tower*}]
+    }
+  }
 }
