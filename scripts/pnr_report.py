@@ -91,6 +91,47 @@ def last_stage(folder):
     return found
 
 
+# Add up the elapsed time of every stage log, finished or not
+def run_time(folder):
+    logs = folder / "logs" / PLATFORM / folder.name / "base"
+    seconds = 0.0
+    for path in logs.glob("*.log"):
+        for match in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", path.read_text(errors="replace")):
+            hours, minutes, rest = match.groups()
+            seconds += 3600 * int(hours or 0) + 60 * int(minutes) + float(rest)
+    return seconds
+
+
+# Read the detailed router's first pass and its iterations so far
+def router(folder):
+    logs = folder / "logs" / PLATFORM / folder.name / "base"
+    for name in ("5_2_route.log", "5_2_route.tmp.log"):
+        path = logs / name
+        if path.exists():
+            break
+    else:
+        return None
+    text = path.read_text(errors="replace")
+    counts = [int(value) for value in re.findall(r"Number of violations = (\d+)", text)]
+    iterations = len(re.findall(r"Start \d+\w* optimization iteration", text))
+    elapsed = re.search(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", text)
+    minutes = None
+    if elapsed:
+        hours, whole, rest = elapsed.groups()
+        minutes = 60 * int(hours or 0) + int(whole) + float(rest) / 60
+    return {
+        "first": counts[0] if counts else None,
+        "last": counts[-1] if counts else None,
+        "iterations": iterations,
+        "minutes": minutes,
+        "finished": name == "5_2_route.log",
+    }
+
+
+def format_minutes(seconds):
+    return f"{seconds / 60:.0f} min"
+
+
 # Collect one block's figures and the targets it misses
 def read_block(folder, build):
     block = folder.name
@@ -135,22 +176,29 @@ def main():
 
     rows = []
     failures = []
+    routes = []
     for folder in args.blocks:
         folder = Path(folder)
         progress(f"reading {folder.name}")
+        route = router(folder)
+        if route:
+            routes.append((folder.name, route))
         try:
             row, misses = read_block(folder, args.build)
         except ReportError as error:
             stage = last_stage(folder)
-            failures.append(f"{folder.name}: {error}" + (f" ({stage})" if stage else ""))
+            spent = f"{format_minutes(run_time(folder))} of stages"
+            failures.append(f"{folder.name}: {error} ({stage + ', ' if stage else ''}{spent})")
             continue
+        row["result"] = "misses" if misses else "passes"
+        row["time"] = run_time(folder)
         rows.append(row)
         failures += [f"{row['block']}: {miss}" for miss in misses]
 
     # Print the table
     header = ["Block", "Build", "Source", "Cells", "Macros", "Area (um²)", "Utilization"]
     header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
-    header += ["DRC"]
+    header += ["DRC", "Result", "Run time"]
     print("| " + " | ".join(header) + " |")
     print("|" + " --- |" * len(header))
     for row in rows:
@@ -164,8 +212,23 @@ def main():
             f"{100 * row['utilization']:.0f}%",
         ]
         fields += [f"{row['slack'][(corner, check)]:.3f}" for corner in CORNERS for check in CHECKS]
-        fields += [str(row["drc"])]
+        fields += [str(row["drc"]), row["result"], format_minutes(row["time"])]
         print("| " + " | ".join(fields) + " |")
+
+    # Print the detailed router's progress
+    if routes:
+        print()
+        header = ["Block", "Violations after the first pass", "Iterations", "Last count", "Routing time"]
+        print("| " + " | ".join(header) + " |")
+        print("|" + " --- |" * len(header))
+        for block, route in routes:
+            first = "none yet" if route["first"] is None else f"{route['first']:,}"
+            last = "none yet" if route["last"] is None else f"{route['last']:,}"
+            if route["minutes"] is None:
+                time = "not finished"
+            else:
+                time = f"{route['minutes']:.0f} min" + ("" if route["finished"] else ", stopped")
+            print(f"| {block} | {first} | {route['iterations']} | {last} | {time} |")
 
     for failure in failures:
         print(f"pnr: FAIL {failure}")
