@@ -5,7 +5,7 @@ TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests
 TB_SRCS += $(TB_DIR)/tcj_tests_spy.cpp
 TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
 TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
-TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16
+TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturation slip_late slip_early slip_out \
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
 	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
@@ -36,8 +36,10 @@ TB_SRCS += $(TB_DIR)/tcj_tests_jet.cpp $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj
 TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 
-# The N_ETA corners carry the spy tests, so CI runs them as a step of their own
+# The N_ETA corners carry the spy tests, so CI runs them as a step of their own. The smallest build
+# joins them there, because it builds fastest and the other step already holds six builds
 TB_SPY_CORNERS := eta16 eta64
+TB_ETA_CORNERS := $(TB_SPY_CORNERS) small
 TOP_TESTS += test-top test-corners-other test-corners-eta
 .PHONY: test-top test-corners test-corners-other test-corners-eta
 
@@ -70,11 +72,11 @@ test-top: $(BUILD)/top-default/Vtcj_tb
 test-corners: test-corners-other test-corners-eta
 	@echo "every corner passed"
 
-test-corners-other: $(addprefix test-corner-,$(filter-out $(TB_SPY_CORNERS),$(TB_CORNERS)))
+test-corners-other: $(addprefix test-corner-,$(filter-out $(TB_ETA_CORNERS),$(TB_CORNERS)))
 	@echo "every corner other than N_ETA passed"
 
-test-corners-eta: $(addprefix test-corner-,$(TB_SPY_CORNERS))
-	@echo "the N_ETA corners passed"
+test-corners-eta: $(addprefix test-corner-,$(TB_ETA_CORNERS))
+	@echo "the N_ETA corners and the smallest build passed"
 
 test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*"
