@@ -1,4 +1,4 @@
-// Spy and triplication cover points
+// Spy, timing and triplication cover points
 
 // Upset of each triplicated register, in the order of the specification's table
 module tcj_cov_tmr (
@@ -129,6 +129,58 @@ module tcj_cov_spy (
 
 endmodule
 
+// Timing pins around rst_n and the strobe
+module tcj_cov_timing (
+    input logic clk,
+    input logic rst_n,
+    input logic bx_strobe,
+    input logic orbit_marker,
+    input logic resync,
+    input logic psel,
+    input logic penable,
+    input logic pready
+);
+
+  logic rst_n_before;
+  logic released;
+  logic done;
+
+  // Mark the first edge with rst_n high and completed transfers
+  always_ff @(posedge clk) rst_n_before <= rst_n;
+  assign released = rst_n && !rst_n_before;
+  assign done = rst_n && psel && penable && pready;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Pins at the last edge with rst_n low, which the input flops drop
+  c_pin_strobe_in_reset :
+  cover property (released && $past(bx_strobe));
+  c_pin_marker_in_reset :
+  cover property (released && $past(bx_strobe && orbit_marker));
+  c_pin_resync_in_reset :
+  cover property (released && $past(resync));
+
+  // Pins at the first edge with rst_n high, and an access set up there
+  c_pin_marker_at_release :
+  cover property (released && bx_strobe && orbit_marker);
+  c_pin_resync_at_release :
+  cover property (released && resync);
+  c_apb_after_release :
+  cover property (done && $past(released));
+
+  // Resync and marker pins next to the strobe pin
+  c_resync_before_strobe :
+  cover property (rst_n && bx_strobe && $past(rst_n && resync && !bx_strobe));
+  c_resync_with_strobe :
+  cover property (rst_n && resync && bx_strobe);
+  c_resync_after_strobe :
+  cover property (rst_n && resync && !bx_strobe && $past(rst_n && bx_strobe));
+  c_marker_off_strobe :
+  cover property (rst_n && orbit_marker && !bx_strobe);
+
+endmodule
+
 // Reach each register's mismatch by its path in the specification
 bind tcj_top tcj_cov_tmr cov_tmr (
     .clk(clk),
@@ -168,4 +220,15 @@ bind tcj_top tcj_cov_spy cov_spy (
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr)
+);
+
+bind tcj_top tcj_cov_timing cov_timing (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bx_strobe(bx_strobe),
+    .orbit_marker(orbit_marker),
+    .resync(resync),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready)
 );

@@ -104,9 +104,20 @@ cover the corner cases of the requirements:
    * - each reset alone in mid-traffic, with an access right after it
      - ``hard_reset_traffic``, ``soft_reset_traffic``
 
-``make test-corners`` builds each corner of the tested range and runs a short
-random regression, the random fault regression, back-to-back events and the
-latency measurement on it.
+``make test-corners`` builds each corner of the tested range and the smallest
+build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6), and runs a short random
+regression, the random fault regression, back-to-back events and the latency
+measurement on each.
+
+The timing pins are captured in input flops, so each rule acts one edge after
+the pin's edge. Three directed tests place the pins on the edges where that
+matters: ``timing_reset_edges`` drives every timing pin high at the last edge
+with rst_n low, where the flops drop it, and at the first edge with rst_n
+high, where it acts one edge later, each time with an APB access set up at
+that first edge. ``resync_strobe_edges`` drives resync one pin edge before, at
+and after the strobe pin of a slot match. ``marker_strobe_edges`` drives an
+orbit marker one pin edge before and after its strobe, which the block must
+ignore, with the lanes waiting to lock.
 
 ``pileup_rounding`` sends jets whose ET changes when a pile-up rounding
 constant of the specification moves by one, in K or in P, up or down. In the
@@ -176,12 +187,12 @@ four cases of the frame spy armed alone: ARM_FRAME while playing, START while
 the frame spy alone is armed, a freeze during playback, and the end of
 playback with the frame spy still armed.
 
-``cov/tcj_cov_points.sv`` adds the spy and triplication points. One point per
+``cov/tcj_cov_points.sv`` adds the spy, timing and triplication points. One point per
 triplicated register (``c_tmr_parity_test`` to ``c_tmr_play_cfg``) covers a
 copy mismatch of that register, reached by its path in the specification's
 table, so each of the 20 registers must be upset by some test. A point bound
 inside ``tcj_tmr`` would not do, because Verilator merges the points of every
-instance of a module into one. The other points watch the APB pins:
+instance of a module into one. The other points watch the APB and timing pins:
 
 .. list-table::
    :header-rows: 1
@@ -199,6 +210,11 @@ instance of a module into one. The other points watch the APB pins:
        IRQ_STATUS read with PLAY_DONE
    * - triplication
      - CNT_TMR read non-zero, IRQ_STATUS read with TMR
+   * - timing pins
+     - strobe, marker and resync high at the last edge with rst_n low, marker
+       with its strobe and resync high at the first edge with rst_n high, an
+       access set up at that edge, resync one pin edge before, with and after
+       the strobe, and a marker off the strobe
 
 Formal proofs and planted faults
 --------------------------------

@@ -2,13 +2,14 @@
 
 TB_DIR := dv/tb
 TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp
-TB_SRCS += $(TB_DIR)/tcj_tests_spy.cpp
+TB_SRCS += $(TB_DIR)/tcj_tests_spy.cpp $(TB_DIR)/tcj_tests_timing.cpp
 TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
 TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
 TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturation slip_late slip_early slip_out \
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
-	marker_late marker_early marker_missing resync_drain marker_event_edge hard_reset_traffic \
+	marker_late marker_early marker_missing resync_drain marker_event_edge timing_reset_edges resync_strobe_edges \
+	marker_strobe_edges hard_reset_traffic \
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
 TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
 	spy_registers spy_random

@@ -323,37 +323,70 @@ void Bench::drain() {
 TimingPins Bench::timing_pins_for(uint64_t at) {
   TimingPins pins;
   pins.rst_n = rst_n_pin_;
-  pins.strobe = strobes_on_ && ((at - strobe_phase_) % 2 == 0);
+  pins.strobe = strobe_pin(at);
   auto found = resync_at_.find(at);
   if (found != resync_at_.end()) {
     pins.resync = true;
     resync_at_.erase(found);
   }
+  long target = gen_length_ + gen_next_shift_;
   if (pins.strobe && markers_on_) {
     ++gen_bunch_;
-    long target = gen_length_ + gen_next_shift_;
     if (gen_bunch_ >= target) {
-      pins.marker = !gen_drop_next_;
       // A dropped marker keeps the nominal phase, a shifted one starts a new orbit
+      if (!gen_drop_next_ && gen_marker_offset_ == 0) pins.marker = true;
+      if (!gen_drop_next_ && gen_marker_offset_ > 0) gen_late_marker_ = at + gen_marker_offset_;
       gen_bunch_ = 0;
       gen_drop_next_ = false;
       gen_next_shift_ = 0;
+      gen_marker_offset_ = 0;
     }
+  } else if (markers_on_ && gen_marker_offset_ < 0 && !gen_drop_next_ && strobe_pin(at + 1) &&
+             gen_bunch_ + 1 >= target) {
+    // Drive an early marker on the edge before its strobe
+    pins.marker = true;
+    gen_drop_next_ = true;
+  }
+  if (at == gen_late_marker_) {
+    pins.marker = true;
+    gen_late_marker_ = UINT64_MAX;
+  }
+
+  // Add a marker placed by a test, which starts a new stimulus orbit when it meets a strobe
+  if (marker_at_.erase(at)) {
+    pins.marker = true;
+    if (pins.strobe) gen_bunch_ = 0;
   }
   return pins;
 }
 
-void Bench::schedule_resync(uint64_t at_edge) {
-  if (at_edge < queued_edge_) throw std::runtime_error("resync scheduled too late");
-  resync_at_[at_edge] = true;
+bool Bench::strobe_pin(uint64_t pin_edge) const { return strobes_on_ && ((pin_edge - strobe_phase_) % 2 == 0); }
+
+void Bench::schedule_resync(uint64_t resync_edge) {
+  if (resync_edge == 0) throw std::runtime_error("resync edge 0 has no pin edge before it");
+  schedule_resync_pin(resync_edge - 1);
+}
+
+void Bench::schedule_resync_pin(uint64_t pin_edge) {
+  if (pin_edge < queued_edge_) throw std::runtime_error("resync scheduled too late");
+  resync_at_[pin_edge] = true;
+}
+
+void Bench::schedule_marker_pin(uint64_t pin_edge) {
+  if (pin_edge < queued_edge_) throw std::runtime_error("marker scheduled too late");
+  marker_at_.insert(pin_edge);
 }
 
 void Bench::start_markers_aligned() {
-  // Place the first marker where the block's flywheel wraps, so it is a good marker
+  // Place the first marker where the block's flywheel wraps, so it is a good marker. A strobe already in the
+  // input flops counts before the first strobe that the generator drives.
+  long bunch = t_bunch_;
+  if (t_captured_.strobe) bunch = t_first_strobe_ || t_bunch_ >= t_length_live_ - 1 ? 0 : t_bunch_ + 1;
   gen_length_ = t_length_live_;
-  gen_bunch_ = t_bunch_;
+  gen_bunch_ = bunch;
   gen_next_shift_ = 0;
   gen_drop_next_ = false;
+  gen_marker_offset_ = 0;
   markers_on_ = true;
 }
 
@@ -361,11 +394,25 @@ void Bench::drop_next_marker() { gen_drop_next_ = true; }
 
 void Bench::shift_next_marker(int strobes) { gen_next_shift_ = strobes; }
 
+void Bench::offset_next_marker(int pin_edges) {
+  if (pin_edges < -1 || pin_edges > 1) throw std::runtime_error("marker offset beyond one edge");
+  gen_marker_offset_ = pin_edges;
+}
+
 // Timing model, run one edge ahead of the clock
 
 void Bench::timing_lookahead(uint64_t at, const TimingPins& pins) {
   EdgeTiming timing;
   timing.valid = true;
+
+  // Act on the pins the input flops took at the edge before, and take this edge's pins unless rst_n is low
+  const TimingPins sampled = t_captured_;
+  t_captured_ = TimingPins();
+  if (pins.rst_n) {
+    t_captured_.strobe = pins.strobe;
+    t_captured_.marker = pins.marker;
+    t_captured_.resync = pins.resync;
+  }
   if (!pins.rst_n) {
     t_in_reset_ = true;
     t_first_strobe_ = true;
@@ -390,20 +437,20 @@ void Bench::timing_lookahead(uint64_t at, const TimingPins& pins) {
   }
 
   bool match = false;
-  if (pins.strobe) {
+  if (sampled.strobe) {
     timing.strobe = true;
     uint32_t orbit_before = t_orbit_;
     if (t_first_strobe_) {
       t_first_strobe_ = false;
       t_bunch_ = 0;
-      if (pins.marker) {
+      if (sampled.marker) {
         timing.marker = true;
         t_synced_ = true;
       }
     } else {
       int previous = t_bunch_;
       int length = t_length_live_;
-      if (pins.marker) {
+      if (sampled.marker) {
         timing.marker = true;
         t_bunch_ = 0;
         if (previous == length - 1) {
@@ -428,12 +475,12 @@ void Bench::timing_lookahead(uint64_t at, const TimingPins& pins) {
 
     long rotation = t_strobes_since_resync_ % (build.n_eta / 2);
     ++t_strobes_since_resync_;
-    match = rotation == t_slot_live_ && !pins.resync;
+    match = rotation == t_slot_live_ && !sampled.resync;
   }
   timing.bunch = t_bunch_;
   timing.orbit = t_orbit_;
 
-  if (pins.resync) {
+  if (sampled.resync) {
     timing.resync = true;
     t_strobes_since_resync_ = 0;
     t_slot_live_ = static_cast<int>(reg_slot_);
@@ -1151,25 +1198,35 @@ uint64_t Bench::predict_event_edge(long index) const {
 }
 
 uint64_t Bench::next_marker_edge(uint64_t after) const {
-  // Follow the stimulus without faults from the last queued edge
+  // Take the marker edges already timed, then the marker in the input flops, which acts at the next edge
   for (auto& item : edge_timing_)
     if (item.second.marker && item.first > after) return item.first;
-  if (!markers_on_) return UINT64_MAX;
+  if (t_captured_.strobe && t_captured_.marker && queued_edge_ > after) return queued_edge_;
+
+  // Follow the stimulus without faults from the next pin edge. A marker pin at edge p acts at edge p + 1.
+  uint64_t placed = UINT64_MAX;
+  for (uint64_t pin : marker_at_)
+    if (strobe_pin(pin) && pin + 1 > after) {
+      placed = pin + 1;
+      break;
+    }
+  if (!markers_on_ || !strobes_on_) return placed;
   uint64_t at = queued_edge_ - 1;
   long position = gen_bunch_;
   long target = gen_length_ + gen_next_shift_;
-  bool skip = gen_drop_next_;
-  while (true) {
+  bool skip = gen_drop_next_ || gen_marker_offset_ != 0;
+  while (at + 1 < placed) {
     ++at;
-    if ((at - strobe_phase_) % 2 != 0) continue;
+    if (!strobe_pin(at)) continue;
     ++position;
     if (position >= target) {
-      if (!skip && at > after) return at;
+      if (!skip && at + 1 > after) return at + 1;
       skip = false;
       position = 0;
       target = gen_length_;
     }
   }
+  return placed;
 }
 
 bool Bench::marker_near(uint64_t from, uint64_t to) const {

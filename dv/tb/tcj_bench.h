@@ -170,7 +170,11 @@ class Bench {
   void set_lead_from(long event_index, int lane, int lead);
   void drop_valid(long event_index, int lane, int word);
   void corrupt_crc(long event_index, int lane);
-  void schedule_resync(uint64_t at_edge);
+  void schedule_resync(uint64_t resync_edge);  // the pin is driven one edge before the resync edge
+  void schedule_resync_pin(uint64_t pin_edge);
+  void schedule_marker_pin(uint64_t pin_edge);
+  void offset_next_marker(int pin_edges);  // drive the next marker one edge before (-1) or after (+1) its strobe
+  bool strobe_pin(uint64_t pin_edge) const;
   void set_rst_n(bool level) { rst_n_pin_ = level; }
   void start_markers_aligned();
   void stop_markers() { markers_on_ = false; }
@@ -293,10 +297,14 @@ class Bench {
   long gen_next_shift_ = 0;
   bool gen_drop_next_ = false;
   std::map<uint64_t, bool> resync_at_;
+  std::set<uint64_t> marker_at_;
+  int gen_marker_offset_ = 0;
+  uint64_t gen_late_marker_ = UINT64_MAX;
   std::deque<TimingPins> pin_queue_;  // pins of edge_ and edge_ + 1
   uint64_t queued_edge_ = 0;
 
-  // Timing model, one edge ahead of the clock
+  // Timing model, one edge ahead of the clock. The input flops hold the timing pins of the last queued edge.
+  TimingPins t_captured_;
   bool t_in_reset_ = true;
   bool t_first_strobe_ = true;
   int t_bunch_ = 0;

@@ -221,7 +221,7 @@ void test_random_faults(Bench& b) {
       }
       case 5:
         if (!away_from_markers(b, 4)) break;
-        b.schedule_resync(b.queued_edge() + b.rng() % 2);
+        b.schedule_resync(b.queued_edge() + 1 + b.rng() % 2);
         ++injected["resync"];
         break;
       case 6:
@@ -1411,6 +1411,11 @@ void test_accuracy(Bench& b) {
 void test_plateau_u(Bench& b);
 void test_pileup_rounding(Bench& b);
 
+// Timing input tests
+void test_timing_reset_edges(Bench& b);
+void test_resync_strobe_edges(Bench& b);
+void test_marker_strobe_edges(Bench& b);
+
 // Triplicated configuration tests
 void test_tmr_upset(Bench& b);
 void test_tmr_two_copies(Bench& b);
@@ -1440,6 +1445,9 @@ const std::map<std::string, TestFunction>& test_table() {
       {"marker_missing", test_marker_missing},
       {"resync_drain", test_resync_drain},
       {"marker_event_edge", test_marker_event_edge},
+      {"timing_reset_edges", test_timing_reset_edges},
+      {"resync_strobe_edges", test_resync_strobe_edges},
+      {"marker_strobe_edges", test_marker_strobe_edges},
       {"hard_reset_traffic", test_hard_reset_traffic},
       {"soft_reset_traffic", test_soft_reset_traffic},
       {"parity", test_parity},
