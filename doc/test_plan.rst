@@ -190,7 +190,7 @@ playback with the frame spy still armed.
 ``cov/tcj_cov_points.sv`` adds the spy, timing and triplication points. One point per
 triplicated register (``c_tmr_parity_test`` to ``c_tmr_play_cfg``) covers a
 copy mismatch of that register, reached by its path in the specification's
-table, so each of the 20 registers must be upset by some test. A point bound
+table, so each of the 19 registers must be upset by some test. A point bound
 inside ``tcj_tmr`` would not do, because Verilator merges the points of every
 instance of a module into one. The other points watch the APB and timing pins:
 

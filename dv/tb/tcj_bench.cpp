@@ -91,6 +91,10 @@ struct Bench::ApbState {
   uint64_t not_before = 0;
   uint32_t fill = 0;
   uint8_t prot = 0;
+  bool acted = false;
+  bool error = false;
+  uint32_t rdata = 0;
+  bool data_known = false;
 };
 
 Bench::Bench(VerilatedContext* context, const Options& opts)
@@ -605,6 +609,7 @@ void Bench::drive_inputs() {
     apb.pending = false;
     apb.access = false;
     apb.setup_edge = edge_;
+    apb.acted = false;
     apb.fill = static_cast<uint32_t>(rng());
     apb.prot = static_cast<uint8_t>(rng() & 7);
   }
@@ -702,6 +707,8 @@ void Bench::process_edge() {
     return;
   }
   if (reset_seen_ && reset_release_edge_ == 0) reset_release_edge_ = t;
+  counters_edge_start_ = counters_;
+  lane_cnt_edge_start_ = lane_cnt_;
 
   // Apply a soft reset requested one edge before
   if (soft_reset_at_ >= 0 && static_cast<uint64_t>(soft_reset_at_) == t) soft_reset_now(t);
@@ -782,6 +789,11 @@ void Bench::process_edge() {
 
   check_lane_words(t);
 
+  // Act on a spy access two edges before it completes, which is one edge before the edge to come
+  if (apb.active && apb.access && !apb.acted && apb.request.addr >= kSpyBase && spy_predict &&
+      t == apb.setup_edge + SPY_WAITS)
+    apb_act(apb.request, t + 1);
+
   // Complete the APB transfer of this edge
   if (apb.active) {
     if (apb.access && outputs_pready_) {
@@ -804,6 +816,15 @@ void Bench::process_edge() {
       apb.result.edge = t;
     } else {
       apb.access = true;
+    }
+  }
+
+  // Open the lock one edge after a cancel
+  if (cancel_unlock_edge_ != 0 && t == cancel_unlock_edge_) {
+    cancel_unlock_edge_ = 0;
+    if (!arm_pending_ && !copy_pending_) {
+      idle_locked_ = false;
+      irq_status_ |= TCJ_IRQ_UNLOCK;
     }
   }
 
@@ -870,6 +891,7 @@ void Bench::hard_reset_now(uint64_t t) {
   idle_locked_ = false;
   copy_pending_ = false;
   copy_event_ = -1;
+  cancel_unlock_edge_ = 0;
   reset_bank_thresholds();
   reg_ctrl_ = 0;
   reg_orbit_length_ = TCJ_ORBIT_LENGTH_RESET;
@@ -1229,6 +1251,14 @@ uint64_t Bench::next_marker_edge(uint64_t after) const {
   return placed;
 }
 
+uint64_t Bench::orbit_edge(uint32_t orbit) const {
+  // Count good markers from the edge to come
+  uint64_t at = edge_ > 0 ? edge_ - 1 : 0;
+  for (uint32_t counter = orbit_; static_cast<int32_t>(orbit - counter) > 0 && at != UINT64_MAX; ++counter)
+    at = next_marker_edge(at);
+  return at;
+}
+
 bool Bench::marker_near(uint64_t from, uint64_t to) const {
   for (auto& item : edge_timing_)
     if (item.second.marker && item.first >= from && item.first <= to) return true;
@@ -1374,9 +1404,12 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
     spy_predict(request, at, error, rdata, data_known);
     return true;
   }
-  const Visible& before = visible_.empty() ? visible_now() : visible_.back();
-  bool stable = visible_.size() >= 4;
-  for (size_t i = visible_.size() >= 4 ? visible_.size() - 4 : 0; i < visible_.size(); ++i)
+  // Reads return the state after edge at - 1, and BUNCH, ORBIT, SYNCED and LANE_LOCKED the state after at - 2
+  const Visible now = visible_now();
+  const Visible& before = visible_.empty() ? now : visible_.back();
+  const Visible& older = visible_.size() < 2 ? before : visible_[visible_.size() - 2];
+  bool stable = visible_.size() >= 5;
+  for (size_t i = visible_.size() >= 5 ? visible_.size() - 5 : 0; i < visible_.size(); ++i)
     stable = stable && visible_[i].status == before.status && visible_[i].orbit == before.orbit &&
              visible_[i].thr_live == before.thr_live && visible_[i].thr_idle == before.thr_idle;
   bool locked = idle_locked_;
@@ -1433,7 +1466,7 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
       break;
     case TCJ_STATUS:
       if (request.write) *error = true;
-      *rdata = before.status;
+      *rdata = (before.status & ~TCJ_STATUS_SYNCED) | (older.status & TCJ_STATUS_SYNCED);
       *data_known = stable;
       break;
     case TCJ_ORBIT_LENGTH:
@@ -1451,11 +1484,12 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
       break;
     case TCJ_ORBIT:
       if (request.write) *error = true;
-      *rdata = before.orbit;
+      *rdata = older.orbit;
       *data_known = stable;
       break;
     case TCJ_ARM:
-      if (request.write && (locked || static_cast<int32_t>(request.wdata - orbit_) <= 0)) *error = true;
+      // The armed orbit must lead the counter that an ORBIT read at the same edge returns by two
+      if (request.write && (locked || static_cast<int32_t>(request.wdata - older.orbit) < 2)) *error = true;
       *rdata = arm_value_;
       *data_known = true;
       break;
@@ -1536,9 +1570,13 @@ void Bench::apb_apply(const ApbRequest& request, uint64_t at) {
       uint32_t value = merge(0, 0x7);
       reg_ctrl_ = merge(reg_ctrl_, TCJ_CTRL_PARITY_TEST);
       if (value & TCJ_CTRL_SOFT_RESET) soft_reset_at_ = static_cast<long>(at + 1);
+      // The counters clear one edge later, and a counter moves two edges after its event, so only the
+      // events of this edge stay counted
       if (value & TCJ_CTRL_CNT_CLEAR) {
-        counters_.clear();
-        std::fill(lane_cnt_.begin(), lane_cnt_.end(), 0);
+        for (auto& item : counters_) item.second -= counters_edge_start_[item.first];
+        for (size_t lane = 0; lane < lane_cnt_.size() && lane < lane_cnt_edge_start_.size(); ++lane)
+          lane_cnt_[lane] = ((lane_cnt_[lane] & 0xFFFF0000u) - (lane_cnt_edge_start_[lane] & 0xFFFF0000u)) |
+                            ((lane_cnt_[lane] & 0xFFFFu) - (lane_cnt_edge_start_[lane] & 0xFFFFu));
       }
       break;
     }
@@ -1556,7 +1594,7 @@ void Bench::apb_apply(const ApbRequest& request, uint64_t at) {
     case TCJ_ARM_CANCEL:
       if ((request.wdata & 1) && arm_pending_) {
         arm_pending_ = false;
-        idle_locked_ = false;
+        cancel_unlock_edge_ = at + 1;
       }
       break;
     case TCJ_IRQ_STATUS:
@@ -1576,34 +1614,30 @@ void Bench::apb_apply(const ApbRequest& request, uint64_t at) {
   }
 }
 
+void Bench::apb_act(const ApbRequest& request, uint64_t complete) {
+  ApbState& apb = *apb_;
+  apb_predict(request, complete, &apb.error, &apb.rdata, &apb.data_known);
+  if (!apb.error) apb_apply(request, complete);
+  apb.acted = true;
+}
+
 void Bench::apb_complete(const ApbRequest& request, const ApbResult& result) {
-  bool error = false, data_known = false;
-  uint32_t rdata = 0;
-  apb_predict(request, result.edge, &error, &rdata, &data_known);
+  ApbState& apb = *apb_;
+  if (!apb.acted) apb_act(request, result.edge);
+  const bool error = apb.error, data_known = apb.data_known;
+  const uint32_t rdata = apb.rdata;
   Target target = classify(request.addr, build);
   bool window = target.kind == Kind::CalRow || target.kind == Kind::JetRow;
   const char* direction = request.write ? "write" : "read";
 
-  // Check the wait states, two on every spy access served or refused
+  // Check the wait states: three on every spy access, three on a served RAM window access, none otherwise
   bool spy = request.addr >= kSpyBase && spy_predict;
-  if (spy && result.waits != 2) {
+  int waits = spy ? SPY_WAITS : (window && !error ? WINDOW_WAITS : 0);
+  if ((spy || target.kind != Kind::Unmapped) && result.waits != waits) {
     Mismatch m;
-    m.what = std::string("spy ") + direction + " wait states at " + hex32(request.addr);
-    m.expected = "2";
-    m.seen = std::to_string(result.waits);
-    fail(m);
-  }
-  if (!spy && !window && target.kind != Kind::Unmapped && result.waits != 0) {
-    Mismatch m;
-    m.what = std::string("register ") + direction + " wait states at " + hex32(request.addr);
-    m.expected = "0";
-    m.seen = std::to_string(result.waits);
-    fail(m);
-  }
-  if (window && !result.error && (result.waits < 1 || result.waits > 3)) {
-    Mismatch m;
-    m.what = std::string("RAM window ") + direction + " wait states at " + hex32(request.addr);
-    m.expected = "1..3";
+    m.what = std::string(spy ? "spy " : (window ? "RAM window " : "register ")) + direction + " wait states at " +
+             hex32(request.addr);
+    m.expected = std::to_string(waits);
     m.seen = std::to_string(result.waits);
     fail(m);
   }
@@ -1623,7 +1657,6 @@ void Bench::apb_complete(const ApbRequest& request, const ApbResult& result) {
     m.seen = hex32(result.rdata);
     fail(m);
   }
-  if (!error) apb_apply(request, result.edge);
   if (options.verbose)
     note("APB %s %s data %s -> %s%s", direction, hex32(request.addr).c_str(),
          hex32(request.write ? request.wdata : result.rdata).c_str(), result.error ? "PSLVERR" : "OKAY",
@@ -1641,6 +1674,7 @@ void Bench::load_idle_bank(const BankImage& image) {
 }
 
 uint32_t Bench::arm_ahead(int orbits) {
+  if (orbits < 2) throw std::runtime_error("ARM must name an orbit at least two ahead");
   for (int attempt = 0; attempt < 4; ++attempt) {
     // Keep clear of an orbit boundary so the target is still ahead when the write completes
     uint64_t marker = next_marker_edge(edge_);
@@ -1668,7 +1702,7 @@ void Bench::wait_unlock() {
 
 void Bench::load_both_banks(const BankImage& image) {
   load_idle_bank(image);
-  arm_ahead(1);
+  arm_ahead(2);
   wait_unlock();
 }
 

@@ -129,6 +129,10 @@ struct Options {
 
 class Bench {
  public:
+  // Wait states of a served spy access and of a served RAM window access
+  static constexpr int SPY_WAITS = 3;
+  static constexpr int WINDOW_WAITS = 3;
+
   Bench(VerilatedContext* context, const Options& options);
   ~Bench();
 
@@ -187,6 +191,7 @@ class Bench {
   long next_event_index() const;
   uint64_t predict_event_edge(long index) const;
   uint64_t next_marker_edge(uint64_t after) const;
+  uint64_t orbit_edge(uint32_t orbit) const;  // marker edge at which the orbit counter reaches orbit
   bool marker_near(uint64_t from, uint64_t to) const;
   long quiet_event(long from_index, int margin_events = 1) const;
   const Event* event(long index) const;
@@ -266,6 +271,7 @@ class Bench {
   void finalize_event(Event& event);
   void soft_reset_now(uint64_t at);
   void hard_reset_now(uint64_t at);
+  void apb_act(const ApbRequest& request, uint64_t complete);
   void apb_complete(const ApbRequest& request, const ApbResult& result);
   bool apb_predict(const ApbRequest& request, uint64_t at, bool* error, uint32_t* rdata, bool* data_known);
   void apb_apply(const ApbRequest& request, uint64_t at);
@@ -352,6 +358,7 @@ class Bench {
   bool copy_pending_ = false;
   long copy_event_ = -1;
   uint64_t swap_edge_ = 0;
+  uint64_t cancel_unlock_edge_ = 0;
   BankState banks_[2];
   uint32_t reg_ctrl_ = 0;
   uint32_t reg_orbit_length_ = 3564;
@@ -361,6 +368,8 @@ class Bench {
   uint32_t lane_fail_ = 0;
   uint32_t lane_crc_ = 0;
   std::map<uint32_t, uint32_t> counters_;
+  std::map<uint32_t, uint32_t> counters_edge_start_;  // counters before this edge's events
+  std::vector<uint32_t> lane_cnt_edge_start_;
   std::set<uint64_t> copy_mismatch_edges_;
   std::vector<uint32_t> lane_cnt_;
   long soft_reset_at_ = -1;

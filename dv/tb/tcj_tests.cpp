@@ -135,7 +135,7 @@ void test_random(Bench& b) {
         for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(row, w), image.jet[row][w]);
       }
       for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
-      b.arm_ahead(1 + static_cast<int>(b.rng() % 2));
+      b.arm_ahead(2 + static_cast<int>(b.rng() % 2));
       ++updates;
     }
     b.note("%ld of %ld events, %ld frames checked, %d bank updates armed", done, total, b.frames_checked(), updates);
@@ -237,7 +237,7 @@ void test_random_faults(Bench& b) {
           int row = static_cast<int>(b.rng() % n);
           for (size_t w = 0; w < image.cal[row].size(); ++w) b.apb_write(TCJ_CAL_ROW(row, w), image.cal[row][w]);
           for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(row, w), image.jet[row][w]);
-          b.arm_ahead(1 + static_cast<int>(b.rng() % 2));
+          b.arm_ahead(2 + static_cast<int>(b.rng() % 2));
         }
         ++injected["armed update"];
         break;
@@ -466,7 +466,7 @@ void test_saturation(Bench& b) {
     for (auto& word : row) word = 1023u | (1023u << 16);
   b.note("loading gain 1023 everywhere");
   b.load_idle_bank(image);
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   b.wait_unlock();
   b.run_events(16);
   b.drain();
@@ -638,7 +638,7 @@ void test_lut_write_armed(Bench& b) {
   b.apb_write(TCJ_THR_IDLE + TCJ_JET_SEED_THR, 900);
   const tcjm::Bank banks[2] = {b.model_bank(0), b.model_bank(1)};
   const int old_bank = b.live_bank();
-  uint32_t target = b.arm_ahead(1);
+  uint32_t target = b.arm_ahead(2);
   b.note("armed for orbit %u", target);
 
   long before = -1, first_new = -1;
@@ -685,7 +685,7 @@ void test_arm_two_updates(Bench& b) {
   b.note("first update: thresholds");
   b.apb_write(TCJ_THR_IDLE + TCJ_JET_SEED_THR, 700);
   b.apb_write(TCJ_THR_IDLE + TCJ_EG_SEED_THR, 300);
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   b.wait_unlock();
   b.run_events(2);
 
@@ -693,7 +693,7 @@ void test_arm_two_updates(Bench& b) {
   b.note("second update: calibration row %d", row);
   const int mask_words = b.build.n_phi / 32;
   for (int m = 0; m < 8; ++m) b.apb_write(TCJ_CAL_ROW(row, mask_words + m), 640u | (640u << 16));
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   b.wait_unlock();
   b.run_events(3);
 
@@ -758,34 +758,51 @@ void test_arm_lock_pslverr(Bench& b) {
 
 void test_arm_late(Bench& b) {
   standard_start(b);
-  b.note("ARM for the current and past orbits");
+  b.note("ARM for the current, the next and past orbits");
   b.expect_error(true, TCJ_ARM, b.orbit());
+  b.expect_error(true, TCJ_ARM, b.orbit() + 1);
   b.expect_error(true, TCJ_ARM, b.orbit() - 1);
   b.expect_error(true, TCJ_ARM, b.orbit() - 1000);
   b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
 
-  // ARM completing at the edge where its orbit starts
-  uint64_t marker = b.next_marker_edge(b.edge() + 6);
+  // ARM writes completing around the edge at which the orbit counter advances
+  struct Case {
+    int ahead;     // armed orbit after the counter held before the advance
+    int complete;  // completing edge after the advance edge
+    bool taken;
+  };
+  const Case cases[] = {{1, -1, false}, {1, 0, false}, {1, 1, false}, {2, 2, false},
+                        {2, -1, true},  {2, 0, true},  {2, 1, true}};
   ApbRequest request;
   request.write = true;
   request.addr = TCJ_ARM;
-  request.wdata = b.orbit() + 1;
-  ApbResult boundary = b.apb_at(request, marker);
-  b.note("ARM for orbit %u completing at the marker edge %llu answered %s", request.wdata,
-         static_cast<unsigned long long>(boundary.edge), boundary.error ? "PSLVERR" : "OKAY");
-  b.check(boundary.error, "ARM completing as its orbit starts is refused");
-  b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+  for (const Case& item : cases) {
+    uint64_t advance = b.next_marker_edge(b.edge() + 6);
+    b.run_until_edge(advance - 4);
+    uint32_t before = b.orbit();
+    request.wdata = before + item.ahead;
+    int live = b.live_bank();
+    ApbResult result = b.apb_at(request, advance + item.complete);
+    b.note("ARM for orbit %u (counter %u before the advance) completing at advance edge %+d answered %s",
+           request.wdata, before, item.complete, result.error ? "PSLVERR" : "OKAY");
+    std::string name = "ARM for counter + " + std::to_string(item.ahead) + " completing at advance edge " +
+                       std::to_string(item.complete);
+    b.check(result.edge == advance + item.complete, name + ": completes at the planned edge");
+    b.check(result.error != item.taken, name + (item.taken ? ": taken" : ": refused"));
+    if (!item.taken) {
+      b.run(4);
+      b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
+      continue;
+    }
 
-  // ARM completing one edge before its orbit starts
-  marker = b.next_marker_edge(b.edge() + 6);
-  request.wdata = b.orbit() + 1;
-  int live = b.live_bank();
-  ApbResult early = b.apb_at(request, marker - 1);
-  b.check(!early.error, "ARM one edge before its orbit is taken");
-  b.run_until_edge(marker + 4);
-  b.check(b.live_bank() != live && b.last_swap_edge() == marker, "banks swapped at the armed orbit");
-  b.expect_read(TCJ_STATUS, b.live_bank() ? TCJ_STATUS_LIVE_BANK : 0, TCJ_STATUS_LIVE_BANK);
-  b.wait_unlock();
+    // The swap waits for the advance to the armed orbit, one orbit after this one
+    uint64_t swap = b.orbit_edge(request.wdata);
+    b.run_until_edge(swap + 4);
+    b.check(b.live_bank() != live && b.last_swap_edge() == swap && swap > advance,
+            name + ": banks swapped at the advance to the armed orbit, edge " + std::to_string(swap));
+    b.expect_read(TCJ_STATUS, b.live_bank() ? TCJ_STATUS_LIVE_BANK : 0, TCJ_STATUS_LIVE_BANK);
+    b.wait_unlock();
+  }
   b.run_events(3);
   b.drain();
 }
@@ -810,9 +827,42 @@ void test_arm_cancel(Bench& b) {
   b.apb_write(TCJ_ARM_CANCEL, 1);
   b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
 
+  // Cancel one edge before the swap edge: no swap, and the lock opens one edge later
+  b.note("cancel one edge before the swap edge");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP);
+  uint32_t target = b.arm_ahead(2);
+  uint64_t swap = b.orbit_edge(target);
+  ApbRequest cancel;
+  cancel.write = true;
+  cancel.addr = TCJ_ARM_CANCEL;
+  cancel.wdata = 1;
+  ApbResult early = b.apb_at(cancel, swap - 1);
+  b.check(!early.error && early.edge == swap - 1, "cancel served one edge before the swap edge");
+  b.run_until_edge(swap + 4);
+  b.check(b.live_bank() == live && !b.idle_locked(), "no swap after a cancel one edge before it");
+  b.expect_read(TCJ_STATUS, live ? TCJ_STATUS_LIVE_BANK : 0,
+                TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED | TCJ_STATUS_LIVE_BANK);
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK, TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP);
+
+  // Cancel at the swap edge is too late: the swap and the lock stay, and no UNLOCK
+  b.note("cancel at the swap edge");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP);
+  target = b.arm_ahead(2);
+  swap = b.orbit_edge(target);
+  ApbResult late = b.apb_at(cancel, swap);
+  b.check(!late.error && late.edge == swap, "cancel served at the swap edge");
+  b.run_until_edge(swap + 4);
+  b.check(b.live_bank() != live && b.idle_locked() && b.last_swap_edge() == swap, "the swap wins over the cancel");
+  b.expect_read(TCJ_STATUS, TCJ_STATUS_IDLE_LOCKED | (b.live_bank() ? TCJ_STATUS_LIVE_BANK : 0),
+                TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED | TCJ_STATUS_LIVE_BANK);
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP, TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP);
+  b.wait_unlock();
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK, TCJ_IRQ_UNLOCK);
+  live = b.live_bank();
+
   // Cancel after the swap has no effect
   b.note("cancel after the swap");
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   while (b.live_bank() == live) b.step();
   b.apb_write(TCJ_ARM_CANCEL, 1);
   b.expect_read(TCJ_STATUS, TCJ_STATUS_IDLE_LOCKED, TCJ_STATUS_IDLE_LOCKED);
@@ -932,14 +982,14 @@ void test_marker_event_edge(Bench& b) {
   b.schedule_resync(b.predict_event_edge(k) - 1);
   b.run(4);
 
-  // Arm a different bank for the orbit that the next marker starts
+  // Arm a different bank for the nearest orbit that may be armed, two ahead
   BankImage image = b.random_image(b.rng, true);
   for (int i = 0; i < 8; ++i) b.apb_write(TCJ_THR_IDLE + 4 * i, image.thr[i]);
   for (int eta = 0; eta < n; eta += 3)
     for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), image.jet[eta][w]);
-  uint32_t target = b.arm_ahead(1);
-  uint64_t marker = b.next_marker_edge(b.edge());
-  b.note("next marker at edge %llu starts orbit %u", static_cast<unsigned long long>(marker), target);
+  uint32_t target = b.arm_ahead(2);
+  uint64_t marker = b.orbit_edge(target);
+  b.note("marker at edge %llu starts orbit %u", static_cast<unsigned long long>(marker), target);
   b.run_until_edge(marker + 2);
   const Event* at_marker = nullptr;
   for (long index = b.next_event_index() - 3; index < b.next_event_index(); ++index) {
@@ -1041,7 +1091,7 @@ void test_soft_reset_traffic(Bench& b) {
   // Soft reset during the copy restarts it
   b.note("soft reset during the bank copy");
   b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 99);
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   while (b.unlock_edge_prediction() == 0) b.step();
   b.run(4);
   b.apb_write(TCJ_CTRL, TCJ_CTRL_SOFT_RESET);
@@ -1081,7 +1131,7 @@ void test_parity(Bench& b) {
   }
   b.apb_write(TCJ_CTRL, 0);
   b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_CAL_PARITY | TCJ_IRQ_JET_PARITY);
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   b.wait_unlock();
   b.apb_write(TCJ_CTRL, TCJ_CTRL_CNT_CLEAR);
   uint64_t cleared = b.edge();
@@ -1126,7 +1176,7 @@ void test_parity(Bench& b) {
     b.apb_write(TCJ_CAL_ROW(cal_row, mask_words + m), 512u | (512u << 16));
     b.apb_write(TCJ_JET_ROW(jet_row, m), 512u | (512u << 16));
   }
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   while (b.arm_pending()) b.step();
   good_from = b.last_swap_edge();
   b.wait_unlock();
@@ -1143,7 +1193,7 @@ void test_edge_jets_back_to_back(Bench& b) {
   standard_start(b);
   const int n = b.build.n_eta;
   b.apb_write(TCJ_THR_IDLE + TCJ_HT_THR, 8);
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   b.wait_unlock();
   long pairs = 0, differ = 0;
   uint32_t last_ht = 0;
@@ -1267,7 +1317,7 @@ void test_registers(Bench& b) {
 
   b.note("interrupt pin");
   b.apb_write(TCJ_IRQ_STATUS, 0xFF);
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   b.wait_unlock();
   b.run(4);
   b.check(!b.irq_pin(), "irq low while disabled");

@@ -120,9 +120,9 @@ class SpyModel {
     return value;
   }
 
-  // State held just before the edge at which an access acts
+  // State held just before the edge at which an access acts, two edges before it completes
   uint32_t status_before_act(uint64_t complete) const {
-    auto it = status_after.upper_bound(complete - 2);
+    auto it = status_after.upper_bound(complete - 3);
     if (it == status_after.begin()) return 0;
     return std::prev(it)->second;
   }
@@ -417,7 +417,7 @@ class SpyModel {
         if ((value & TCJ_SPY_CTRL_FREEZE) && armed) {
           armed = false;
           frozen = true;
-          freeze_edge = at - 1;
+          freeze_edge = at - 2;
           selected = held ? slots[held_slot].event : -1;
           ++freezes;
         }
@@ -841,10 +841,10 @@ void test_spy_freeze_flags(Bench& b) {
     request.wdata = TCJ_SPY_CTRL_FREEZE;
     request.check_data = false;
     long freezes = spy.freezes;
-    ApbResult met = b.apb_at(request, freeze + 1 - 2);
+    ApbResult met = b.apb_at(request, freeze + 2 - Bench::SPY_WAITS);
     b.note("%s acted on at the freeze edge %llu", round == 0 ? "FREEZE" : "record read",
            static_cast<unsigned long long>(freeze));
-    b.check(met.edge == freeze + 1, "the access completes one edge after the freeze edge");
+    b.check(met.edge == freeze + 2, "the access completes two edges after the freeze edge");
     b.run(8);
     b.check(spy.freezes == freezes + 1 && spy.selected == saturated_event, "one freeze on the matching event");
     check_frozen(b, spy, saturated_event, held_after_condition(b));
@@ -863,7 +863,7 @@ void test_spy_freeze_flags(Bench& b) {
     request.write = true;
     request.addr = TCJ_SPY_FLAG_MASK;
     request.wdata = TCJ_FLAG_ET_SAT;
-    ApbResult written = b.apb_at(request, freeze + late - 2);
+    ApbResult written = b.apb_at(request, freeze + late - Bench::SPY_WAITS);
     b.note("flag mask write completes at edge %llu, the frame is tested at edge %llu",
            static_cast<unsigned long long>(written.edge), static_cast<unsigned long long>(freeze));
     b.run(8);
@@ -936,7 +936,7 @@ void test_play_self_test(Bench& b) {
   for (int eta = 0; eta < b.build.n_eta; eta += 4)
     for (int w = 0; w < 8; ++w) b.apb_write(TCJ_JET_ROW(eta, w), image.jet[eta][w]);
   int bank_before = b.live_bank();
-  b.arm_ahead(1);
+  b.arm_ahead(2);
   for (long guard = 0; b.live_bank() == bank_before && guard < 100000; ++guard) b.step();
   b.check(b.live_bank() != bank_before, "banks swapped during the playback");
   b.run_events(2);
@@ -987,9 +987,9 @@ void test_play_live_lanes(Bench& b) {
   request.write = true;
   request.addr = TCJ_SPY_CTRL;
   request.wdata = TCJ_SPY_CTRL_ARM;
-  ApbResult armed = b.apb_at(request, b.predict_event_edge(k) + 1 + offset - 2);
+  ApbResult armed = b.apb_at(request, b.predict_event_edge(k) + 2 + offset - Bench::SPY_WAITS);
   b.note("ARM completes at E_k + %d of event %ld", static_cast<int>(armed.edge - b.predict_event_edge(k)), k);
-  b.check(armed.edge == b.predict_event_edge(k) + 1 + offset, "ARM completes at the planned edge");
+  b.check(armed.edge == b.predict_event_edge(k) + 2 + offset, "ARM completes at the planned edge");
   b.run_events(6);
   b.check(spy.first_capture == k + offset, "first captured event is the first with E_k at or after the ARM edge");
   spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
@@ -1102,9 +1102,9 @@ void test_play_mid_event(Bench& b) {
   stop_request.wdata = TCJ_PLAY_CTRL_STOP;
   for (int offset = 0; offset < 2; ++offset) {
     long k = b.next_event_index() + 1;
-    ApbResult start = b.apb_at(start_request, b.predict_event_edge(k) + offset - 2);
+    ApbResult start = b.apb_at(start_request, b.predict_event_edge(k) + offset - Bench::SPY_WAITS);
     long stop_event = k + 3;
-    ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(stop_event) + offset - 2);
+    ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(stop_event) + offset - Bench::SPY_WAITS);
     b.note("START at E_k + %d of event %ld, STOP at E_k + %d of event %ld",
            static_cast<int>(start.edge - b.predict_event_edge(k)), k,
            static_cast<int>(stop.edge - b.predict_event_edge(stop_event)), stop_event);
@@ -1191,7 +1191,7 @@ void test_spy_resets(Bench& b) {
   b.run_events(3);
   ApbResult reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
   ApbResult first = b.apb_at(status, reset.edge + 2);
-  b.check(!first.error && first.edge == reset.edge + 4 && (first.rdata & TCJ_SPY_STATUS_ARMED),
+  b.check(!first.error && first.edge == reset.edge + 2 + Bench::SPY_WAITS && (first.rdata & TCJ_SPY_STATUS_ARMED),
           "spy access set up in the first cycle after the soft reset, still armed");
   wait_markers_spy(b);
   b.run_events(3);
@@ -1221,7 +1221,7 @@ void test_spy_resets(Bench& b) {
   b.run_events(3);
   reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
   first = b.apb_at(status, reset.edge + 2);
-  b.check(!first.error && first.edge == reset.edge + 4 && !(first.rdata & TCJ_SPY_STATUS_PLAYING),
+  b.check(!first.error && first.edge == reset.edge + 2 + Bench::SPY_WAITS && !(first.rdata & TCJ_SPY_STATUS_PLAYING),
           "spy access set up in the first cycle after the soft reset, PLAYING clear");
   b.check(spy.play_done == 1 && !spy.session.active, "model ended playback at the soft reset");
   wait_markers_spy(b);
@@ -1251,7 +1251,7 @@ void test_spy_resets(Bench& b) {
     b.set_rst_n(true);
     uint64_t release = b.queued_edge();
     first = b.apb_at(status, release + 1);
-    b.check(!first.error && first.edge == release + 3 && first.rdata == 0,
+    b.check(!first.error && first.edge == release + 1 + Bench::SPY_WAITS && first.rdata == 0,
             "SPY_STATUS zero in an access set up at the first edge after rst_n");
     b.check(spy.play_done == done_before, "no PLAY_DONE from rst_n");
     expect_masked(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_RESET, 0xFFFFFFFFu, "PLAY_CFG reset value");
@@ -1982,7 +1982,7 @@ void test_play_frame_spy_cases(Bench& b) {
   long done_before = spy.play_done;
   ApbResult reset = b.apb_at(soft, mid_event(b.quiet_event(b.next_event_index() + 1, 1)));
   ApbResult first = b.apb_at(status, reset.edge + 2);
-  b.check(!first.error && first.edge == reset.edge + 4 &&
+  b.check(!first.error && first.edge == reset.edge + 2 + Bench::SPY_WAITS &&
               (first.rdata & kArmState) == (TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY),
           "spy access set up in the first cycle after the soft reset, armed alone and not playing");
   b.check(spy.play_done == done_before + 1 && !spy.session.active, "model ended playback at the soft reset");
@@ -2022,7 +2022,7 @@ void test_play_frame_spy_cases(Bench& b) {
   b.set_rst_n(true);
   uint64_t release = b.queued_edge();
   first = b.apb_at(status, release + 1);
-  b.check(!first.error && first.edge == release + 3 && first.rdata == 0,
+  b.check(!first.error && first.edge == release + 1 + Bench::SPY_WAITS && first.rdata == 0,
           "SPY_STATUS zero in an access set up at the first edge after rst_n");
   b.check(spy.play_done == done_before, "no PLAY_DONE from rst_n");
   expect_masked(b, TCJ_PLAY_CFG, TCJ_PLAY_CFG_RESET, 0xFFFFFFFFu, "PLAY_CFG reset value");
@@ -2079,7 +2079,6 @@ std::vector<TableEntry> specified_registers(const Bench& b) {
           {"u_csr.u_cfg.u_tmr_live_bank", 0, 1},
           {"u_csr.u_cfg.u_tmr_bank_state", 0, 2},
           {"u_csr.u_cfg.u_tmr_arm_orbit", TCJ_ARM, 32},
-          {"u_csr.u_cfg.u_tmr_arm_before", 0, 32},
           {"u_csr.u_cfg.u_tmr_refill_seen", 0, 2},
           {"u_csr.u_tmr_soft_reset", 0, 1},
           {"u_ctl.u_tmr_last_bunch", 0, 12},

@@ -19,7 +19,7 @@ const char* const kCsrCopies[] = {
     "u_csr.u_cfg.u_tmr_parity_test", "u_csr.u_cfg.u_tmr_orbit_length", "u_csr.u_cfg.u_tmr_slot",
     "u_csr.u_cfg.u_tmr_irq_enable",  "u_csr.u_cfg.g_bank[0].u_tmr_thr", "u_csr.u_cfg.g_bank[1].u_tmr_thr",
     "u_csr.u_cfg.u_tmr_live_bank",   "u_csr.u_cfg.u_tmr_bank_state",    "u_csr.u_cfg.u_tmr_arm_orbit",
-    "u_csr.u_cfg.u_tmr_arm_before",  "u_csr.u_cfg.u_tmr_refill_seen",   "u_csr.u_tmr_soft_reset"};
+    "u_csr.u_cfg.u_tmr_refill_seen", "u_csr.u_tmr_soft_reset"};
 
 // Live timing settings in the timing unit, counted like the others
 const char* const kCtlCopies[] = {"u_ctl.u_tmr_last_bunch", "u_ctl.u_tmr_half_bunch", "u_ctl.u_tmr_slot"};
@@ -80,11 +80,11 @@ void expect_count(Bench& b, bool counted, const std::string& what) {
 
 // Flip bits of copies between two edges, then expect every copy back at the value held before
 void upset_and_restore(Bench& b, Triplicated& reg, const std::vector<std::pair<int, int>>& flips, bool counted,
-                       const std::string& what) {
+                       const std::string& what, int reach = 0) {
   std::vector<uint32_t> before = reg.value();
   b.check(reg.agree(), what + ": copies agree before the upset");
   for (auto& flip : flips) reg.copies[flip.first].flip(flip.second);
-  if (counted) b.count_copy_mismatch(b.edge());
+  if (counted) b.count_copy_mismatch(b.edge() + reach);
   b.step();
   bool restored = reg.agree() && reg.value() == before;
   b.check(restored, what + ": every copy back at " + hex_words(before) + ", copies " +
@@ -126,7 +126,8 @@ void tmr_upset(Bench& b) {
     int copy = static_cast<int>(b.rng() % 3);
     int bit = static_cast<int>(b.rng() % reg.width());
     b.note("flip copy %d bit %d of %s", copy, bit, name);
-    upset_and_restore(b, reg, {{copy, bit}}, true, name);
+    // The timing unit's disagreement reaches the registers one edge later
+    upset_and_restore(b, reg, {{copy, bit}}, true, name, 1);
     b.run(8 + static_cast<long>(b.rng() % 40));
   }
 
@@ -136,13 +137,8 @@ void tmr_upset(Bench& b) {
   b.load_idle_bank(image);
   uint32_t target = b.arm_ahead(3);
   b.note("armed for orbit %u", target);
-  const std::vector<std::string> pending = {kArmOrbit,
-                                            "u_csr.u_cfg.u_tmr_arm_before",
-                                            kBankState,
-                                            kBankState,
-                                            kLiveBank,
-                                            threshold_copies(0),
-                                            threshold_copies(1),
+  const std::vector<std::string> pending = {kArmOrbit,           kBankState,          kBankState,
+                                            kLiveBank,           threshold_copies(0), threshold_copies(1),
                                             "u_csr.u_cfg.u_tmr_refill_seen"};
   for (size_t i = 0; i < pending.size(); ++i) {
     away_from_swap(b, 40);
@@ -153,7 +149,7 @@ void tmr_upset(Bench& b) {
     Triplicated reg(pending[i]);
     int copy = static_cast<int>(b.rng() % 3);
     int bit = static_cast<int>(b.rng() % reg.width());
-    if (pending[i] == kBankState) bit = i == 2 ? kBankArmed : 1;
+    if (pending[i] == kBankState) bit = i == 1 ? kBankArmed : 1;
     b.note("armed: flip copy %d bit %d of %s", copy, bit, pending[i].c_str());
     upset_and_restore(b, reg, {{copy, bit}}, true, "armed, " + pending[i]);
   }
@@ -274,7 +270,7 @@ void tmr_double_upset(Bench& b) {
 
   // Swap to the upset bank, whose frames then follow the raised threshold
   b.note("arming the upset bank");
-  uint32_t target = b.arm_ahead(1);
+  uint32_t target = b.arm_ahead(2);
   b.wait_unlock();
   b.check(b.orbit() >= target, "the upset bank went live");
   b.expect_read(TCJ_THR_LIVE + TCJ_JET_SEED_THR, old_value.rdata ^ (1u << bit));
@@ -339,17 +335,18 @@ void tmr_double_upset(Bench& b) {
 void swap_with_upset(Bench& b, const char* name, int bit, uint64_t offset, const std::string& what) {
   BankImage image = b.random_image(b.rng, true);
   b.load_idle_bank(image);
-  uint32_t target = b.arm_ahead(1);
-  uint64_t swap = b.next_marker_edge(b.edge());
+  uint32_t target = b.arm_ahead(2);
+  uint64_t swap = b.orbit_edge(target);
   b.note("%s: armed for orbit %u, swap expected at edge %llu", what.c_str(), target,
          static_cast<unsigned long long>(swap));
   Triplicated reg(name);
   Triplicated bank(kLiveBank);
   Triplicated state(kBankState);
   int old_bank = b.live_bank();
-  b.run_until_edge(swap + offset);
 
-  // Flip between edges swap + offset - 1 and swap + offset
+  // Flip around the edge after the swap, at which the registers take it
+  uint64_t taken = swap + 1;
+  b.run_until_edge(taken + offset);
   int copy = static_cast<int>(b.rng() % 3);
   reg.copies[copy].flip(bit);
   b.count_copy_mismatch(b.edge());
@@ -370,9 +367,9 @@ void swap_with_upset(Bench& b, const char* name, int bit, uint64_t offset, const
 void tmr_swap_edge(Bench& b) {
   start_traffic_with_banks(b);
   b.run_events(3);
-  swap_with_upset(b, kLiveBank, 0, 0, "bank pointer copy flipped before the swap edge");
-  swap_with_upset(b, kLiveBank, 0, 1, "bank pointer copy flipped after the swap edge");
-  swap_with_upset(b, kBankState, kBankArmed, 0, "ARM_PENDING copy flipped before the swap edge");
+  swap_with_upset(b, kLiveBank, 0, 0, "bank pointer copy flipped before the registers take the swap");
+  swap_with_upset(b, kLiveBank, 0, 1, "bank pointer copy flipped after the registers take the swap");
+  swap_with_upset(b, kBankState, kBankArmed, 0, "ARM_PENDING copy flipped before the registers take the swap");
   finish(b, 4);
 }
 
