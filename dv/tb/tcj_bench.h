@@ -129,6 +129,10 @@ struct Options {
 
 class Bench {
  public:
+  // Wait states of a served spy access and of a served RAM window access
+  static constexpr int SPY_WAITS = 3;
+  static constexpr int WINDOW_WAITS = 3;
+
   Bench(VerilatedContext* context, const Options& options);
   ~Bench();
 
@@ -170,7 +174,11 @@ class Bench {
   void set_lead_from(long event_index, int lane, int lead);
   void drop_valid(long event_index, int lane, int word);
   void corrupt_crc(long event_index, int lane);
-  void schedule_resync(uint64_t at_edge);
+  void schedule_resync(uint64_t resync_edge);  // the pin is driven one edge before the resync edge
+  void schedule_resync_pin(uint64_t pin_edge);
+  void schedule_marker_pin(uint64_t pin_edge);
+  void offset_next_marker(int pin_edges);  // drive the next marker one edge before (-1) or after (+1) its strobe
+  bool strobe_pin(uint64_t pin_edge) const;
   void set_rst_n(bool level) { rst_n_pin_ = level; }
   void start_markers_aligned();
   void stop_markers() { markers_on_ = false; }
@@ -183,6 +191,7 @@ class Bench {
   long next_event_index() const;
   uint64_t predict_event_edge(long index) const;
   uint64_t next_marker_edge(uint64_t after) const;
+  uint64_t orbit_edge(uint32_t orbit) const;  // marker edge at which the orbit counter reaches orbit
   bool marker_near(uint64_t from, uint64_t to) const;
   long quiet_event(long from_index, int margin_events = 1) const;
   const Event* event(long index) const;
@@ -262,6 +271,7 @@ class Bench {
   void finalize_event(Event& event);
   void soft_reset_now(uint64_t at);
   void hard_reset_now(uint64_t at);
+  void apb_act(const ApbRequest& request, uint64_t complete);
   void apb_complete(const ApbRequest& request, const ApbResult& result);
   bool apb_predict(const ApbRequest& request, uint64_t at, bool* error, uint32_t* rdata, bool* data_known);
   void apb_apply(const ApbRequest& request, uint64_t at);
@@ -293,10 +303,14 @@ class Bench {
   long gen_next_shift_ = 0;
   bool gen_drop_next_ = false;
   std::map<uint64_t, bool> resync_at_;
+  std::set<uint64_t> marker_at_;
+  int gen_marker_offset_ = 0;
+  uint64_t gen_late_marker_ = UINT64_MAX;
   std::deque<TimingPins> pin_queue_;  // pins of edge_ and edge_ + 1
   uint64_t queued_edge_ = 0;
 
-  // Timing model, one edge ahead of the clock
+  // Timing model, one edge ahead of the clock. The input flops hold the timing pins of the last queued edge.
+  TimingPins t_captured_;
   bool t_in_reset_ = true;
   bool t_first_strobe_ = true;
   int t_bunch_ = 0;
@@ -344,6 +358,7 @@ class Bench {
   bool copy_pending_ = false;
   long copy_event_ = -1;
   uint64_t swap_edge_ = 0;
+  uint64_t cancel_unlock_edge_ = 0;
   BankState banks_[2];
   uint32_t reg_ctrl_ = 0;
   uint32_t reg_orbit_length_ = 3564;
@@ -353,6 +368,8 @@ class Bench {
   uint32_t lane_fail_ = 0;
   uint32_t lane_crc_ = 0;
   std::map<uint32_t, uint32_t> counters_;
+  std::map<uint32_t, uint32_t> counters_edge_start_;  // counters before this edge's events
+  std::vector<uint32_t> lane_cnt_edge_start_;
   std::set<uint64_t> copy_mismatch_edges_;
   std::vector<uint32_t> lane_cnt_;
   long soft_reset_at_ = -1;
