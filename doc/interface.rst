@@ -1123,14 +1123,15 @@ mod 256 of lane l's buffer as word j of lane l, for every lane. After P events
 the next pass starts again at row R.
 
 Writing 1 to PLAY_CTRL.START sets SPY_STATUS.PLAYING. If the write completes
-at edge a, the first played event is the first event with E_k ≥ a, and the
-following events are played until P · N events have been played or playback
-is stopped. Playback switches only at event boundaries, so every event is
-played whole or not at all. The event that plays last ends playback at edge
-E_k + N_ETA + 1, when its last word is taken. If a write of 1 to
-PLAY_CTRL.STOP completes at edge a, the events with E_k < a are played as
-without it and every event with E_k ≥ a is live. Playback then ends at the
-later of edge a and edge E_k + N_ETA + 1 of the last played event. Every end
+at edge a, the spy acts on it at edge a − 2, and the first played event is
+the first event with E_k ≥ a − 1. The following events are played until
+P · N events have been played or playback is stopped. Playback switches only
+at event boundaries, so every event is played whole or not at all. The event
+that plays last ends playback at edge E_k + N_ETA + 1, when its last word is
+taken. If a write of 1 to PLAY_CTRL.STOP completes at edge a, the events with
+E_k < a − 1 are played as without it and every event with E_k ≥ a − 1 is
+live. Playback then ends at the later of edge a − 1 and edge E_k + N_ETA + 1
+of the last played event. Every end
 of playback clears PLAYING and sets IRQ_STATUS.PLAY_DONE (bit 10) with the
 timing of the other status bits, except an end by rst_n.
 
@@ -1354,7 +1355,8 @@ Requests that meet
      - the first freezes the buffers, and the second is not captured
    * - SPY_COND, SPY_COND_ORBIT or SPY_FLAG_MASK written while armed
      - a frame whose last word is at edge t is tested against the values
-       of the writes that complete at edge t + 1 or before
+       of the writes that the spy acts on at edge t or before, which are
+       the writes that complete at edge t + 2 or before
    * - ARM or ARM_FRAME acted on at edge a − 1 and event starts around it
      - the first captured event is the first with E_k ≥ a − 1
    * - an arm acted on while the frame of an event captured before it is

@@ -22,6 +22,11 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 
 ## Features
 
+- Timing pins (`bx_strobe`, `orbit_marker`, `resync`) captured in input
+  flops, with every timing rule stated at the edge after the pin. The APB
+  answer (PRDATA, PREADY, PSLVERR) comes from flops and the APB inputs alone,
+  and every unit output toward another unit leaves from a flop, but for the
+  few paths listed in the design description.
 - Per-lane deskew (word 0 one cycle early to one cycle late), lock at the
   orbit marker, CRC-16 check and lane masking that never moves timing.
 - Reorderer built from the link map by elementary bit exchanges, with a delay
@@ -76,34 +81,36 @@ default build (N_ETA 32, N_PHI 64, JET_WIN 9, N_JET 12) with its bound
 checkers, and `rtl/tcj_rtl.f` is the design alone. The corner builds of the
 tested range are `tcj_eta16.f`, `tcj_eta64.f`, `tcj_phi32.f`,
 `tcj_phi128.f`, `tcj_win7.f`, `tcj_win11.f`, `tcj_jet6.f` and
-`tcj_jet16.f`. Defining `TCJ_SRAM_IHP` maps RAMs above 4,096 bits that fill
-at least half of a macro's rows to IHP SG13G2 single-port macros.
+`tcj_jet16.f`, and `tcj_small.f` is the smallest build of the range (N_ETA 16,
+N_PHI 32, JET_WIN 7, N_JET 6), which the unit layouts use. Defining
+`TCJ_SRAM_IHP` maps RAMs above 4,096 bits that fill at least half of a
+macro's rows to IHP SG13G2 single-port macros.
 
 ## Running the checks
 
 The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
-with `N passed, N failed`. Every step, all nine builds included, runs in CI.
+with `N passed, N failed`. Every step, all ten builds included, runs in CI.
 On an 8-core machine `.ci/run` took 43 minutes on a fresh clone with an
 empty HOME, while a layout ran beside it. It takes its job counts from
 `nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on all nine builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
-| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and `test-corners-other` for the rest |
+| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
-| `make synth` | outside CI: the OpenROAD flow's synthesis of the default build with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
+| `make synth` | outside CI: the OpenROAD flow's synthesis of the default build (or of the build named by `SYNTH_BUILD`) with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
 | `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see Layout) |
-| `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build, whose netlist the Icarus netlist tests use |
+| `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build (`SYNTH_BUILD=phi32` without the timing), whose netlist the Icarus netlist tests use |
 | `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
