@@ -290,9 +290,14 @@ A flop takes every macro output before any logic reads it.
 Unit outputs
 ------------
 
-Each unit is laid out alone against the chip's port budget in
-``syn/tcj_top.sdc`` (5.0 ns of input delay and 5.0 ns of output delay at
-80 MHz), so a unit output comes from a flop wherever the schedule allows it.
+Each unit is laid out alone against the unit budgets of
+``syn/tcj_top.sdc``. A unit output must be at its port 4.0 ns after the clock
+edge, which covers the unit's own clock tree, and an input arrives 5.5 ns
+after the edge, after 1.5 ns of wire between the units. The tower data that
+passes the reorderer between the rx output flops and the calibration's first
+flops has a budget of its own (rx ready at 3.5 ns, the reorderer from 4.5 to
+8.0 ns, the calibration from 9.0 ns). A unit output therefore comes from a
+flop wherever the schedule allows it.
 ``tcj_ctl`` captures the three timing pins in input flops and acts on them
 one edge later. Its timing outputs, ``status.orbit_advance`` (high one edge
 after the advancing edge) and ``cfg.swap`` (one edge after it swaps) all
