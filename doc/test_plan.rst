@@ -246,7 +246,8 @@ checks each played frame on its slot against the model of the stored towers.
    * - freeze on a bunch, and on a bunch and orbit, under random traffic
      - ``spy_freeze_bunch``
    * - freeze on an event flag: a lane masked after a CRC error, the CRC
-       error itself, a saturation flag set late in the pipeline
+       error itself, a saturation flag set late in the pipeline, a flag mask
+       write completing two and three edges after the frame's last word
      - ``spy_freeze_flags``
    * - manual freeze
      - ``play_live_lanes``, ``spy_resets``
@@ -256,7 +257,8 @@ checks each played frame on its slot against the model of the stored towers.
    * - playback of captured events with lanes locked one cycle late and early,
        no lane failure, live data on the next event
      - ``play_live_lanes``
-   * - playback until stopped, START and STOP inside an event
+   * - playback until stopped, START and STOP inside an event and one and
+       two edges after a reference edge
      - ``play_mid_event``
    * - soft reset and rst_n in mid-capture and mid-playback, each with a spy
        access at the first edge after it

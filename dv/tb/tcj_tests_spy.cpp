@@ -50,9 +50,9 @@ class SpyModel {
 
   struct Session {
     bool active = false;
-    uint64_t start = 0;   // completion edge of START
+    uint64_t start = 0;   // first reference edge that plays
     bool stopping = false;
-    uint64_t stop = 0;    // completion edge of STOP
+    uint64_t stop = 0;    // first reference edge that is live again
     long played = 0;
     long limit = 0;       // zero means until stopped
     int first_row = 0;
@@ -438,10 +438,11 @@ class SpyModel {
         play_cfg = merge(play_cfg, kPlayCfgMask);
         break;
       case TCJ_PLAY_CTRL:
+        // START and STOP completing at edge a switch from the events with E_k >= a - 1
         if (value & TCJ_PLAY_CTRL_START) {
           session = Session();
           session.active = true;
-          session.start = at;
+          session.start = at - 1;
           session.first_row = play_cfg & 0xFF;
           session.per_pass = (play_cfg >> 8) & 0x1F;
           session.limit = static_cast<long>(session.per_pass) * static_cast<long>(play_cfg >> 16);
@@ -451,7 +452,7 @@ class SpyModel {
         }
         if ((value & TCJ_PLAY_CTRL_STOP) && session.active && !session.stopping) {
           session.stopping = true;
-          session.stop = at;
+          session.stop = at - 1;
         }
         break;
       default:
@@ -630,6 +631,9 @@ struct FrameLog {
     return list;
   }
 };
+
+// First reference edge that a START or STOP switches, one edge before the access completes
+uint64_t switch_edge(const ApbResult& result) { return result.edge - 1; }
 
 void run_until_frozen(Bench& b, SpyModel& spy, long max_events) {
   long guard = 0;
@@ -852,23 +856,26 @@ void test_spy_freeze_flags(Bench& b) {
                   0xFFFFFFFFu, "record of the selected event");
   }
 
-  // A mask write completing at the freeze edge is seen, one edge later it is not
+  // A mask write completing two edges after the last frame word is seen, one edge later it is not
   for (int late = 0; late < 2; ++late) {
     spy_write(b, TCJ_SPY_FLAG_MASK, 0);
     arm(b);
     saturated_event = b.next_event_index() + spy.held_events + 1;
     b.run_until_event_started(saturated_event);
-    uint64_t freeze = b.event(saturated_event)->edge + frame_end;
+    uint64_t last_word = b.event(saturated_event)->edge + frame_end - 1;
     ApbRequest request;
     request.write = true;
     request.addr = TCJ_SPY_FLAG_MASK;
     request.wdata = TCJ_FLAG_ET_SAT;
-    ApbResult written = b.apb_at(request, freeze + late - Bench::SPY_WAITS);
-    b.note("flag mask write completes at edge %llu, the frame is tested at edge %llu",
-           static_cast<unsigned long long>(written.edge), static_cast<unsigned long long>(freeze));
+    ApbResult written = b.apb_at(request, last_word + 2 + late - Bench::SPY_WAITS);
+    b.note("flag mask write completes at edge %llu, the last frame word of event %ld is at edge %llu",
+           static_cast<unsigned long long>(written.edge), saturated_event,
+           static_cast<unsigned long long>(last_word));
+    b.check(written.edge == last_word + 2 + late, "the mask write completes at the planned edge");
     b.run(8);
     b.check(late ? !spy.frozen : spy.selected == saturated_event,
-            late ? "a mask written one edge late does not freeze" : "a mask written at the freeze edge freezes");
+            late ? "a mask write completing three edges after the last word does not freeze"
+                 : "a mask write completing two edges after the last word freezes");
     if (late) {
       b.run(2 * b.build.n_eta);
       spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
@@ -915,7 +922,7 @@ void test_play_self_test(Bench& b) {
   ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
   b.run_events(count + 3);
   b.drain();
-  auto started = log.started_between(start.edge, b.edge());
+  auto started = log.started_between(switch_edge(start), b.edge());
   started.resize(std::min<size_t>(started.size(), count));
   b.check(spy.played_events == started && started.size() == static_cast<size_t>(count),
           "every loaded event played, from the first event after START");
@@ -943,7 +950,7 @@ void test_play_self_test(Bench& b) {
   ApbResult stop = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
   b.run_events(3);
   b.drain();
-  auto expected = log.started_between(again.edge, stop.edge);
+  auto expected = log.started_between(switch_edge(again), switch_edge(stop));
   b.check(spy.played_events == expected && expected.size() >= 3 && spy.play_done == 2,
           "every event from START to STOP played");
   long flagged = 0, swapped = 0;
@@ -1017,7 +1024,7 @@ void test_play_live_lanes(Bench& b) {
   b.drain();
 
   // Played events are exactly the first 2P events from the START edge
-  auto started = log.started_between(start.edge, b.edge());
+  auto started = log.started_between(switch_edge(start), b.edge());
   b.check(started.size() > static_cast<size_t>(2 * events), "frames seen after the playback");
   std::vector<long> expected(started.begin(), started.begin() + std::min<size_t>(started.size(), 2 * events));
   b.check(spy.played_events == expected && log.played_between(0, b.edge()) == expected,
@@ -1083,8 +1090,8 @@ void test_play_mid_event(Bench& b) {
     b.drain();
 
     // Played events are those starting from START up to STOP, whole
-    auto expected = log.started_between(start.edge, stop.edge);
-    b.check(spy.played_events == expected && log.played_between(start.edge, b.edge()) == expected &&
+    auto expected = log.started_between(switch_edge(start), switch_edge(stop));
+    b.check(spy.played_events == expected && log.played_between(switch_edge(start), b.edge()) == expected &&
                 !expected.empty() && expected.front() == k + 1 && expected.back() == stop_event,
             "round " + std::to_string(round) + ": events from the START edge to the STOP edge played");
     b.check(log.entries.count(stop_event + 1) && !log.entries[stop_event + 1].played, "the event after STOP is live");
@@ -1094,7 +1101,7 @@ void test_play_mid_event(Bench& b) {
     b.check(spy.play_done == round + 1, "one PLAY_DONE per playback");
   }
 
-  // START and STOP completing at an event's reference edge and one edge later
+  // START and STOP completing one and two edges after a reference edge, on both sides of E_k >= a - 1
   ApbRequest start_request, stop_request;
   start_request.write = stop_request.write = true;
   start_request.addr = stop_request.addr = TCJ_PLAY_CTRL;
@@ -1102,18 +1109,21 @@ void test_play_mid_event(Bench& b) {
   stop_request.wdata = TCJ_PLAY_CTRL_STOP;
   for (int offset = 0; offset < 2; ++offset) {
     long k = b.next_event_index() + 1;
-    ApbResult start = b.apb_at(start_request, b.predict_event_edge(k) + offset - Bench::SPY_WAITS);
+    ApbResult start = b.apb_at(start_request, b.predict_event_edge(k) + 1 + offset - Bench::SPY_WAITS);
     long stop_event = k + 3;
-    ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(stop_event) + offset - Bench::SPY_WAITS);
+    ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(stop_event) + 1 + offset - Bench::SPY_WAITS);
     b.note("START at E_k + %d of event %ld, STOP at E_k + %d of event %ld",
            static_cast<int>(start.edge - b.predict_event_edge(k)), k,
            static_cast<int>(stop.edge - b.predict_event_edge(stop_event)), stop_event);
     b.run_events(3);
     b.drain();
-    auto expected = log.started_between(start.edge, stop.edge);
-    b.check(spy.played_events == expected && log.played_between(start.edge, b.edge()) == expected &&
+    auto expected = log.started_between(switch_edge(start), switch_edge(stop));
+    b.check(start.edge == b.predict_event_edge(k) + 1 + offset &&
+                stop.edge == b.predict_event_edge(stop_event) + 1 + offset,
+            "START and STOP complete at the planned edges");
+    b.check(spy.played_events == expected && log.played_between(switch_edge(start), b.edge()) == expected &&
                 !expected.empty() && expected.front() == k + offset && expected.back() == stop_event - 1 + offset,
-            "START and STOP at offset " + std::to_string(offset) + " of a reference edge");
+            "START and STOP completing at E_k + " + std::to_string(1 + offset));
   }
 
   // STOP inside the last event of the count ends playback once
@@ -1126,7 +1136,7 @@ void test_play_mid_event(Bench& b) {
     ApbResult stop = b.apb_at(stop_request, b.predict_event_edge(k + 1) + n / 2);
     b.run_events(3);
     b.drain();
-    auto expected = log.started_between(start.edge, stop.edge);
+    auto expected = log.started_between(switch_edge(start), switch_edge(stop));
     b.check(spy.played_events == expected && expected.size() == 2 && spy.play_done == done_before + 1,
             "STOP in the last event of the count: both events played, one PLAY_DONE");
     expect_masked(b, TCJ_SPY_STATUS, 0, TCJ_SPY_STATUS_PLAYING, "PLAYING clear");
@@ -1146,8 +1156,8 @@ void test_play_mid_event(Bench& b) {
   ApbResult stop = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
   b.run_events(3);
   b.drain();
-  auto expected = log.started_between(start.edge, stop.edge);
-  b.check(spy.played_events == expected && log.played_between(start.edge, b.edge()) == expected && expected.size() >= 4,
+  auto expected = log.started_between(switch_edge(start), switch_edge(stop));
+  b.check(spy.played_events == expected && log.played_between(switch_edge(start), b.edge()) == expected && expected.size() >= 4,
           "every event across the resync played, and no dropped slot match");
   long after_resync = -1;
   for (long index : expected)
@@ -1772,7 +1782,7 @@ void test_play_frame_spy(Bench& b) {
   expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY, 0xFFFFFFFFu,
                 "SPY_STATUS after ARM_FRAME");
   ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
-  b.check(!start.error && start.edge < b.predict_event_edge(k + 1), "START while the frame spy alone is armed");
+  b.check(!start.error && switch_edge(start) <= b.predict_event_edge(k + 1), "START while the frame spy alone is armed");
   expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FRAME_ONLY | TCJ_SPY_STATUS_PLAYING,
                 0xFFFFFFFFu, "SPY_STATUS while capturing played events");
   b.expect_error(false, TCJ_SPY_FRAME(0, 0));
@@ -1940,7 +1950,7 @@ void test_play_frame_spy_cases(Bench& b) {
   ApbResult armed = b.apb_at(request, b.predict_event_edge(k) + 1);
   b.check(!armed.error, "ARM_FRAME is served");
   ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
-  b.check(!start.error && start.edge < b.predict_event_edge(k + 1), "START while the frame spy alone is armed");
+  b.check(!start.error && switch_edge(start) <= b.predict_event_edge(k + 1), "START while the frame spy alone is armed");
   long live = k + 1 + short_count;
   const int lane = static_cast<int>(b.rng() % b.n_lanes);
   if (b.quiet_event(live - 1, 3) == live - 1) {
@@ -2280,7 +2290,7 @@ void test_tmr_spy_settings(Bench& b) {
   hold.release(b);
   b.step();
   b.drain();
-  auto started = log.started_between(start.edge, b.edge());
+  auto started = log.started_between(switch_edge(start), b.edge());
   std::vector<long> expected(started.begin(), started.begin() + std::min<size_t>(started.size(), events));
   b.check(static_cast<int>(expected.size()) == events && spy.played_events == expected &&
               log.played_between(0, b.edge()) == expected,
