@@ -247,7 +247,8 @@ checks each played frame on its slot against the model of the stored towers.
      - ``spy_freeze_bunch``
    * - freeze on an event flag: a lane masked after a CRC error, the CRC
        error itself, a saturation flag set late in the pipeline, a flag mask
-       write completing two and three edges after the frame's last word
+       write and a bunch condition write completing two and three edges after
+       the frame's last word
      - ``spy_freeze_flags``
    * - manual freeze
      - ``play_live_lanes``, ``spy_resets``

@@ -856,35 +856,45 @@ void test_spy_freeze_flags(Bench& b) {
                   0xFFFFFFFFu, "record of the selected event");
   }
 
-  // A mask write completing two edges after the last frame word is seen, one edge later it is not
-  for (int late = 0; late < 2; ++late) {
-    spy_write(b, TCJ_SPY_FLAG_MASK, 0);
-    arm(b);
-    saturated_event = b.next_event_index() + spy.held_events + 1;
-    b.run_until_event_started(saturated_event);
-    uint64_t last_word = b.event(saturated_event)->edge + frame_end - 1;
-    ApbRequest request;
-    request.write = true;
-    request.addr = TCJ_SPY_FLAG_MASK;
-    request.wdata = TCJ_FLAG_ET_SAT;
-    ApbResult written = b.apb_at(request, last_word + 2 + late - Bench::SPY_WAITS);
-    b.note("flag mask write completes at edge %llu, the last frame word of event %ld is at edge %llu",
-           static_cast<unsigned long long>(written.edge), saturated_event,
-           static_cast<unsigned long long>(last_word));
-    b.check(written.edge == last_word + 2 + late, "the mask write completes at the planned edge");
-    b.run(8);
-    b.check(late ? !spy.frozen : spy.selected == saturated_event,
-            late ? "a mask write completing three edges after the last word does not freeze"
-                 : "a mask write completing two edges after the last word freezes");
-    if (late) {
-      b.run(2 * b.build.n_eta);
-      spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
-      b.run(4);
-      b.check(spy.frozen, "frozen by hand");
+  // A flag mask or bunch condition write completing two edges after the last frame word is seen, one edge later
+  // it is not
+  for (int kind = 0; kind < 2; ++kind)
+    for (int late = 0; late < 2; ++late) {
+      const char* what = kind == 0 ? "flag mask" : "bunch condition";
+      spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+      spy_write(b, TCJ_SPY_COND, 0);
+      arm(b);
+      saturated_event = b.next_event_index() + spy.held_events + 1;
+      b.run_until_event_started(saturated_event);
+      const Event* target = b.event(saturated_event);
+      uint64_t last_word = target->edge + frame_end - 1;
+      ApbRequest request;
+      request.write = true;
+      request.addr = kind == 0 ? TCJ_SPY_FLAG_MASK : TCJ_SPY_COND;
+      request.wdata = kind == 0 ? TCJ_FLAG_ET_SAT
+                                : TCJ_SPY_COND_BUNCH(static_cast<uint32_t>(target->bunch)) | TCJ_SPY_COND_BUNCH_EN;
+      ApbResult written = b.apb_at(request, last_word + 2 + late - Bench::SPY_WAITS);
+      b.note("%s write completes at edge %llu, the last frame word of event %ld is at edge %llu", what,
+             static_cast<unsigned long long>(written.edge), saturated_event,
+             static_cast<unsigned long long>(last_word));
+      b.check(written.edge == last_word + 2 + late,
+              std::string("the ") + what + " write completes at the planned edge");
+      b.run(8);
+      b.check(late ? !spy.frozen : spy.selected == saturated_event,
+              std::string("a ") + what +
+                  (late ? " write completing three edges after the last word does not freeze"
+                        : " write completing two edges after the last word freezes"));
+      if (late) {
+        b.run(2 * b.build.n_eta);
+        spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+        b.run(4);
+        b.check(spy.frozen, "frozen by hand");
+      }
+      expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu,
+                    std::string("SPY_STATUS after the ") + what + " test");
+      b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
     }
-    expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, "SPY_STATUS after the mask test");
-    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
-  }
+  spy_write(b, TCJ_SPY_COND, 0);
   wait_markers_spy(b);
   b.run_events(3);
   b.drain();
