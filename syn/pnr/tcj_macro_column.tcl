@@ -1,0 +1,169 @@
+# SRAM macro column
+
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set core [$block getCoreArea]
+
+proc tcj_um {name} {
+  return [expr {round($::env($name) * [[ord::get_db_tech] getDbUnitsPerMicron])}]
+}
+
+# Read the channel between the pin edges of a pair, the gap between the back
+# edges of two pairs and the blockage along a pin edge
+set channel [tcj_um TCJ_MACRO_CHANNEL]
+set gap [tcj_um TCJ_MACRO_GAP]
+set pin_halo [tcj_um TCJ_MACRO_HALO]
+set edge_halo [expr {2 * $dbu}]
+
+# Read the vertical track grid of the pin layer
+# Every signal pin of the SRAM macros is a Metal2 rectangle on the lower edge.
+set pin_layer [[ord::get_db_tech] findLayer Metal2]
+set grid_x [[$block findTrackGrid $pin_layer] getGridX]
+set track_origin [lindex $grid_x 0]
+set track_step [expr {[lindex $grid_x 1] - $track_origin}]
+
+# Global routing tiles are 15 Metal2 tracks, counted from the die origin.
+# Each pin edge is placed 1.5 um inside the tile that holds its pins, so that
+# the macro takes little of that tile's capacity.
+set gcell [expr {15 * $track_step}]
+set pin_inset [expr {round(1.5 * $dbu)}]
+
+# Find the offset from the track grid that puts the most pins on a track
+# The pins stand at no common pitch, so about a third of them stay off the
+# Metal2 tracks whatever the offset. The offset is chosen to put a track
+# through as many pins as possible, and then through their middle.
+proc tcj_pin_offset {master pin_layer track_step} {
+  set spans {}
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] in {POWER GROUND}} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[$box getTechLayer] eq $pin_layer} {
+          lappend spans [$box xMin] [$box xMax]
+        }
+      }
+    }
+  }
+  set wire [expr {[$pin_layer getWidth] / 2}]
+  set best_offset 0
+  set best_score -1
+  for {set offset 0} {$offset < $track_step} {incr offset 5} {
+    set crossed 0
+    set centred 0
+    foreach {low high} $spans {
+      set track [expr {(($low + $offset + $track_step - 1) / $track_step) * $track_step}]
+      if {$track <= $high + $offset} {
+        incr crossed
+      }
+      set track [expr {(($low + $offset + $wire + $track_step - 1) / $track_step) * $track_step}]
+      if {$track <= $high + $offset - $wire} {
+        incr centred
+      }
+    }
+    set score [expr {$crossed * 1000 + $centred}]
+    if {$score > $best_score} {
+      set best_score $score
+      set best_offset $offset
+      set best_crossed $crossed
+    }
+  }
+  puts "macros: [$master getName] has $best_crossed of [expr {[llength $spans] / 2}] pins on\
+    Metal2 tracks at offset [expr {double($best_offset) / [[ord::get_db_tech] getDbUnitsPerMicron]}] um"
+  return $best_offset
+}
+
+# Round a coordinate up to the next one that leaves the given remainder
+proc tcj_round_up {value pitch remainder} {
+  set base [expr {$value - $remainder}]
+  return [expr {(($base + $pitch - 1) / $pitch) * $pitch + $remainder}]
+}
+
+# Stack macro_order from the bottom up in pairs
+# The lower macro of a pair is mirrored (MX), so that both face the channel
+# between them with their pin edges, and pairs stand back to back. The macros
+# obstruct Metal1 to Metal4 over their whole area, so no wire crosses them
+# vertically and the side channels carry every net between channels.
+set width 0
+foreach inst $macro_order {
+  set width [expr {max($width, [[$inst getMaster] getWidth])}]
+}
+set rows {}
+set backs {}
+set cursor 0
+for {set index 0} {$index < [llength $macro_order]} {incr index 2} {
+  set lower [lindex $macro_order $index]
+  set upper [lindex $macro_order [expr {$index + 1}]]
+  if {$upper eq ""} {
+    set upper $lower
+    set lower ""
+  }
+
+  # Put the pins of the mirrored macro 1.5 um above a tile edge
+  set top $cursor
+  if {$lower ne ""} {
+    set height [[$lower getMaster] getHeight]
+    set top [tcj_round_up [expr {$cursor + $height}] $gcell $pin_inset]
+    lappend rows $lower MX [expr {$top - $height}]
+    if {$index > 0} {
+      lappend backs [expr {$cursor - $gap}] [expr {$top - $height}]
+    }
+    set top [expr {$top + $channel}]
+  }
+
+  # Put the pins of the upright macro 1.5 um below a tile edge
+  set bottom [tcj_round_up $top $gcell [expr {$gcell - $pin_inset}]]
+  lappend rows $upper R0 $bottom
+  set cursor [expr {$bottom + [[$upper getMaster] getHeight] + $gap}]
+}
+
+# Move the column to the middle of the core by whole tiles
+set column_height [expr {$cursor - $gap}]
+set shift [expr {(([$core yMin] + ([$core dy] - $column_height) / 2) / $gcell) * $gcell}]
+if {$shift < [$core yMin]} {
+  incr shift $gcell
+}
+if {$shift < [$core yMin] || $shift + $column_height > [$core yMax] || $width > [$core dx]} {
+  error "macros: a column of [expr {double($width) / $dbu}] by [expr {double($column_height) / $dbu}] um\
+    does not fit the core"
+}
+
+# Place each macro on the track offset of its pins and fix it
+foreach {inst orient y} $rows {
+  set master [$inst getMaster]
+  if {![info exists offset($master)]} {
+    set offset($master) [tcj_pin_offset $master $pin_layer $track_step]
+  }
+  set x [expr {[$core xMin] + ([$core dx] - [$master getWidth]) / 2}]
+  set x [tcj_round_up $x $track_step [expr {($track_origin + $offset($master)) % $track_step}]]
+  set y [expr {$y + $shift}]
+  $inst setOrient $orient
+  $inst setLocation $x $y
+  $inst setPlacementStatus FIRM
+  puts "macros: [$inst getName] $orient at [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]"
+
+  # Keep cells off the pin edge and the other edges
+  # The blockages are strips around the macro, because the automatic placer
+  # counts a blockage over a macro as area lost twice.
+  set box [$inst getBBox]
+  if {$orient eq "R0"} {
+    set below $pin_halo
+    set above $edge_halo
+  } else {
+    set below $edge_halo
+    set above $pin_halo
+  }
+  set left [expr {[$box xMin] - $edge_halo}]
+  set right [expr {[$box xMax] + $edge_halo}]
+  odb::dbBlockage_create $block $left [expr {[$box yMin] - $below}] $right [$box yMin]
+  odb::dbBlockage_create $block $left [$box yMax] $right [expr {[$box yMax] + $above}]
+  odb::dbBlockage_create $block $left [$box yMin] [$box xMin] [$box yMax]
+  odb::dbBlockage_create $block [$box xMax] [$box yMin] $right [$box yMax]
+}
+
+# Keep cells out of the gaps between pairs, which only side channels reach
+foreach {bottom top} $backs {
+  odb::dbBlockage_create $block [expr {$left - $edge_halo}] [expr {$bottom + $shift}] \
+    [expr {$right + $edge_halo}] [expr {$top + $shift}]
+}
