@@ -1,6 +1,9 @@
-# Lookup table bank layout
+# Jet gain bank layout
 
-# Leave room for the macros' default 40 um halo. Every macro brings about 200
-# signal pins out on one long edge, and a 20 um halo left too few tracks in the
-# channels between stacked macros.
-export CORE_UTILIZATION = 30
+# Builds of 16 rows in eta keep the banks in flops, and the rest place the
+# six 64-word macros in one column of facing pairs
+ifeq ($(filter TCJ_N_ETA=16,$(tcj_build_defines)),)
+include $(SRC)/syn/pnr/tcj_lut_banks_column.mk
+export DIE_AREA = 0 0 904.80 657.72
+export CORE_AREA = 20.16 22.68 884.64 635.04
+endif
