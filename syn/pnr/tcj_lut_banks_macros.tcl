@@ -14,8 +14,8 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
   lappend macros [list $column $bank $inst]
 }
-set macro_order [lmap entry [lsort -integer -index 0 [lsort -integer -index 1 $macros]] {
+set macro_columns [list [lmap entry [lsort -integer -index 0 [lsort -integer -index 1 $macros]] {
   lindex $entry 2
-}]
+}]]
 
 source [file join [file dirname [info script]] tcj_macro_column.tcl]

@@ -1,4 +1,4 @@
-# SRAM macro column
+# SRAM macro columns
 
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -9,9 +9,11 @@ proc tcj_um {name} {
 }
 
 # Read the channel between the pin edges of a pair, the gap between the back
-# edges of two pairs and the blockage along a pin edge
+# edges of two pairs, the channel between columns and the blockage along a
+# pin edge
 set channel [tcj_um TCJ_MACRO_CHANNEL]
 set gap [tcj_um TCJ_MACRO_GAP]
+set spine [tcj_um TCJ_MACRO_SPINE]
 set pin_halo [tcj_um TCJ_MACRO_HALO]
 set edge_halo [expr {2 * $dbu}]
 
@@ -80,62 +82,72 @@ proc tcj_round_up {value pitch remainder} {
   return [expr {(($base + $pitch - 1) / $pitch) * $pitch + $remainder}]
 }
 
-# Stack macro_order from the bottom up in pairs
+# Stack each column of macro_columns from the bottom up in pairs
 # The lower macro of a pair is mirrored (MX), so that both face the channel
 # between them with their pin edges, and pairs stand back to back. The macros
 # obstruct Metal1 to Metal4 over their whole area, so no wire crosses them
-# vertically and the side channels carry every net between channels.
+# vertically, and the channels beside and between the columns carry every net
+# from one channel to the next.
 set width 0
-foreach inst $macro_order {
-  set width [expr {max($width, [[$inst getMaster] getWidth])}]
+foreach column $macro_columns {
+  foreach inst $column {
+    set width [expr {max($width, [[$inst getMaster] getWidth])}]
+  }
 }
 set rows {}
 set backs {}
-set cursor 0
-for {set index 0} {$index < [llength $macro_order]} {incr index 2} {
-  set lower [lindex $macro_order $index]
-  set upper [lindex $macro_order [expr {$index + 1}]]
-  if {$upper eq ""} {
-    set upper $lower
-    set lower ""
-  }
-
-  # Put the pins of the mirrored macro 1.5 um above a tile edge
-  set top $cursor
-  if {$lower ne ""} {
-    set height [[$lower getMaster] getHeight]
-    set top [tcj_round_up [expr {$cursor + $height}] $gcell $pin_inset]
-    lappend rows $lower MX [expr {$top - $height}]
-    if {$index > 0} {
-      lappend backs [expr {$cursor - $gap}] [expr {$top - $height}]
+set column_height 0
+set column_index 0
+foreach column $macro_columns {
+  set cursor 0
+  for {set index 0} {$index < [llength $column]} {incr index 2} {
+    set lower [lindex $column $index]
+    set upper [lindex $column [expr {$index + 1}]]
+    if {$upper eq ""} {
+      set upper $lower
+      set lower ""
     }
-    set top [expr {$top + $channel}]
-  }
 
-  # Put the pins of the upright macro 1.5 um below a tile edge
-  set bottom [tcj_round_up $top $gcell [expr {$gcell - $pin_inset}]]
-  lappend rows $upper R0 $bottom
-  set cursor [expr {$bottom + [[$upper getMaster] getHeight] + $gap}]
+    # Put the pins of the mirrored macro 1.5 um above a tile edge
+    set top $cursor
+    if {$lower ne ""} {
+      set height [[$lower getMaster] getHeight]
+      set top [tcj_round_up [expr {$cursor + $height}] $gcell $pin_inset]
+      lappend rows $lower MX $column_index [expr {$top - $height}]
+      if {$index > 0} {
+        lappend backs $column_index [expr {$cursor - $gap}] [expr {$top - $height}]
+      }
+      set top [expr {$top + $channel}]
+    }
+
+    # Put the pins of the upright macro 1.5 um below a tile edge
+    set bottom [tcj_round_up $top $gcell [expr {$gcell - $pin_inset}]]
+    lappend rows $upper R0 $column_index $bottom
+    set cursor [expr {$bottom + [[$upper getMaster] getHeight] + $gap}]
+  }
+  set column_height [expr {max($column_height, $cursor - $gap)}]
+  incr column_index
 }
 
-# Move the column to the middle of the core by whole tiles
-set column_height [expr {$cursor - $gap}]
+# Move the columns to the middle of the core, vertically by whole tiles
+set group_width [expr {$column_index * $width + ($column_index - 1) * $spine}]
+set group_left [expr {[$core xMin] + ([$core dx] - $group_width) / 2}]
 set shift [expr {(([$core yMin] + ([$core dy] - $column_height) / 2) / $gcell) * $gcell}]
 if {$shift < [$core yMin]} {
   incr shift $gcell
 }
-if {$shift < [$core yMin] || $shift + $column_height > [$core yMax] || $width > [$core dx]} {
-  error "macros: a column of [expr {double($width) / $dbu}] by [expr {double($column_height) / $dbu}] um\
-    does not fit the core"
+if {$shift < [$core yMin] || $shift + $column_height > [$core yMax] || $group_width > [$core dx]} {
+  error "macros: columns of [expr {double($group_width) / $dbu}] by\
+    [expr {double($column_height) / $dbu}] um do not fit the core"
 }
 
 # Place each macro on the track offset of its pins and fix it
-foreach {inst orient y} $rows {
+foreach {inst orient column_index y} $rows {
   set master [$inst getMaster]
   if {![info exists offset($master)]} {
     set offset($master) [tcj_pin_offset $master $pin_layer $track_step]
   }
-  set x [expr {[$core xMin] + ([$core dx] - [$master getWidth]) / 2}]
+  set x [expr {$group_left + $column_index * ($width + $spine) + ($width - [$master getWidth]) / 2}]
   set x [tcj_round_up $x $track_step [expr {($track_origin + $offset($master)) % $track_step}]]
   set y [expr {$y + $shift}]
   $inst setOrient $orient
@@ -163,7 +175,8 @@ foreach {inst orient y} $rows {
 }
 
 # Keep cells out of the gaps between pairs, which only side channels reach
-foreach {bottom top} $backs {
-  odb::dbBlockage_create $block [expr {$left - $edge_halo}] [expr {$bottom + $shift}] \
-    [expr {$right + $edge_halo}] [expr {$top + $shift}]
+foreach {column_index bottom top} $backs {
+  set left [expr {$group_left + $column_index * ($width + $spine)}]
+  odb::dbBlockage_create $block [expr {$left - 2 * $edge_halo}] [expr {$bottom + $shift}] \
+    [expr {$left + $width + 2 * $edge_halo}] [expr {$top + $shift}]
 }

@@ -19,8 +19,16 @@ foreach inst [[ord::get_db_block] getInsts] {
 set lanes [lmap entry [lsort -integer -index 0 $lanes] {lindex $entry 1}]
 set columns [lmap entry [lsort -integer -index 0 $columns] {lindex $entry 1}]
 
-# Put the frame spy in the middle of the column, between two halves of the lanes
-set half [expr {[llength $lanes] / 2}]
-set macro_order [concat [lrange $lanes 0 [expr {$half - 1}]] $columns [lrange $lanes $half end]]
+# Give each of two columns half the lanes with half the frame spy in the middle
+set quarter [expr {[llength $lanes] / 4}]
+set half [expr {[llength $columns] / 2}]
+set macro_columns {}
+foreach part {0 1} {
+  set first [expr {2 * $part * $quarter}]
+  lappend macro_columns [concat \
+    [lrange $lanes $first [expr {$first + $quarter - 1}]] \
+    [lrange $columns [expr {$part * $half}] [expr {($part + 1) * $half - 1}]] \
+    [lrange $lanes [expr {$first + $quarter}] [expr {$first + 2 * $quarter - 1}]]]
+}
 
 source [file join [file dirname [info script]] tcj_macro_column.tcl]
