@@ -13,7 +13,10 @@ proc tcj_um {name} {
 # pin edge
 set channel [tcj_um TCJ_MACRO_CHANNEL]
 set gap [tcj_um TCJ_MACRO_GAP]
-set spine [tcj_um TCJ_MACRO_SPINE]
+set spine 0
+if {[llength $macro_columns] > 1} {
+  set spine [tcj_um TCJ_MACRO_SPINE]
+}
 set pin_halo [tcj_um TCJ_MACRO_HALO]
 set edge_halo [expr {2 * $dbu}]
 
