@@ -7,7 +7,7 @@
 # 60 um channels beside them carry the nets from one channel to the next.
 # With one column the nets between channels overflowed the side channels.
 export MACRO_PLACEMENT_TCL = $(SRC)/syn/pnr/tcj_spy_macros.tcl
-export TCJ_MACRO_CHANNEL = 97.8
+export TCJ_MACRO_CHANNEL = 110.4
 export TCJ_MACRO_GAP = 8
 export TCJ_MACRO_SPINE = 160
 export TCJ_MACRO_HALO = 4
@@ -21,17 +21,24 @@ export MACRO_PLACE_HALO = 2 2
 # the default build 16 of 256 words and 4 of 64 words.
 export CORE_UTILIZATION =
 ifeq ($(TCJ_BUILD),small)
-export DIE_AREA = 0 0 1889.28 1096.20
-export CORE_AREA = 20.16 22.68 1869.12 1073.52
+export DIE_AREA = 0 0 1889.28 1134.00
+export CORE_AREA = 20.16 22.68 1869.12 1111.32
 else
-export DIE_AREA = 0 0 1889.28 1678.32
-export CORE_AREA = 20.16 22.68 1869.12 1655.64
+export DIE_AREA = 0 0 1889.28 1742.58
+export CORE_AREA = 20.16 22.68 1869.12 1719.90
 endif
 
 # Keep the pins on the left and right edges and where the top and bottom
 # edges face the channel between the columns
 export PLACE_PINS_ARGS = -exclude top:0-875 -exclude top:1015-1890 \
   -exclude bottom:0-875 -exclude bottom:1015-1890
+
+# Let global routing hand a small overflow to the detailed router
+# With 98 um channels 74 tiles at the ends of one channel stayed one or two
+# tracks over after 30 extra iterations. The channels are now 110 um, and the
+# detailed router must still finish every net without a violation.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
 
 # Spread the cells to 45% density. At 50% and 55% the global placement before
 # the pins are placed diverged on the two columns.
