@@ -33,13 +33,6 @@ endif
 export PLACE_PINS_ARGS = -exclude top:0-875 -exclude top:1015-1890 \
   -exclude bottom:0-875 -exclude bottom:1015-1890
 
-# Let global routing hand a small overflow to the detailed router
-# With 98 um channels 74 tiles at the ends of one channel stayed one or two
-# tracks over after 30 extra iterations. The channels are now 110 um, and the
-# detailed router must still finish every net without a violation.
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
-  -allow_congestion
-
 # Spread the cells to 45% density. At 50% and 55% the global placement before
 # the pins are placed diverged on the two columns.
 export PLACE_DENSITY = 0.45
