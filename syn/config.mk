@@ -65,6 +65,13 @@ export HOLD_SLACK_MARGIN = 0.2
 # cannot converge on them.
 export REMOVE_ABC_BUFFERS = 1
 export PDN_TCL = $(SRC)/syn/pnr/pdn.tcl
+export MAKE_TRACKS = $(SRC)/syn/pnr/tracks.tcl
+export FASTROUTE_TCL = $(SRC)/syn/pnr/routing.tcl
+
+# Spread the cells over the whole core instead of packing them to 65% and
+# leaving the rest empty, because the dense clusters left more Metal2 pin
+# pads than the detailed router could place
+export PLACE_DENSITY_LB_ADDON = 0.2
 
 # Layout settings of one block, where it needs its own
 -include $(SRC)/syn/pnr/$(DESIGN_NAME).mk

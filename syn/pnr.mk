@@ -45,24 +45,24 @@ pnr-extract:
 	  PNR_LIBS="$(SYNTH_LIBS_slow)" $(YOSYS) -c syn/pnr/extract.tcl \
 	  > $(PNR_DIR)/netlist/extract.log 2>&1 || { tail -n 20 $(PNR_DIR)/netlist/extract.log; exit 1; }
 
-# Elaborate the whole default build once for the blocks synthesized alone.
+# Elaborate the whole build (PNR_BUILD) once for the blocks synthesized alone.
 # read_slang takes no unit with interface ports as its top, and an interface
 # port alone would take the interface's default parameters, so every unit is
-# cut from the elaborated default build instead.
+# cut from the elaborated build instead.
 PNR_ELAB := $(PNR_DIR)/elab/$(call SYNTH_RESULT,tcj_top,1_1_yosys_canonicalize.rtlil)
 PNR_ELAB_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/keep.tcl
 pnr-elab:
 	@mkdir -p $(PNR_DIR)/elab
 	@if [ -f $(PNR_ELAB) ] && [ -n "$$(find $(PNR_ELAB_SETUP) -newer $(PNR_ELAB))" ]; then \
 	  rm -f $(PNR_ELAB); fi
-	@echo "pnr: elaborating the default build, log in $(PNR_DIR)/elab/elab.log"
+	@echo "pnr: elaborating the $(PNR_BUILD) build, log in $(PNR_DIR)/elab/elab.log"
 	@$(PNR_FLOW) WORK_HOME=$(PNR_DIR)/elab DESIGN_NAME=tcj_top $(PNR_ELAB) \
 	  > $(PNR_DIR)/elab/elab.log 2>&1 || { tail -n 20 $(PNR_DIR)/elab/elab.log; exit 1; }
 
-# Synthesize one unit from the elaborated default build with the flow's own
+# Synthesize one unit from the elaborated build with the flow's own
 # synthesis script, unless its netlist is newer than the elaboration and setup
 pnr-synth-%:
-	@[ -f $(PNR_ELAB) ] || { echo "pnr: no elaborated default build, run make pnr-elab first"; exit 1; }
+	@[ -f $(PNR_ELAB) ] || { echo "pnr: no elaborated $(PNR_BUILD) build, run make pnr-elab first"; exit 1; }
 	@synth=$(PNR_DIR)/synth/$*; result=$$synth/$(call SYNTH_RESULT,$*,1_2_yosys.v); \
 	if [ -f $$result ] && [ -z "$$(find $(PNR_ELAB) $(PNR_ELAB_SETUP) $(CURDIR)/syn/pnr/alone.tcl -newer $$result)" ]; then \
 	  echo "pnr: $* synthesis up to date"; \
@@ -82,7 +82,8 @@ pnr-synth-%:
 # flow would run it all again, because synthesis from a netlist leaves no
 # canonical design for the flow to date
 PNR_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/tcj_top.sdc $(CURDIR)/syn/pnr/pdn.tcl \
-  $(CURDIR)/syn/pnr/final.tcl
+  $(CURDIR)/syn/pnr/tracks.tcl \
+  $(CURDIR)/syn/pnr/routing.tcl $(CURDIR)/syn/pnr/final.tcl
 pnr-block-%:
 	@$(if $(filter $*,$(PNR_ALONE)),$(MAKE) --no-print-directory pnr-synth-$* || exit 1;,) \
 	work=$(PNR_DIR)/$*; done=$$work/reports/ihp-sg13g2/$*/base/6_pnr_check.rpt; \
