@@ -161,6 +161,25 @@ carries its fix. The last column names the test or run that covers it.
      - The specification states that after ARM_FRAME, FIRST_ROW is
        s · N_ETA and names the event's towers only after ARM.
      - ``play_frame_spy`` (top level), spy unit test
+   * - With the registers one edge behind ``tcj_ctl``, an ARM_CANCEL that
+       completes at the edge where ctl swaps the banks withdrew the arm in
+       the registers while ctl had already given the next events the new
+       bank, so LIVE_BANK and the datapath disagreed.
+     - high
+     - A cancel withdraws the arm at its edge and ends the lock one edge
+       later (lock code 3), once ctl's swap report is known. A swap at the
+       cancel edge wins, and the lock stays for the refill.
+     - ``arm_cancel`` (top level), csr unit test
+   * - Once the registers return the spy's answer from a flop, a spy access
+       completes two edges after the spy acts on it, but the playback start
+       and stop and the freeze test of condition writes were still stated
+       at the completing edge. A START completing one edge after a reference
+       edge played that event.
+     - medium
+     - The rules are stated at the edge the spy acts on: playback switches
+       from the first event with E_k ≥ a − 1, and a frame ending at edge t
+       is tested against the writes that complete at edge t + 2 or before.
+     - ``play_mid_event``, ``spy_freeze_flags`` (top level)
 
 The frame-only capture, the shared e/γ window sums and the read ahead of the
 calibration and jet gain rows were reviewed in the same way after they were
@@ -172,3 +191,8 @@ the widths with every tower saturated, and the isolation margin, and found no
 fault. For the read ahead, it worked a bank swap between the read and its use,
 an idle gap, both resets, APB and refill against the lock, ARM_CANCEL and
 parity, and found no fault.
+
+The last two findings came from the design of the timing-pin capture and the
+registered APB answer, the first from working a cancel against the swap edge
+cycle by cycle and the second from failing top-level tests. That change had
+no separate review by reviewers outside it.

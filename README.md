@@ -146,24 +146,25 @@ triplicated register keeps three copies that its voter reads.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
 | --- | --- | --- | --- |
-| u_cal (tcj_cal) | 143,091 | 7,705 | 2.48 |
-| u_csr (tcj_csr) | 17,133 | 2,182 | 0.25 |
-| u_ctl (tcj_ctl) | 5,470 | 853 | 0.08 |
-| u_egc (tcj_egc) | 609,967 | 52,126 | 9.04 |
-| u_jet (tcj_jet) | 890,317 | 83,425 | 11.81 |
-| u_perm (tcj_perm) | 17,059 | 13,505 | 0.69 |
-| u_rx (tcj_rx) | 36,422 | 4,354 | 0.54 |
-| u_sort_eg (tcj_sort_1) | 207,239 | 12,028 | 3.44 |
-| u_sort_jet (tcj_sort_2) | 112,258 | 5,493 | 1.62 |
-| u_sort_tau (tcj_sort_0) | 142,501 | 10,972 | 2.45 |
-| u_spy (tcj_spy) | 18,603 | 2,724 | 1.97 |
-| u_sum (tcj_sum) | 208,215 | 11,722 | 2.73 |
-| u_tx (tcj_tx) | 11,817 | 1,600 | 0.19 |
-| total | 2,420,092 | 208,689 | 37.30 |
+| u_cal (tcj_cal) | 162,445 | 8,665 | 2.75 |
+| u_csr (tcj_csr) | 16,937 | 2,187 | 0.24 |
+| u_ctl (tcj_ctl) | 5,583 | 858 | 0.08 |
+| u_egc (tcj_egc) | 609,969 | 52,126 | 9.05 |
+| u_jet (tcj_jet) | 894,181 | 84,711 | 11.89 |
+| u_perm (tcj_perm) | 17,104 | 13,521 | 0.70 |
+| u_rx (tcj_rx) | 33,055 | 5,290 | 0.55 |
+| u_sort_eg (tcj_sort_1) | 207,246 | 12,028 | 3.44 |
+| u_sort_jet (tcj_sort_2) | 112,315 | 5,493 | 1.62 |
+| u_sort_tau (tcj_sort_0) | 142,387 | 10,972 | 2.44 |
+| u_spy (tcj_spy) | 19,028 | 2,781 | 1.98 |
+| u_sum (tcj_sum) | 208,637 | 11,722 | 2.71 |
+| u_tx (tcj_tx) | 12,135 | 1,600 | 0.19 |
+| total | 2,441,022 | 211,954 | 37.65 |
 
-The run took 48 minutes (front end 1, synthesis 44, database 2.5) with a peak
-of 4.9 GB, and the timing of the netlist takes about 20 minutes and 7.6 GB
-per corner.
+The run took 60 minutes (front end 1.5, synthesis 56, database 2.5) with a
+peak of 4.9 GB while CI and three layouts shared the machine. The netlist
+holds 34 SRAM macros. Its timing took about 50 minutes and 7.9 GB per corner
+on the loaded machine.
 
 ### Stage rule
 
@@ -178,119 +179,253 @@ gate, but for the worst one of the whole design.
 
 | Stages | Endpoints | Worst (ns, slow) | Logic in the stage | Longer because |
 | --- | --- | --- | --- | --- |
-| `u_rx/arrival.index` into the calibration's first stage, the reorderer's buffers, the spy records and the rx lanes | 2,649 | 6.74 | the reorderer's output select, then the 3 · E add or the ET bin compares | one flop drives about 2,600 loads through a buffer tree before placement (miss) |
+| `u_spy/req_addr` into the spy macros' write enables and addresses, the playback and record state | 3,238 | 5.55 | the request decode, the playback control's decision and the macro pin select | the registered request still steers the capture, playback and early read selects in front of the macro pins (miss) |
 | RAM macro to its output register (calibration and jet gains, both spy buffers) | 2,084 | 5.51 | none | the macro's clock to output |
-| `u_spy/req_addr` to the spy macros' address and enable pins | 3,212 | 5.41 | the address select | twenty macros' pins and their setup time (miss) |
-| `tcj_ctl`'s bunch-counter copies into `tcj_csr`'s counters and configuration | 2,041 | 5.11 | a counter increment or a load enable | one voter output drives about 2,000 enables (miss) |
-| `u_cal/in_bank` to the calibration product rows | 2,304 | 4.72 | the gain select and two carry-save levels | more than one add (miss) |
-| Jet eta-sum select copies into the accumulators and terms | 10,046 | 4.13 | a 16-bit add with a clear | each copy bit still drives about 500 flop inputs (miss) |
-| Jet seed test | 2,760 | 3.49 | the window maximum, two compares per level | a select after each compare |
-| Other jet stages (pile-up, calibration, gain bank select) | 4,293 | 3.42 | a 16-bit add or a carry-save level | the bank select in front (miss for the calibration digits) |
-| Sums (MET and MHT carry-select slices, MHT tree, threshold copies into the MHT digits) | 6,313 | 3.80 | a 16-bit add and its carry select | the select after the add and the threshold copies' fanout |
-| Unit outputs into a sorter's first level | 1,800 | 3.22 | an AND on valid, a compare and the exchange | the select after the compare |
-| Sorter network levels and merge | 18,938 | 2.98 | one compare and the exchange | the select after the compare |
-| e/γ clusterer (row masks and tower compares into the column sums) | 1,797 | 2.94 | a mask select and a carry-save level | the select before the add |
-| Calibration output stage and other calibration stages | 1,522 | 3.26 | a carry-save level and the 15-bit add | the enable copies' fanout |
-| Frame builder and control | 1,116 | 3.62 | word selects and counters | `frame_start`'s fanout into the frame words |
-| Rest (rx, csr) | 23 | 3.48 | counters and compares | |
+| `tcj_rx` lane-pair sequence copies into the lanes' deskew, mask and playback selects and the tower register | 2,459 | 5.48 | the word select, the mask and the playback select | each copy steers the selects of two lanes' 128 bits (miss) |
+| `u_cal/in_bank` to the calibration product rows | 1,920 | 5.36 | the bank and gain selects, the Booth digit select and one carry-save level | one flop selects the gains of every tower (miss) |
+| `tcj_csr`'s registered byte strobe into the configuration copies | 1,048 | 4.79 | the byte merge and the load select | one strobe flop drives about a thousand copy inputs (miss) |
+| Sums (MET and MHT carry-select slices, MHT tree, threshold copies into the MHT digits) | 6,296 | 3.97 | a 16-bit add and its carry select | the select after the add and the threshold copies' fanout |
+| Reorderer select copies through the tower selects into the calibration's first stage | 2,010 | 3.92 | the exchange select, then the 5 · E or 7 · E add or the ET bin compares | the reorderer's wiring between the units |
+| Jet eta-sum select copies into the accumulators and terms | 9,685 | 3.87 | a 16-bit add with a clear | the clear's select in front of the add |
+| Register counters and status (csr, ctl) | 1,682 | 3.58 | a 16-bit counter half and its carry | |
+| Frame builder | 169 | 3.55 | word selects | `frame_start`'s fanout into the frame words |
+| Jet seed test | 2,788 | 3.53 | the window maximum, two compares per level | a select after each compare |
+| Calibration output stage and other calibration stages | 2,319 | 3.42 | the 15-bit add with the parity-fallback and enable selects | the selects after the add |
+| Other jet stages (pile-up, calibration digits) | 2,645 | 3.38 | a 16-bit add or a carry-save level, or the bin select with the E + 16 rounding increment | the select in front |
+| Unit outputs into a sorter's first level | 1,440 | 3.20 | an AND on valid, a compare and the exchange | the select after the compare |
+| Sorter network levels and merge | 18,915 | 3.00 | one compare and the exchange | the select after the compare |
+| e/γ clusterer (row masks and tower compares into the column sums) | 1,799 | 2.90 | a mask select and a carry-save level | the select before the add |
+| Spy window read into the csr answer | 8 | 2.39 | the lane select | |
+
+Against the netlist before the registered unit outputs, the rows of
+`u_rx/arrival.index` (6.74 ns), the ctl bunch-counter copies into the csr
+(5.11 ns), the jet eta-sum copies (4.13 ns, each copy bit now drives about 50
+flops) and the jet calibration digits behind the gain bank select (now
+selected a stage earlier) are gone. The rx row above replaces the first of
+them. The csr strobe row did not appear in that netlist's table.
+
+### Smallest build
+
+`make synth SYNTH_BUILD=<build>` synthesizes and times any shipped build with
+the same configuration and constraints, in `build/synth/<build>/`, with its
+report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
+reports a build that is already synthesized. The report lists every distinct
+module once, with its instance count and its cells, flops and area per
+instance. The smallest build of the tested range (`SYNTH_BUILD=small`) was
+synthesized from the RTL before the timing-pin capture, the registered unit
+outputs and the copies described above, so the figures of `tcj_rx`,
+`tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal` and `tcj_jet` are of
+that RTL. `tcj_egc`, the sorters, `tcj_sum` and `tcj_tx` have not changed
+since. The synthesis took 22 minutes with a peak of 2.4 GB, and the timing 15
+and 14 minutes at the slow and fast corners.
+
+| Unit | Cells | Flops | Area (mm², macros included) |
+| --- | --- | --- | --- |
+| u_cal (tcj_cal) | 133,759 | 10,882 | 2.22 |
+| u_csr (tcj_csr) | 15,615 | 1,889 | 0.22 |
+| u_ctl (tcj_ctl) | 5,810 | 848 | 0.08 |
+| u_egc (tcj_egc) | 267,124 | 26,115 | 3.80 |
+| u_jet (tcj_jet) | 437,396 | 43,582 | 5.91 |
+| u_perm (tcj_perm) | 5,205 | 3,417 | 0.18 |
+| u_rx (tcj_rx) | 17,012 | 2,185 | 0.26 |
+| u_sort_eg (tcj_sort_1) | 77,185 | 5,481 | 1.03 |
+| u_sort_jet (tcj_sort_2) | 22,498 | 1,883 | 0.30 |
+| u_sort_tau (tcj_sort_0) | 48,942 | 4,425 | 0.69 |
+| u_spy (tcj_spy) | 18,208 | 2,612 | 1.38 (12 macros) |
+| u_sum (tcj_sum) | 79,191 | 7,649 | 1.02 |
+| u_tx (tcj_tx) | 11,008 | 1,505 | 0.18 |
+| total | 1,138,953 | 112,473 | 17.27 |
+
+The distinct sub-modules of the larger units, per instance and with their
+own sub-modules included, are below. A unit's own logic is its total less
+its sub-modules (`tcj_egc` 28,160 cells, `tcj_sum` 778). At 16 rows in eta
+the RAM wrapper keeps the calibration and jet gain banks in flops, because
+they fill a quarter of a macro's rows.
+
+| Module | In | Instances | Cells | Flops | Area (µm²) |
+| --- | --- | --- | --- | --- | --- |
+| tcj_lut_banks_1 | tcj_cal | 1 | 87,320 | 7,252 | 1,611,289 |
+| tcj_csr_cfg | tcj_csr | 1 | 8,540 | 1,080 | 123,065 |
+| tcj_csr_status | tcj_csr | 1 | 3,711 | 699 | 61,185 |
+| tcj_egc_slot | tcj_egc | 16 | 9,064 | 866 | 115,209 |
+| tcj_egc_box | tcj_egc | 1 | 93,940 | 7,264 | 1,495,728 |
+| tcj_jet_cal | tcj_jet | 1 | 18,960 | 1,576 | 242,792 |
+| tcj_jet_eta | tcj_jet | 1 | 224,675 | 19,296 | 2,634,896 |
+| tcj_lut_banks_0 | tcj_jet | 1 | 51,719 | 6,064 | 818,258 |
+| tcj_jet_pu | tcj_jet | 1 | 22,170 | 3,284 | 326,278 |
+| tcj_jet_ring | tcj_jet | 1 | 34,631 | 3,334 | 548,352 |
+| tcj_jet_seed | tcj_jet | 1 | 84,946 | 9,808 | 1,327,224 |
+| tcj_perm_sp | tcj_perm | 1 | 5,087 | 3,328 | 180,096 |
+| tcj_rx_lane | tcj_rx | 8 | 2,049 | 269 | 30,861 |
+| tcj_sort_net_1 | tcj_sort_1 | 1 | 29,323 | 3,996 | 486,325 |
+| tcj_sort_merge_1 | tcj_sort_1 | 1 | 42,495 | 312 | 458,948 |
+| tcj_sort_net_2 | tcj_sort_2 | 1 | 8,597 | 1,188 | 139,024 |
+| tcj_sort_merge_2 | tcj_sort_2 | 1 | 11,172 | 84 | 113,400 |
+| tcj_sort_net_0 | tcj_sort_0 | 1 | 25,585 | 3,456 | 418,719 |
+| tcj_sort_merge_0 | tcj_sort_0 | 1 | 19,424 | 144 | 201,712 |
+| tcj_spy_frame | tcj_spy | 1 | 3,891 | 563 | 427,758 (4 macros) |
+| tcj_spy_in | tcj_spy | 1 | 4,549 | 517 | 806,152 (8 macros) |
+| tcj_spy_record | tcj_spy | 1 | 6,526 | 1,105 | 99,772 |
+| tcj_cordic | tcj_sum | 1 | 6,747 | 1,024 | 101,667 |
+| tcj_sum_met | tcj_sum | 1 | 32,508 | 3,438 | 423,471 |
+| tcj_sum_mht | tcj_sum | 1 | 39,158 | 3,077 | 487,428 |
+
+Timed the same way as the default build, the smallest build of that RTL gave
+a worst setup slack of −0.199 ns at the slow corner, on the same path from
+`orbit_marker` to `prdata` that the timing-pin capture removes, and
++1.379 ns at the fast corner, with 31,925 endpoints over the reference stage.
+It was not synthesized again on the current RTL.
 
 ## Layout
 
-`make pnr` lays out single blocks of the default build with the stock
-OpenROAD flow on IHP SG13G2, from floorplan to the final report, with the
-same `syn/config.mk` and `syn/tcj_top.sdc` as `make synth`: 80 MHz, the slow
-and fast corners, a hold margin of 0.2 ns and separate minimum and maximum
-delays on every port. The SRAM macros get Metal5 stripes that join their
-VDD!, VDDARRAY! and VSS! Metal4 columns to the TopMetal1 grid
-(`syn/pnr/pdn.tcl`). A block that needs settings of its own has them in
-`syn/pnr/<block>.mk`.
+`make pnr` lays out single blocks with the stock OpenROAD flow on IHP
+SG13G2, from floorplan to the final report, with the same `syn/config.mk`
+and `syn/tcj_top.sdc` as `make synth`: 80 MHz, the slow and fast corners, a
+hold margin of 0.2 ns and separate minimum and maximum delays on every port.
+`PNR_BUILD` names the shipped build (`default` or `small`, the smallest build
+of the tested range), and each build has its own folder, `build/pnr/` or
+`build/pnr-small/`. The SRAM macros get Metal5 stripes that join their VDD!,
+VDDARRAY! and VSS! Metal4 columns to the TopMetal1 grid (`syn/pnr/pdn.tcl`).
+A block that needs settings of its own has them in `syn/pnr/<block>.mk`.
 
-A block's netlist comes from one of two sources:
+### Unit budgets
+
+The chip's ports keep the board budgets (5.0 ns of input and output delay,
+1.0 ns and −0.3 ns minimum). A unit or a block of one is timed against the
+budgets of its neighbours instead, stated once in `syn/tcj_top.sdc`. Every
+figure is a time after the clock edge at the block's clock pin, on the
+assumption that the chip's clock tree reaches every unit at the same time. A
+unit output comes from a flop and must be at its port 4.0 ns after the edge,
+which covers the unit's own clock tree (about 1.3 ns at the slow corner in
+the large units), the clock-to-output time and the buffers to the die edge.
+The wire between two units takes up to 1.5 ns, so an input arrives 5.5 ns
+after the edge. On the short side an output must not change before 0.5 ns,
+and an input must be accepted 0.5 ns after the edge with no wire. The tower
+data passes the reorderer between the rx output flops and the calibration's
+first flops in one cycle, so the three units, which sit in a row, get 1.0 ns
+of wire per crossing and budgets of their own.
+
+| Ports | Maximum delay (ns) | Minimum delay (ns) |
+| --- | --- | --- |
+| unit inputs | 5.5 | 0.5 |
+| unit outputs | 8.5 (at the port by 4.0) | −0.5 |
+| inputs from chip pins (`rst_n`, lanes, timing, APB) | 6.5 (board budget and wire) | 1.0 |
+| `tcj_rx` output `arrival.tower` | 9.0 (at the port by 3.5) | −0.5 |
+| `tcj_perm` input `arrival.tower` | 4.5 | 0.5 |
+| `tcj_perm` output `strip.tower` | 4.5 (at the port by 8.0) | −0.5 |
+| `tcj_cal` input `raw.tower` | 9.0 | 0.5 |
+
+### Blocks
+
+A block's netlist comes from one of three sources:
 
 - Cut from the full netlist. `make pnr` reads the hierarchical netlist that
-  `make synth` leaves and copies the block out with its sub-modules
-  (`syn/pnr/extract.tcl`). This is the default.
+  `make synth` leaves for the build and copies the block out with its
+  sub-modules (`syn/pnr/extract.tcl`). This is the default.
 - Synthesized alone. For a block named in `PNR_ALONE`, `make pnr-elab`
-  elaborates the whole default build once with the flow's front end and
+  elaborates the whole build once with the flow's front end and
   `syn/keep.tcl`, `syn/pnr/alone.tcl` keeps the block's module and every
-  module below it, and the flow's own synthesis script maps that. You do not
-  need `make synth` for these blocks.
-
-A unit cannot simply be given to the flow as its top module. read_slang
-refuses a top module with interface ports, and an interface port at the top
-would take the interface's default parameters (the tau list of `tcj_tx`
-would hold 12 entries instead of 8). Cutting the unit from the elaborated
-default build gives it exactly the ports, package parameters and interface
-parameters of the default build, and the same module names as the full
-netlist. `tcj_tx` synthesized alone has the same port list as `tcj_tx` cut
-from the full netlist, with 12,026 cells against 12,000.
+  module below it, and the flow's own synthesis script maps that. A unit
+  cannot simply be the flow's top module, because read_slang refuses a top
+  with interface ports, and an interface port at the top would take the
+  interface's default parameters. Cut from the elaborated build, the unit
+  keeps the build's ports and parameters.
+- A unit's own logic. A block named `<unit>_rest` is the unit with every
+  sub-module instance of 5,000 cells or more taken out and their pins
+  brought out as ports, less the ports that would only repeat a unit input
+  or a constant. Its pins go on two layers each way at 15% to 20%
+  utilization (`syn/pnr/tcj_egc_rest.mk`, `syn/pnr/tcj_sum_rest.mk`).
 
 | Command | What it does |
 | --- | --- |
 | `make pnr` | every block in `PNR_BLOCKS`, two at a time (`PNR_JOBS`) with two threads each (`PNR_CORES`) |
-| `make pnr PNR_BLOCKS="tcj_ctl tcj_rx"` | the blocks named |
+| `make pnr PNR_BUILD=small PNR_BLOCKS="tcj_tx tcj_egc_slot"` | the blocks named, at the smallest build |
 | `make pnr PNR_ALONE="tcj_ctl"` | `tcj_ctl` synthesized alone, the other blocks cut from the full netlist |
 | `make pnr PNR_NETLIST=<netlist>` | blocks of another hierarchical netlist |
 
-Each block's flow runs in `build/pnr/<block>/`, after its own synthesis in
-`build/pnr/synth/<block>/` when it is synthesized alone. The run ends with a
-table from `scripts/pnr_report.py` and fails when the flow stops, when a
-report is missing or cannot be read, when a net is left unrouted, when the
-detailed router leaves a DRC violation, or when the setup or hold slack is
-negative at either corner. For a block that stopped, the report gives the
-slack of the last stage that finished. KLayout DRC and LVS are not run.
+The run ends with a table from `scripts/pnr_report.py` and fails when the
+flow stops, when a report is missing or cannot be read, when a net is left
+unrouted, when the detailed router leaves a DRC violation, or when the setup
+or hold slack is negative at either corner. For a block that stopped, the
+report gives the slack of the last stage that finished, and for every block
+the detailed router's violations after its first pass, its passes and its
+routing time. KLayout DRC and LVS are not run.
 
-Units under about 60,000 cells are laid out whole, the calibration unit by
-its RAM banks (`tcj_lut_banks_1`), and the larger units by their largest
-repeated sub-modules (`tcj_egc_slot`, `tcj_sort_net_2` with
-`tcj_sort_merge_0`, `tcj_jet_pu`, `tcj_sum_mht`, `tcj_cordic`). `tcj_egc`,
-`tcj_jet`, `tcj_sum`, the three sorters and `tcj_cal` have no layout of their
-own because each is far above 60,000 cells. No unit was laid out at a reduced
-size: the N_PHI 32 build was synthesized for the netlist tests, but neither it
-nor the smallest build of the tested range was laid out.
+At the smallest build a unit of at most about 40,000 cells is laid out
+whole, and a larger one as its distinct sub-modules, each once, plus its own
+logic as a `<unit>_rest` block. The sub-modules and their sizes are in
+"Smallest build" above.
 
-The reorderer repairs hold to 0.1 ns instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
-After the clock tree, its 13,000 shift-register links have 0.10 to 0.15 ns of
-hold slack at the fast corner, and a buffer on each of them reached the
-repair's limit of 20% added cells before the real violations were fixed. The
-calibration banks are placed at 20% utilization with a 60 µm macro halo
-(`syn/pnr/tcj_lut_banks_1.mk`), because at 30% global routing overflowed
-between the stacked macros. Global routing still overflowed with these
-settings (see the known issues). Note that every input and output is timed against
-the chip's port budget of 5.0 ns in and 5.0 ns out, measured from the clock
-pin, while the block's own flops see the clock tree's delay (about 1.3 ns at
-the slow corner). A unit path from a flop to an output therefore has about
-6 ns, and a path from an input to an output 2.5 ns.
+### Routing and floorplans
 
-The results below come from `make pnr` on the default build. Blocks that
-were synthesized alone and `tcj_cordic` are from the current RTL. `tcj_perm`
-was cut from the full netlist of the previous synthesis, and its RTL has not
-changed since. `tcj_tx` was cut from the same netlist, before its holding
-rings were resized, and was not laid out again. Each block ran with two
-threads while other work loaded the machine, and a block's detailed routing
-took about 25 minutes for 7,000 cells.
+The platform's track file swaps the horizontal and vertical pitches of the
+technology LEF, so Metal2 tracks sat 0.42 µm apart, closer than a Via1 pad
+and its neighbour allow and off the cells' 0.48 µm pin columns.
+`syn/pnr/tracks.tcl` lays vertical tracks at 0.48 µm and horizontal ones at
+0.42 µm on Metal1 to Metal5. The global router, given 95% of every layer,
+had put almost every wire on Metal2 and Metal3, so `syn/pnr/routing.tcl`
+keeps 50% of Metal2, 30% of Metal3 and 10% of Metal4 and Metal5 out of its
+count, and `PLACE_DENSITY_LB_ADDON` spreads the cells. On `tcj_tx` at the
+smallest build the first detailed routing pass went from 7,049 violations
+(none fewer after 20% of the second pass) to 2,681, and routing ended with
+none after 30 minutes (`make pnr PNR_BUILD=small PNR_BLOCKS=tcj_tx
+PNR_ALONE=tcj_tx PNR_CORES=3`). The unit budgets' 0.5 ns minimum input delay
+costs hold buffers: 1,421 in `tcj_tx`, against 222 with the board's 1.0 ns.
 
-| Block | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tcj_ctl` | synthesized alone | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes |
+The SRAM macros are placed by `syn/pnr/tcj_macro_column.tcl` rather than by
+the flow's macro placer. Metal1 to Metal3 are blocked over a whole macro and
+Metal4 over 95% of its width, and every signal pin is on Metal2 along one
+long edge, so nothing crosses a macro and every net must run in the channels
+beside it. The macros stand in pairs whose pin edges face a channel of
+logic, the lower one mirrored top to bottom, with the pin edge 1.5 µm inside
+a routing grid cell. A left-right mirror is never used, because it moves the
+pins off the tracks (125 pins of one macro in an earlier floorplan). The spy
+uses two columns with 110 µm channels (`syn/pnr/tcj_spy_macros.tcl`), and
+the LUT banks one column where they have macros
+(`syn/pnr/tcj_lut_banks_macros.tcl`). At 16 rows in eta the RAM wrapper keeps
+the banks in flops, so at the smallest build they have no macros.
 
-Every other block stopped or was still running before the final report, so
-only the worst slack over both corners of its last finished stage is known.
+The reorderer repairs hold to 0.1 ns instead of 0.2 ns
+(`syn/pnr/tcj_perm.mk`), because after the clock tree its 13,000
+shift-register links have 0.10 to 0.15 ns of hold slack at the fast corner,
+and a buffer on each of them reached the repair's limit of 20% added cells
+before the real violations were fixed.
 
-| Block | Source | Stopped in | Worst setup (ns) | Worst hold (ns) | Cause |
-| --- | --- | --- | --- | --- | --- |
-| `tcj_rx` | synthesized alone | detailed routing, stopped for time | −0.094 after global routing | 0.098 | output `arrival.tower` through the lane mask and the playback select |
-| `tcj_spy` | synthesized alone | global routing, overflow | 0.000 after the clock tree | 0.200 | routing across the two columns of ten macros |
-| `tcj_lut_banks_1` | synthesized alone | global routing, overflow | 0.029 after the clock tree | 0.200 | routing between the two staggered macro columns |
-| `tcj_csr` | synthesized alone | clock tree timing repair, stopped | −0.477 during the repair (−0.965 after placement) | not reached | input `status.orbit_advance` to the output `prdata` |
-| `tcj_perm` | full netlist | detailed routing, stopped for time | −0.096 after global routing | 0.089 | input `arrival.first` through the stage select to `strip.tower` |
-| `tcj_tx` (previous RTL) | full netlist | detailed routing, stopped for time | 0.515 after global routing | 0.206 | none found |
-| `tcj_cordic` | full netlist | detailed routing, still running at this landing | 3.299 after global routing | 0.207 | none found |
+### Results
 
-`tcj_egc_slot`, `tcj_sort_net_2`, `tcj_sort_merge_0`, `tcj_jet_pu` and
-`tcj_sum_mht` were cut from the full netlist of the current RTL (9,040,
-29,744, 19,621, 84,278 and 108,165 cells before placement) but were not laid
-out for lack of time.
+The blocks below were laid out with `make pnr` while other work loaded the
+machine. The smallest build's blocks were cut from, or synthesized alone
+from, the RTL before the timing-pin capture and the registered unit outputs,
+whose units (`tcj_rx`, `tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`,
+`tcj_jet`) are therefore not in this table but for the earlier `tcj_ctl` run.
+`tcj_tx`, `tcj_egc` and the sorters have not changed since. `tcj_egc_slot`
+ran before the track and layer settings above.
+
+| Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tcj_ctl` | default | synthesized alone, RTL before the timing-pin capture | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes | 49 min |
+| `tcj_tx` | small | synthesized alone | 15,458 | 222,297 | 51% | 2.049 / 3.164 | 0.281 / 0.002 | 0 | passes | 37 min |
+| `tcj_egc_slot` | small | full netlist | 10,417 | 126,981 | 44% | 5.720 / 6.880 | 0.454 / 0.174 | 0 | passes | 73 min |
+
+These blocks did not reach the final report. The three in detailed routing
+were stopped for time at this landing, so only the worst slack over both
+corners of the last finished stage is known.
+
+| Block | Build | Source | Reached | Worst setup (ns) | Worst hold (ns) | State |
+| --- | --- | --- | --- | --- | --- | --- |
+| `tcj_sort_2` (jet sorter, whole) | small | full netlist | detailed routing, 0 violations after six passes, antenna repair | 1.958 after global routing | 0.201 | stopped for time, 2 violations in the pass after the antenna repair |
+| `tcj_egc_rest` | small | full netlist, remainder | detailed routing | 0.373 after global routing | 0.197 | stopped for time in pin access |
+| `tcj_spy` (12 macros) | small | synthesized alone | detailed routing, 24,233 violations after the first pass | −0.091 at the slow corner after global routing, on the window read from `u_in/read_lane` to `bus.rdata` | 0.128 | stopped for time in the second pass |
+| `tcj_sum_rest` | small | full netlist, remainder | detailed routing, 2 to 3 Metal3 spacing violations at the clock pin | 0.904 after global routing | 0.357 | stopped; its pins were one track apart, and it was not run again with the two-track setting now committed |
+
+Not laid out at the smallest build: `tcj_egc_box` (93,940 cells, past the
+60,000 that one layout takes, to be split in the RTL), `tcj_sum_met`,
+`tcj_sum_mht`, `tcj_cordic`, the sorter sub-modules of the e/γ and tau
+sorters and the sorters' own logic, the jet finder's sub-modules, the
+calibration and its banks, and the units whose RTL changed in this release
+(`tcj_rx`, `tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`, `tcj_jet`).
+The earlier default-build attempts at `tcj_rx`, `tcj_perm` and `tcj_csr`
+missed on the paths that the registered unit outputs now remove.
 
 ## Measured results
 
@@ -301,31 +436,31 @@ named. Each row names the make target that measured it.
 | --- | --- | --- | --- |
 | Latency, last input word to last frame word, lanes at nominal | at most D_MIN + 48 = 64, and at most 64 in the default build | 62 cycles on every event | `make test-top` (test `latency`) |
 | Latency with every lane one cycle early | same | 63 cycles | `make test-top` (test `latency`) |
-| Latency on the corner builds, nominal and early lanes | at most D_MIN + 48 | N_ETA 16: 54 and 55 (limit 56); N_ETA 64: 78 and 79 (limit 80); N_PHI 32 and 128: 62 and 63; JET_WIN 7: 61 and 62; JET_WIN 11: 63 and 64; N_JET 6 and 16: 62 and 63 (limit 64) | `make test-corners` |
+| Latency on the corner builds, nominal and early lanes | at most D_MIN + 48 | N_ETA 16: 54 and 55 (limit 56); N_ETA 64: 78 and 79 (limit 80); N_PHI 32 and 128: 62 and 63; JET_WIN 7: 61 and 62; JET_WIN 11: 63 and 64; N_JET 6 and 16: 62 and 63 (limit 64); smallest build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6): 53 and 54 (limit 56) | `make test-corners` |
 | Zero dead time | 10,000 consecutive events with every tower saturated, no candidate dropped, every frame at E_k + L | 10,000 events, every frame on its slot, 250,075 of 250,075 objects delivered, no mismatch | `make test-top` (test `dead_time`) |
-| Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 150,000 of 150,000 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
+| Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 158,750 of 158,750 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
 | Missing ET accuracy | within 1 GeV and 0.03 rad for 99.5% of events above 20 GeV | 100% of 1,982 events (worst 0.497 GeV, 0.0100 rad) | `make accuracy` (2,000 generated events) |
 | Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.65% of 11,272 jets | `make accuracy` |
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
-| Synthesis of the full default build | completes within two hours of wall time | completes in 48 minutes (front end 1, synthesis 44, database 2.5) with a peak of 4.9 GB; 2,420,092 cells, 208,689 flops, 37.30 mm² with the SRAM macros | `make synth` |
+| Synthesis of the full default build | completes within two hours of wall time | completes in 60 minutes on a loaded machine (front end 1.5, synthesis 56, database 2.5) with a peak of 4.9 GB; 2,441,022 cells, 211,954 flops, 37.65 mm² with the SRAM macros | `make synth` |
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met by 0.141 ns. Setup −0.141 ns slow (the input-to-output path `orbit_marker` to `prdata`) and +1.402 ns fast; every register-to-register path meets the clock, the worst at 6.738 ns slow and 2.811 ns fast. Hold before the clock tree −0.547 ns slow and −0.194 ns fast, at the SRAM macros' data pins | `make synth` |
-| Stage rule on the netlist | no register-to-register path longer than the reference stage | not met: 60,885 endpoints in 382 stages over 2.344 ns at the slow corner, the worst at 6.738 ns (see Stage rule) | `make synth` |
+| Stage rule on the netlist | no register-to-register path longer than the reference stage | not met: 60,505 endpoints in 400 stages over 2.344 ns at the slow corner, the worst at 5.551 ns; four kinds of stage are misses (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner | not met: `tcj_ctl` passes (setup 1.315 / 2.031 ns, hold 0.463 / 0.123 ns slow / fast, no DRC violation, every net routed), as does the reference stage; `tcj_spy`, `tcj_lut_banks_1`, `tcj_rx`, `tcj_csr` and `tcj_perm` miss, and the other blocks were not finished (see Layout and the known issues) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: `tcj_ctl` (default build), `tcj_tx` and `tcj_egc_slot` (smallest build) pass; four blocks of the smallest build were stopped in detailed routing, and most blocks are not laid out (see Layout and the known issues) | `make pnr` |
 
 Other checks:
 
 | Check | Result | Make target |
 | --- | --- | --- |
-| Lint | Verilator `-Wall` and slang clean on all nine builds | `make lint` |
+| Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 98.2% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (90.2% and 92.8% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
 | Planted faults | 42 rows: 38 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (1,031,487 cells) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this RTL (544,073 cells once 267,723 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
 | Top-level test on the netlist | the `random` test (seed 1, 25 events) on two netlists of `make synth` (2,368,419 and 2,420,092 cells besides the SRAM macros): 111 frames checked against the model each time, no mismatch. Written and built in 23 to 25 minutes with at most 2.4 GB in one process, run in 43 to 67 s | `make netlist-test` (test `verilator_random`) |
 
@@ -333,84 +468,93 @@ Other checks:
 
 Each line is a feature not built, a missed target or a weakness found by a
 test, a probe or by reasoning. Release 1.0 is not made, because a release
-must pass `make pnr` with no negative slack and the block does not yet close
-timing at 80 MHz.
+must pass `make pnr` for every block with no negative slack, and most blocks
+are not yet laid out.
 
-- Timing at 80 MHz is not met at the slow corner, by 0.141 ns, on one
-  input-to-output path. `make synth` (netlist of this RTL, high-fanout nets
-  buffered before placement) gives a worst setup slack of −0.141 ns at the
-  slow corner, from the `orbit_marker` input through `tcj_ctl`'s orbit advance
-  and `tcj_csr`'s ARM check to `prdata` (7.64 ns of logic against the 7.5 ns
-  that the 5.0 ns input and output delays leave). Every register-to-register
-  path meets the clock: the worst takes 6.738 ns at the slow corner, from
-  `tcj_rx`'s arrival index into the calibration's first stage. At the fast
-  corner setup is met with 1.402 ns to spare.
-  Hold is −0.547 ns at the slow corner and −0.194 ns at the fast corner
-  before the clock tree, at the SRAM macros' data pins (a hold time of
-  0.99 ns), which the layout flow repairs after clock tree synthesis; it is
-  not a sign-off figure. The netlist before this change set (the design
-  before the jet finder's select copies, the registered spy RAM outputs and
-  APB request, the sorter levels and the calibration split), timed the same
-  way, gave −1.051 ns on the APB path `pstrb` to `prdata` and 5.953 ns
-  register to register.
-- The stage rule does not hold. At the slow corner 60,885 endpoints in 382
-  stages are slower than the reference stage, 2.344 ns by the same timing
-  (table in "Stage rule" above). The worst are one flop that drives a
-  thousand or more loads across units (`u_rx/arrival.index` into the
-  calibration, 6.74 ns), the RAM macros' clock to output (5.51 ns), the
-  calibration's gain select and product rows (4.72 ns), the jet finder's
-  accumulators behind their select copies (4.13 ns), the sums' carry-select
-  slices (3.80 ns) and the sorters' compare-exchange levels (2.6 to 3.2 ns).
-  Against the same 2.344 ns, the netlist before this change set had 57,485
-  such endpoints.
-  The e/γ clusterer went from 5,979 to 1,797 and the jet finder from 21,452
-  to 17,435, while the sorters went from 12,627 to 20,738 because every
-  network level is now a stage of its own, and the calibration from 4,694 to
-  5,574 because its first stage now also forms 3 · E.
-- The reference stage takes 2.344 ns at the slow corner with the pre-placement
-  buffering that times the design (2.181 ns with `repair_design` alone, the
-  figure of earlier runs). The pre-placement buffering adds two gain buffers to
-  the reference's own path.
-- `make pnr` passes for `tcj_ctl` and the reference stage only (figures in
-  Layout). The second attempts at the blocks that missed before ended as
-  follows. `tcj_spy` and
-  the calibration banks (`tcj_lut_banks_1`) stop in global routing with
-  overflow. The spy's twenty macros stand in two columns whose Metal1 to
-  Metal4 obstructions leave no vertical track across them (13,533 congested
-  cells of the routing grid after five extra iterations). The banks' logic
-  sits between two staggered macro columns (700 to 2,100 congested cells with
-  an overflow of 1 or 2 after three rounds of 30 extra iterations), and 125
-  pins of one mirrored macro are off the routing grid. Both need a floorplan
-  of their own, for example macros placed by hand with their pin edges toward
-  the logic. `tcj_rx` misses setup by 0.094 ns after global routing on the
-  path from the `arrival.valid` flop through the lane mask and the playback
-  select to the `arrival.tower` output. A flop-to-output path has about 6 ns
-  after the clock tree's delay and the 5.0 ns output budget.
-- `tcj_csr` misses setup on the combinational path from the
-  `status.orbit_advance` input to `prdata` (−0.965 ns after placement,
-  −0.477 ns when its clock tree repair was stopped), and `tcj_perm`
-  misses by 0.096 ns after global routing on its path from the
-  `arrival.first` input through the exchange-stage select to `strip.tower`.
-  An input-to-output path must fit in the 2.5 ns that the two port budgets
-  leave. The detailed routing of `tcj_rx`, `tcj_perm` and `tcj_tx` was
-  stopped for time, so whether they route without DRC violations is not
-  known. `tcj_tx` was laid out only on the RTL before its holding rings were
-  resized, and the largest repeated sub-modules of `tcj_egc`, the sorters,
-  `tcj_jet` and `tcj_sum` were not laid out, and no unit was laid out at the
-  smallest build of the tested range.
+- The stage rule does not hold. At the slow corner 60,505 endpoints are
+  slower than the reference stage, 2.344 ns by the same timing (table in
+  "Stage rule" above), against 60,885 before the registered unit outputs.
+  Four rows are misses. `u_spy/req_addr` still steers the capture, playback
+  and early window read selects in front of the spy macros' pins (5.55 ns),
+  because only the window writes were given registered copies per macro.
+  Each of `tcj_rx`'s lane-pair sequence copies steers the deskew, mask and
+  playback selects of two lanes' 128 bits (5.48 ns). `u_cal/in_bank`
+  selects the gains of every tower ahead of the Booth digit select and one
+  carry-save level (5.36 ns, 4.72 ns before the Booth rows). `tcj_csr`'s
+  registered byte strobe drives about a thousand configuration copy inputs
+  (4.79 ns).
+- The calibration gain is selected in the stage where its row leaves the RAM
+  output register, not a stage earlier, because the first two strips of an
+  event cannot be read two strips ahead. The product stage instead uses
+  three radix-16 Booth rows (5 · E and 7 · E formed in the first stage), so
+  it holds one carry-save level, at a cost of about 580 flops and 128 12-bit
+  adders.
+- The jet calibration digit stage forms E + 16, a 20-bit increment, beside
+  the bin select. The jet gain row's bank bit drives about 170 row and parity
+  selects inside `tcj_lut_banks` through its single `data_bank` input.
+- Some unit outputs still leave through logic: `tcj_spy`'s `tmr_mismatch`
+  (the OR of its copy compares, which `tcj_csr` registers, so that a spy
+  upset counts at the same edge as a csr one), `tcj_lut_banks`' row outputs
+  behind `data_bank`, and the csr's APB outputs behind the `rst_n` gate
+  (listed with reasons in the design description). `tcj_rx` takes the lane
+  pins through the deskew, mask and playback selects into its tower
+  register, which the board budget's 7.5 ns covers.
+- The timing-pin capture, the registered APB answer and the registered unit
+  outputs were not given a design review by reviewers outside the change.
+  Two faults found while designing and testing them are in
+  `doc/design_review.rst`.
+- A link map with no exchange stage (D_MIN 0) passes the reorderer's markers
+  through from the arrival stream without a register. No shipped build has
+  such a map.
+- `make pnr` passes for `tcj_ctl` at the default build (RTL before the
+  timing-pin capture) and for `tcj_tx` and `tcj_egc_slot` at the smallest
+  build (figures in Layout). `tcj_sort_2`, `tcj_egc_rest` and `tcj_spy` at
+  the smallest build were stopped for time in detailed routing, and
+  `tcj_sum_rest` stopped with Metal3 spacing violations at its clock pin
+  when its pins were one track apart. Every other block of the smallest
+  build is not laid out: `tcj_egc_box` (93,940 cells, to be split in the
+  RTL), `tcj_sum_met`, `tcj_sum_mht`, `tcj_cordic`, the other sorters'
+  sub-modules and own logic, the jet finder, the calibration, and the units
+  whose RTL changed in this release (`tcj_rx`, `tcj_perm`, `tcj_ctl`,
+  `tcj_csr`, `tcj_spy`). The smallest build was synthesized from the RTL
+  before those changes, and its timing then missed by 0.199 ns on the
+  `orbit_marker` to `prdata` path that the timing-pin capture removes.
+- `tcj_spy` at the smallest build misses setup by 0.091 ns after global
+  routing on the window read, from `u_in/read_lane` through the lane select
+  to `bus.rdata`, which crosses both macro columns. It needs a register or a
+  preselect per column, which costs a read cycle. Its first detailed routing
+  pass left 24,233 violations, mostly on Metal2.
+- At 16 rows in eta the RAM wrapper keeps the LUT banks in flops (87,320 and
+  51,719 cells for the calibration and jet gain banks), which is about twice
+  the area of macros. A wrapper parameter that takes a quarter-full macro for
+  the banks would remove them from the smallest build's cell count.
+- The unit budgets' 0.5 ns minimum input delay puts a hold buffer on most
+  unit inputs (1,421 in `tcj_tx` at the smallest build), and `tcj_tx`'s hold
+  slack at the fast corner is only 0.002 ns. `tcj_egc_slot`'s is 0.174 ns,
+  below the 0.2 ns repair margin. The reorderer repairs hold to 0.1 ns
+  instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
+- The remainder blocks (`<unit>_rest`) keep pass-through ports for
+  sub-module outputs that go straight to unit outputs (2,689 of 13,725 port
+  bits in `tcj_egc_rest` have no sink inside the block).
+- The block keeps registers in three kinds of copy module, each named after
+  the unit that first needed it: `tcj_sum_copies` (a bit with a clear, used
+  by the sums and the reorderer), `tcj_jet_copy` (a word, used by the jet
+  finder, rx and the spy) and `tcj_csr_copy` (a bit with reset). Merging
+  them changes what Yosys keeps and needs a new `make synth` to check.
 - The Icarus netlist tests (reset from unknown values and the one-copy
   upset) run on the netlist of the N_PHI 32 build, not on the default
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
   default build's 1.44 million cells after buffer merging would need about
   14 GB. The N_PHI 32 build contains every unit with half the phi columns
-  and lanes, and nothing of it is emptied. That netlist was synthesized from
-  the RTL before this change set, and the N_PHI 32 build of this RTL was not
-  synthesized.
+  and lanes, and nothing of it is emptied.
 - The Verilator netlist test reads the cells as assignments written from the
   Liberty functions, not the PDK's Verilog models, and Verilator holds no
   unknown values, so unknown-value checks on the netlist rest on the Icarus
   tests alone.
-- The block is large: 37.30 mm² of cells and macros in `make synth`. Most of it
+- Hold before the clock tree is negative at the SRAM macros' data pins
+  (a hold time of 0.99 ns), which the layout flow repairs after clock tree
+  synthesis. It is not a sign-off figure.
+- The block is large: 37.65 mm² of cells and macros in `make synth`. Most of it
   is the jet finder's eta sums and seed test, the clusterer and the sums.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
   one window whose towers are not pairwise within h in eta and phi (a U) gives
@@ -420,10 +564,10 @@ timing at 80 MHz.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,126 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI takes longer than the aim of half an hour: 43 minutes on 8 cores in its
-  last run, while a layout shared the machine. The coverage step and the
-  planted faults took about half an hour each, and the planted faults are
-  the last step to get a job slot. It was not measured on an idle machine.
+- CI takes longer than the aim of half an hour. It was not measured on an
+  idle machine: its last runs took 43 minutes on 8 cores beside a layout,
+  and longer on 6 cores beside a synthesis, its timing and three layouts.
+  The coverage step and the planted faults take about half an hour each.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
 - `tcj_tx` has no testbench of its own. It is checked by the top-level tests
