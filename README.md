@@ -445,9 +445,9 @@ named. Each row names the make target that measured it.
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
 | Synthesis of the full default build | completes within two hours of wall time | completes in 60 minutes on a loaded machine (front end 1.5, synthesis 56, database 2.5) with a peak of 4.9 GB; 2,441,022 cells, 211,954 flops, 37.65 mm² with the SRAM macros | `make synth` |
-| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | not met by 0.141 ns. Setup −0.141 ns slow (the input-to-output path `orbit_marker` to `prdata`) and +1.402 ns fast; every register-to-register path meets the clock, the worst at 6.738 ns slow and 2.811 ns fast. Hold before the clock tree −0.547 ns slow and −0.194 ns fast, at the SRAM macros' data pins | `make synth` |
+| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +1.648 ns slow and +2.136 ns fast, the worst on the path from `rst_n` through the reset gate to `prdata`, which the design description lists as the one input-to-output path of the APB answer. Register to register the worst takes 5.551 ns slow and 2.356 ns fast. Hold before the clock tree −0.566 ns slow and −0.202 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | no register-to-register path longer than the reference stage | not met: 60,505 endpoints in 400 stages over 2.344 ns at the slow corner, the worst at 5.551 ns; four kinds of stage are misses (see Stage rule) | `make synth` |
-| Triplicated registers after synthesis | three copies of every register, each read by its voter | 20 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
+| Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 12 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: `tcj_ctl` (default build), `tcj_tx` and `tcj_egc_slot` (smallest build) pass; four blocks of the smallest build were stopped in detailed routing, and most blocks are not laid out (see Layout and the known issues) | `make pnr` |
 
 Other checks:
