@@ -462,7 +462,7 @@ Other checks:
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this RTL (544,073 cells once 267,723 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on two netlists of `make synth` (2,368,419 and 2,420,092 cells besides the SRAM macros): 111 frames checked against the model each time, no mismatch. Written and built in 23 to 25 minutes with at most 2.4 GB in one process, run in 43 to 67 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of this RTL (2,441,022 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 81 s. The 17 large modules were built by `make netlist-test` in 3,179 s on a loaded machine. That run linked a bench from before the timing-pin rule and failed on every frame (one edge late) and on the ARM writes, so the bench was rebuilt by hand with the current sources against the same module libraries (264 s) and run again | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
