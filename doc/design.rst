@@ -104,7 +104,7 @@ select from the open event's next word index, which steps by one within an
 event, and any later stage from the tap one edge ahead of its input. An idle
 cycle, a new event and a reset steer like index zero. Each select is kept in
 one copy per two position pairs of a serial-parallel exchange, or per two
-positions of a serial-serial one (``tcj_sum_copies``), so no copy drives more
+positions of a serial-serial one (``tcj_copies``), so no copy drives more
 than 52 multiplexer inputs. The strip markers leave from the last tap's
 flops, so the towers through the wiring and one select per stage are the
 only path from an input of ``tcj_perm`` to an output. The strip of a reset's
@@ -363,7 +363,7 @@ drives the block and is loaded back into every copy at every edge, unless a
 write, a swap, an unlock or the lock logic loads a new value computed from the
 voted one. The bank lock is a two-bit state whose next value comes from the
 voted state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
-The counter clear is registered in one ``tcj_csr_copy`` per counter group, so
+The counter clear is registered in one ``tcj_copy`` per counter group, so
 no flop drives more than 48 clear loads, and the counters clear one edge
 after the write. Each copy keeps its hierarchy, because Yosys would merge
 flops with one driver and rebuild the wide net.
@@ -387,8 +387,8 @@ Jet and cluster arithmetic
 The eta sums and the seed test do not decode the strip records in the cycle
 that uses them. They decode ``ctl_next``, the value that the record shift
 register takes at the next edge, and register every accumulator select, clear
-and ownership bit in copies of ``tcj_jet_copy``, which ``tcj_jet_copies``
-instantiates for both. The eta sums split their selects into six groups by
+and ownership bit in ``tcj_copies``, one kept ``tcj_copy`` per group of
+loads. The eta sums split their selects into six groups by
 the registers that read them (side terms, side accumulators, annulus, window
 terms, window accumulators and the output select), and every phi column has
 its own copy of each group (``SUM_COPY_COLS`` is one). A copy then feeds about
@@ -575,7 +575,7 @@ picks the magnitude and the sign for the CORDIC. Registers that only hand a
 value to the next stage load on every edge, with the valid bit beside them.
 The enables of accumulators and holding registers, the first-item selects of
 the accumulators and the select in front of the CORDIC come from
-``tcj_sum_copies``, which keeps one copy of its register for each group of at
+``tcj_copies``, which keeps one copy of its register for each group of at
 most ``SUM_FANOUT`` (64) loads.
 
 The total ET of a strip is reduced by a carry-save tree of ``SUM_TREE_LAT``

@@ -9,7 +9,8 @@ rtl/tcj_ram_sp.sv
 rtl/units/tcj_tmr_copy.sv
 rtl/units/tcj_tmr.sv
 rtl/units/tcj_csr_cfg.sv
-rtl/units/tcj_csr_copy.sv
+rtl/units/tcj_copy.sv
+rtl/units/tcj_copies.sv
 rtl/units/tcj_csr_cnt.sv
 rtl/units/tcj_csr_status.sv
 rtl/units/tcj_csr.sv
@@ -23,8 +24,6 @@ rtl/units/tcj_perm.sv
 rtl/units/tcj_lut_banks.sv
 rtl/units/tcj_cal.sv
 rtl/units/tcj_csa.sv
-rtl/units/tcj_jet_copy.sv
-rtl/units/tcj_jet_copies.sv
 rtl/units/tcj_jet_ring.sv
 rtl/units/tcj_jet_eta.sv
 rtl/units/tcj_jet_seed.sv
@@ -36,7 +35,6 @@ rtl/units/tcj_egc_box.sv
 rtl/units/tcj_egc_slot.sv
 rtl/units/tcj_egc.sv
 rtl/units/tcj_sum_cpa.sv
-rtl/units/tcj_sum_copies.sv
 rtl/units/tcj_sum_marks.sv
 rtl/units/tcj_sum_met.sv
 rtl/units/tcj_sum_mht.sv

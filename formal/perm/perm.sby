@@ -29,7 +29,8 @@ rtl/if/tcj_cfg_if.sv ../../rtl/if/tcj_cfg_if.sv
 rtl/if/tcj_arrival_if.sv ../../rtl/if/tcj_arrival_if.sv
 rtl/if/tcj_raw_strip_if.sv ../../rtl/if/tcj_raw_strip_if.sv
 rtl/units/tcj_perm_delay.sv ../../rtl/units/tcj_perm_delay.sv
-rtl/units/tcj_sum_copies.sv ../../rtl/units/tcj_sum_copies.sv
+rtl/units/tcj_copy.sv ../../rtl/units/tcj_copy.sv
+rtl/units/tcj_copies.sv ../../rtl/units/tcj_copies.sv
 rtl/units/tcj_perm_sp.sv ../../rtl/units/tcj_perm_sp.sv
 rtl/units/tcj_perm_ss.sv ../../rtl/units/tcj_perm_ss.sv
 rtl/units/tcj_perm.sv ../../rtl/units/tcj_perm.sv

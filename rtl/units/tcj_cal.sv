@@ -282,8 +282,9 @@ module tcj_cal
   logic [N_PHI-1:0] out_enable;
   logic [N_PHI/FallbackGroup-1:0] fallback;
 
-  tcj_sum_copies #(
-      .COPIES(N_PHI)
+  tcj_copies #(
+      .COPIES(N_PHI),
+      .CLEAR (1'b1)
   ) u_out_enable (
       .clk  (clk),
       .clear(clear),
@@ -291,8 +292,9 @@ module tcj_cal
       .q    (out_enable)
   );
 
-  tcj_sum_copies #(
-      .COPIES(N_PHI / FallbackGroup)
+  tcj_copies #(
+      .COPIES(N_PHI / FallbackGroup),
+      .CLEAR (1'b1)
   ) u_fallback (
       .clk  (clk),
       .clear(clear),

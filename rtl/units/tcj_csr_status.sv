@@ -91,9 +91,11 @@ module tcj_csr_status
   logic [ClearCopies-1:0] clear_copy;
 
   for (genvar c = 0; c < ClearCopies; c++) begin : g_clear
-    tcj_csr_copy u_copy (
+    tcj_copy #(
+        .CLEAR(1'b1)
+    ) u_copy (
         .clk(clk),
-        .rst_n(rst_n),
+        .clear(!rst_n),
         .d(cnt_clear),
         .q(clear_copy[c])
     );

@@ -53,11 +53,12 @@ module tcj_jet_cal
     for (int b = 0; b < N_BINS; b++) row_digits[b] <= gain_digits(gain_row[b]);
   end
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH (1),
       .COPIES(N_JET_SLOTS)
   ) u_bad_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (gain_bad),
       .q  (row_bad)
   );

@@ -113,56 +113,62 @@ module tcj_jet_eta
   clear_select_t [Copies-1:0] window_clear;
   out_select_t [Copies-1:0] out_select;
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(side_select_t)),
       .COPIES(Copies)
   ) u_side_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_side),
       .q  (side_select)
   );
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(clear_select_t)),
       .COPIES(Copies)
   ) u_side_clear_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_side_clear),
       .q  (side_clear)
   );
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(annulus_select_t)),
       .COPIES(Copies)
   ) u_annulus_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_annulus),
       .q  (annulus_select)
   );
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(window_select_t)),
       .COPIES(Copies)
   ) u_window_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_window),
       .q  (window_select)
   );
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(clear_select_t)),
       .COPIES(Copies)
   ) u_window_clear_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_window_clear),
       .q  (window_clear)
   );
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(out_select_t)),
       .COPIES(Copies)
   ) u_out_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_out),
       .q  (out_select)
   );

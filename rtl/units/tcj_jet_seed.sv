@@ -54,11 +54,12 @@ module tcj_jet_seed
     end
   end
 
-  tcj_jet_copies #(
+  tcj_copies #(
       .WIDTH ($bits(select_t)),
       .COPIES(Copies)
   ) u_copies (
       .clk(clk),
+      .clear(1'b0),
       .d  (next_select),
       .q  (select)
   );

@@ -142,8 +142,9 @@ module tcj_perm
       assign stage_live[s] = valid_tap[Offset] && side_tap[Offset].index[High] &&
           !side_tap[Offset].index[Low];
 
-      tcj_sum_copies #(
-          .COPIES(SS_COPIES)
+      tcj_copies #(
+          .COPIES(SS_COPIES),
+          .CLEAR (1'b1)
       ) u_bypass (
           .clk(clk),
           .clear(clear),
@@ -170,8 +171,9 @@ module tcj_perm
       end
       assign stage_live[s] = valid_tap[Offset] && side_tap[Offset].index[High];
 
-      tcj_sum_copies #(
-          .COPIES(SP_COPIES)
+      tcj_copies #(
+          .COPIES(SP_COPIES),
+          .CLEAR (1'b1)
       ) u_swap (
           .clk(clk),
           .clear(clear),

@@ -85,27 +85,30 @@ module tcj_rx
   count_t spy_copy;
   lane_sequence_t [LaneCopies-1:0] lane_copy;
 
-  tcj_jet_copy #(
+  tcj_copy #(
       .WIDTH($bits(sequence_t))
   ) u_arrival_copy (
       .clk(clk),
+      .clear(1'b0),
       .d(sequence_next),
       .q(arrival_copy)
   );
 
-  tcj_jet_copy #(
+  tcj_copy #(
       .WIDTH($bits(count_t))
   ) u_spy_copy (
       .clk(clk),
+      .clear(1'b0),
       .d({sequence_next.reading, sequence_next.last, sequence_next.index}),
       .q(spy_copy)
   );
 
   for (genvar g = 0; g < LaneCopies; g++) begin : g_lane_copy
-    tcj_jet_copy #(
+    tcj_copy #(
         .WIDTH($bits(lane_sequence_t))
     ) u_copy (
         .clk(clk),
+        .clear(1'b0),
         .d({sequence_next.reading, sequence_next.first, sequence_next.last}),
         .q(lane_copy[g])
     );

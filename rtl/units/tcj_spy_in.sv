@@ -59,10 +59,11 @@ module tcj_spy_in
 
   // Keep one half select per macro, because each drives its whole mask
   for (genvar l = 0; l < N_LANES; l++) begin : g_half
-    tcj_jet_copy #(
+    tcj_copy #(
         .WIDTH(1)
     ) u_half (
         .clk(clk),
+        .clear(1'b0),
         .d(early_write_half),
         .q(write_half[l])
     );

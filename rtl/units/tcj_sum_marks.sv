@@ -36,8 +36,9 @@ module tcj_sum_marks
   end
 
   // Give the last take and first marks one copy per accumulator group
-  tcj_sum_copies #(
-      .COPIES(COPIES)
+  tcj_copies #(
+      .COPIES(COPIES),
+      .CLEAR (1'b1)
   ) u_take (
       .clk  (clk),
       .clear(clear),
@@ -45,8 +46,9 @@ module tcj_sum_marks
       .q    (take_out)
   );
 
-  tcj_sum_copies #(
-      .COPIES(COPIES)
+  tcj_copies #(
+      .COPIES(COPIES),
+      .CLEAR (1'b1)
   ) u_first (
       .clk  (clk),
       .clear(clear),

@@ -285,8 +285,9 @@ module tcj_sum_met
   logic [  HiCopies-1:0] hi_start;
   logic [HoldCopies-1:0] hold_enable;
 
-  tcj_sum_copies #(
-      .COPIES(LoCopies)
+  tcj_copies #(
+      .COPIES(LoCopies),
+      .CLEAR (1'b1)
   ) u_lo_enable (
       .clk  (clk),
       .clear(clear),
@@ -294,8 +295,9 @@ module tcj_sum_met
       .q    (lo_enable)
   );
 
-  tcj_sum_copies #(
-      .COPIES(LoCopies)
+  tcj_copies #(
+      .COPIES(LoCopies),
+      .CLEAR (1'b1)
   ) u_lo_start (
       .clk  (clk),
       .clear(clear),
@@ -303,8 +305,9 @@ module tcj_sum_met
       .q    (lo_start)
   );
 
-  tcj_sum_copies #(
-      .COPIES(HiCopies)
+  tcj_copies #(
+      .COPIES(HiCopies),
+      .CLEAR (1'b1)
   ) u_hi_start (
       .clk  (clk),
       .clear(clear),
@@ -312,8 +315,9 @@ module tcj_sum_met
       .q    (hi_start)
   );
 
-  tcj_sum_copies #(
-      .COPIES(HiCopies)
+  tcj_copies #(
+      .COPIES(HiCopies),
+      .CLEAR (1'b1)
   ) u_hi_enable (
       .clk  (clk),
       .clear(clear),
@@ -321,8 +325,9 @@ module tcj_sum_met
       .q    (hi_enable)
   );
 
-  tcj_sum_copies #(
-      .COPIES(HoldCopies)
+  tcj_copies #(
+      .COPIES(HoldCopies),
+      .CLEAR (1'b1)
   ) u_hold_enable (
       .clk  (clk),
       .clear(clear),
@@ -504,8 +509,9 @@ module tcj_sum_met
   end
 
   // Give each running row its own copy of the first-step mark
-  tcj_sum_copies #(
-      .COPIES(4)
+  tcj_copies #(
+      .COPIES(4),
+      .CLEAR (1'b1)
   ) u_part_first (
       .clk  (clk),
       .clear(clear),
@@ -646,8 +652,9 @@ module tcj_sum_met
     end
   end
 
-  tcj_sum_copies #(
-      .COPIES(3)
+  tcj_copies #(
+      .COPIES(3),
+      .CLEAR (1'b1)
   ) u_req_enable (
       .clk  (clk),
       .clear(clear),

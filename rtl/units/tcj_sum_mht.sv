@@ -370,8 +370,9 @@ module tcj_sum_mht
     end
   end
 
-  tcj_sum_copies #(
-      .COPIES(2)
+  tcj_copies #(
+      .COPIES(2),
+      .CLEAR (1'b1)
   ) u_req_pick (
       .clk  (clk),
       .clear(clear),

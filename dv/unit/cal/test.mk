@@ -13,7 +13,7 @@ CAL_CFLAGS := -CFLAGS "-O1 -std=c++17"
 CAL_REFILL_CFLAGS := -CFLAGS "-O0 -std=c++17"
 CAL_RTL := rtl/tcj_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_ram_if.sv rtl/if/tcj_raw_strip_if.sv \
   rtl/if/tcj_cal_strip_if.sv rtl/if/tcj_flag_if.sv rtl/if/tcj_status_if.sv rtl/tcj_ram_sp.sv \
-  rtl/units/tcj_lut_banks.sv rtl/units/tcj_sum_copies.sv rtl/units/tcj_cal.sv rtl/units/tcj_lut_banks_chk.sv \
+  rtl/units/tcj_lut_banks.sv rtl/units/tcj_copy.sv rtl/units/tcj_copies.sv rtl/units/tcj_cal.sv rtl/units/tcj_lut_banks_chk.sv \
   rtl/units/tcj_cal_chk.sv dv/unit/cal/tb_cal_top.sv
 CAL_REFILL_RTL := -f rtl/tcj_rtl.f -f rtl/tcj_checkers.f dv/unit/cal/tb_gain_refill_top.sv
 

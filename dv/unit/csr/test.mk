@@ -3,7 +3,7 @@
 CSR_BUILD := $(BUILD)/csr
 CSR_RTL := rtl/tcj_pkg.sv rtl/units/tcj_csr_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_ram_if.sv \
   rtl/if/tcj_status_if.sv rtl/if/tcj_spy_bus_if.sv rtl/units/tcj_tmr_copy.sv rtl/units/tcj_tmr.sv \
-  rtl/units/tcj_csr_copy.sv rtl/units/tcj_csr_cnt.sv rtl/units/tcj_csr_cfg.sv \
+  rtl/units/tcj_copy.sv rtl/units/tcj_csr_cnt.sv rtl/units/tcj_csr_cfg.sv \
   rtl/units/tcj_csr_status.sv rtl/units/tcj_csr.sv rtl/units/tcj_csr_chk.sv \
   dv/unit/csr/tb_csr_top.sv
 

@@ -21,8 +21,8 @@ JET_SOURCES := \
 	rtl/units/tcj_lut_banks.sv \
 	rtl/units/tcj_jet_pkg.sv \
 	rtl/units/tcj_csa.sv \
-	rtl/units/tcj_jet_copy.sv \
-	rtl/units/tcj_jet_copies.sv \
+	rtl/units/tcj_copy.sv \
+	rtl/units/tcj_copies.sv \
 	rtl/units/tcj_jet_ring.sv \
 	rtl/units/tcj_jet_eta.sv \
 	rtl/units/tcj_jet_seed.sv \

@@ -9,7 +9,7 @@ PERM_SEED := 7
 PERM_DELAY_SEEDS := 1 2 3 4 5 6 7 8
 PERM_RTL := rtl/tcj_pkg.sv rtl/tcj_perm_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_arrival_if.sv \
 	rtl/if/tcj_raw_strip_if.sv rtl/tcj_ram_sp.sv rtl/units/tcj_perm_delay.sv \
-	rtl/units/tcj_sum_copies.sv rtl/units/tcj_perm_sp.sv rtl/units/tcj_perm_ss.sv \
+	rtl/units/tcj_copy.sv rtl/units/tcj_copies.sv rtl/units/tcj_perm_sp.sv rtl/units/tcj_perm_ss.sv \
 	rtl/units/tcj_perm.sv rtl/units/tcj_perm_chk.sv rtl/units/tcj_perm_select_chk.sv
 PERM_TB := dv/unit/perm/tb_perm.sv
 PERM_VFLAGS := --cc --exe --main --timing --assert --x-initial unique \

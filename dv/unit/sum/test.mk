@@ -12,7 +12,7 @@ SUM_SOURCES := \
 	rtl/units/tcj_csa.sv \
 	rtl/units/tcj_sum_cpa.sv \
 	rtl/units/tcj_cordic.sv \
-	rtl/units/tcj_sum_copies.sv \
+	rtl/units/tcj_copy.sv rtl/units/tcj_copies.sv \
 	rtl/units/tcj_sum_marks.sv rtl/units/tcj_sum_met.sv \
 	rtl/units/tcj_sum_mht.sv \
 	rtl/units/tcj_sum.sv \

@@ -536,11 +536,6 @@ are not yet laid out.
 - The remainder blocks (`<unit>_rest`) keep pass-through ports for
   sub-module outputs that go straight to unit outputs (2,689 of 13,725 port
   bits in `tcj_egc_rest` have no sink inside the block).
-- The block keeps registers in three kinds of copy module, each named after
-  the unit that first needed it: `tcj_sum_copies` (a bit with a clear, used
-  by the sums and the reorderer), `tcj_jet_copy` (a word, used by the jet
-  finder, rx and the spy) and `tcj_csr_copy` (a bit with reset). Merging
-  them changes what Yosys keeps and needs a new `make synth` to check.
 - The Icarus netlist tests (reset from unknown values and the one-copy
   upset) run on the netlist of the N_PHI 32 build, not on the default
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
