@@ -68,6 +68,13 @@ set tower_perm_ready 8.0
 set tower_perm_arrival [expr {$tower_rx_ready + $tower_wire}]
 set tower_cal_arrival [expr {$tower_perm_ready + $tower_wire}]
 
+# Every unit forms its clear from rst_n and the soft reset in one gate and
+# sends it to its sub-modules. A remainder block (<unit>_rest) has that clear
+# at its cut ports toward the sub-modules, so it must have it there 7.0 ns
+# after the edge, and a sub-module laid out alone gets it 1.5 ns later.
+set clear_ready [expr {$pin_input_max + 0.5}]
+set clear_arrival [expr {$clear_ready + $unit_wire}]
+
 # Apply the board budgets to the chip
 if {[current_design] eq "tcj_top"} {
   set_input_delay -max $board_input_max -clock clk [concat $data_inputs $reset_ports]
@@ -87,6 +94,19 @@ if {[current_design] eq "tcj_top"} {
   if {[llength $pin_inputs] > 0} {
     set_input_delay -max $pin_input_max -clock clk $pin_inputs
     set_input_delay -min $pin_input_min -clock clk $pin_inputs
+  }
+
+  # Give the unit's clear its own budget at a cut
+  if {[string match *_rest [current_design]]} {
+    set clear_outputs [get_ports -quiet u_*_clear]
+    if {[llength $clear_outputs] > 0} {
+      set_output_delay -max [expr {$clk_period - $clear_ready}] -clock clk $clear_outputs
+    }
+  } else {
+    set clear_inputs [get_ports -quiet clear]
+    if {[llength $clear_inputs] > 0} {
+      set_input_delay -max $clear_arrival -clock clk $clear_inputs
+    }
   }
 
   # Give the tower path through the reorderer its own budget
