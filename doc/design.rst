@@ -307,7 +307,7 @@ orbit with ARM, so both units give the new bank to the same events. Because
 a cancel can meet a swap that ctl takes at the cancel edge, a cancel first
 withdraws the arm and ends the lock one edge later, once the registers know
 whether the swap was taken. ``tcj_lut_banks`` checks the parity of both banks' registered rows and
-selects the result. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
+selects the row, the gains and the result with registered copies of the bank. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
 and ``tcj_rx`` loads its word sequence into one kept copy per consumer (the
 arrival stream, the spy lane interface and every pair of lanes), each equal
 to the master by assertion. ``tcj_perm`` drives its towers from the last
@@ -333,10 +333,6 @@ the APB timing does not have.
      - pready, pslverr, prdata
      - rst_n
      - the gate of the synchronous reset
-   * - tcj_lut_banks
-     - rd_mask, rd_gain, rd_parity_err
-     - data_bank
-     - the calibration takes the row in the cycle its bank is known
 
 Register block
 --------------
@@ -436,7 +432,10 @@ needs sign extension. The +1 of each complemented row and the rounding term 8
 take free low bits of the rows above it, the carry out of the low four bits
 is formed beside the rows, and one carry-save level leaves two 15-bit rows.
 The third stage holds only the 15-bit add. A masked tower takes a gain of
-zero, so its product is zero with no select after the adder. The row of a
+zero, so its product is zero with no select after the adder. Every group of
+eight towers selects its gains from its own copy of the decoded row, whose
+bank selects come from registered copies, so no net of the second stage
+drives more than about 33 loads. The row of a
 strip leaves its RAM output register in the second stage, so the gain is
 selected there. A select one stage earlier would need a read two strips
 ahead, and the first two strips of an event cannot be read that early because
@@ -559,6 +558,19 @@ will use is never busy at that cycle. APB reaches the idle bank only while
 it is unlocked, and then every event in flight or about to start uses the live
 bank. A refill writes the bank that the following events no longer use. The bank checker asserts that every row the datapath
 decodes was read two cycles before in its bank.
+
+The bank of a decoded row is known one edge before the row is decoded. It is
+the bank of the datapath read two cycles before, or after a read ahead, the
+``rd_bank`` that the caller gives in the cycle after it (the bank of the
+strip that opens the event). ``tcj_lut_banks`` registers that value into one
+kept copy (``tcj_copies``) per mask word, one per gain word of every gain
+copy and one for the parity and refill selects, so no copy drives more than
+33 selects. The gains leave in ``GAIN_COPIES`` copies, each word behind its
+own bank select. The calibration unit takes one copy per eight towers, so each
+gain bit reaches eight towers and each RAM output bit eight selects, and the
+jet finder takes one. The ``data_bank`` input is kept for the checker, which
+asserts that every copy equals it whenever a row is decoded. The row outputs
+are selects of flops, so the unit has no path from an input to an output.
 
 The refill copies the decoded row into the other bank in the cycle the row is
 decoded. An APB access reads the registered row two cycles after its request,

@@ -18,6 +18,8 @@ module tcj_cal
   localparam int TripleW = RAW_ET_W + 2;
   localparam int MultipleW = RAW_ET_W + 3;
   localparam int ProductW = RAW_ET_W + GAIN_W;
+  localparam int GainGroup = 8;
+  localparam int GainCopies = N_PHI / GainGroup;
 
   if (MaskWords < 1 || GAIN_W != 10 || ProductW - RoundBits != CET_W) begin : g_check
     $error("tcj_cal needs N_PHI of at least 32, 10-bit gains and 15-bit calibrated ET");
@@ -135,7 +137,7 @@ module tcj_cal
   logic rd_next;
   logic [ETA_BITS-1:0] rd_row;
   logic [N_PHI-1:0] rd_mask;
-  logic [N_BINS-1:0][GAIN_W-1:0] rd_gain;
+  logic [GainCopies-1:0][N_BINS-1:0][GAIN_W-1:0] rd_gain;
   logic rd_parity_err;
   logic in_valid;
   logic in_refill;
@@ -147,7 +149,8 @@ module tcj_cal
 
   tcj_lut_banks #(
       .ROWS(N_ETA),
-      .MASK_WORDS(MaskWords)
+      .MASK_WORDS(MaskWords),
+      .GAIN_COPIES(GainCopies)
   ) u_banks (
       .clk(clk),
       .rst_n(rst_n),
@@ -209,7 +212,8 @@ module tcj_cal
   // Select each tower's gain and reduce its Booth rows to two
   // The parity check of the row ends late in this stage, so the products
   // are formed from the stored gains and mask, and the output stage selects
-  // the unity-gain product after the add.
+  // the unity-gain product after the add. Every group of eight towers takes
+  // its gains from a copy of the row with bank selects of its own.
   logic prod_valid;
   logic prod_first;
   logic prod_last;
@@ -227,7 +231,9 @@ module tcj_cal
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
       gain[p] = '0;
-      for (int b = 0; b < N_BINS; b++) gain[p] = gain[p] | (in_bin[p][b] ? rd_gain[b] : '0);
+      for (int b = 0; b < N_BINS; b++) begin
+        gain[p] = gain[p] | (in_bin[p][b] ? rd_gain[p/GainGroup][b] : '0);
+      end
       if (rd_mask[p]) gain[p] = '0;
     end
   end

@@ -5,6 +5,7 @@ module tcj_lut_banks
 #(
     parameter int ROWS = N_ETA,
     parameter int MASK_WORDS = 0,
+    parameter int GAIN_COPIES = 1,
     localparam int MaskW = (MASK_WORDS > 0) ? MASK_WORDS * 32 : 1
 ) (
     input logic clk,
@@ -17,14 +18,16 @@ module tcj_lut_banks
     input logic [$clog2(ROWS)-1:0] rd_row,
 
     // Row that the datapath decodes in this cycle
+    // Its bank is also the bank read two cycles before, or after a read ahead,
+    // the rd_bank of the cycle in between, which the bank select copies take.
     // verilator lint_off UNUSEDSIGNAL
-    // Only the bound checker reads the valid
+    // Only the bound checker reads the valid and the bank
     input logic data_valid,
-    // verilator lint_on UNUSEDSIGNAL
     input logic data_bank,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [$clog2(ROWS)-1:0] data_row,
     output logic [MaskW-1:0] rd_mask,
-    output logic [N_BINS-1:0][GAIN_W-1:0] rd_gain,
+    output logic [GAIN_COPIES-1:0][N_BINS-1:0][GAIN_W-1:0] rd_gain,
     output logic rd_parity_err,
 
     // Copy the decoded row into the other bank
@@ -51,6 +54,9 @@ module tcj_lut_banks
   end
   if (MASK_WORDS + GainWords > (1 << ram.WORD_W)) begin : g_words_check
     $error("tcj_lut_banks: row has more words than the RAM window");
+  end
+  if (GAIN_COPIES < 1) begin : g_copies_check
+    $error("tcj_lut_banks: GAIN_COPIES must be at least 1");
   end
 
   typedef logic [RowW-1:0] row_t;
@@ -85,6 +91,37 @@ module tcj_lut_banks
   assign unused_apb_bits = ^{ram.row, ram.wdata};
   // verilator lint_on UNUSEDSIGNAL
 
+  // Register the bank of the next decoded row into copies
+  // Each mask word and each copy of a gain word selects its bank with a copy of
+  // its own, and one more copy selects the parity and the refill bank, so no
+  // flop drives more than one word's selects.
+  localparam int BankCopies = MASK_WORDS + GAIN_COPIES * GainWords + 1;
+  localparam int ControlCopy = BankCopies - 1;
+
+  logic ahead_read;
+  logic read_bank;
+  logic next_bank;
+  logic [BankCopies-1:0] bank_copy;
+  logic control_bank;
+
+  always_ff @(posedge clk) begin
+    ahead_read <= rd_ahead;
+    read_bank  <= rd_bank;
+  end
+
+  assign next_bank = ahead_read ? rd_bank : read_bank;
+
+  tcj_copies #(
+      .COPIES(BankCopies)
+  ) u_bank_copies (
+      .clk  (clk),
+      .clear(1'b0),
+      .d    (next_bank),
+      .q    (bank_copy)
+  );
+
+  assign control_bank = bank_copy[ControlCopy];
+
   // Steer each single port: datapath read, refill write, APB, read ahead
   // A read ahead fetches the first row of an event for both banks before its
   // bank is known. It yields to every other request, because the bank that the
@@ -105,7 +142,7 @@ module tcj_lut_banks
     row_t wmask;
 
     assign dp_sel[b] = rd_en && (rd_bank == 1'(b));
-    assign refill_sel[b] = refill_wr && (data_bank != 1'(b)) && !dp_sel[b];
+    assign refill_sel[b] = refill_wr && (control_bank != 1'(b)) && !dp_sel[b];
     assign apb_blocked[b] = ram.req && (idle_bank == 1'(b)) && (dp_sel[b] || refill_sel[b]);
     assign apb_sel[b] = ram.req && (idle_bank == 1'(b)) && !apb_blocked[b];
     assign en = dp_sel[b] || refill_sel[b] || apb_sel[b];
@@ -130,10 +167,9 @@ module tcj_lut_banks
     );
   end
 
-  // Decode the datapath row
-  assign dp_row = bank_rdata[data_bank];
-
+  // Decode the datapath row, one bank select copy per word
   for (genvar w = 0; w < MASK_WORDS; w++) begin : g_rd_mask_word
+    assign dp_row[w*MaskSlotW+:MaskSlotW]  = bank_rdata[bank_copy[w]][w*MaskSlotW+:MaskSlotW];
     assign rd_mask[w*MaskDataW+:MaskDataW] = dp_row[w*MaskSlotW+:MaskDataW];
   end
 
@@ -142,13 +178,28 @@ module tcj_lut_banks
   end
 
   for (genvar m = 0; m < GainWords; m++) begin : g_rd_gain_word
-    assign rd_gain[2*m] = dp_row[GainBase+m*GainSlotW+:GAIN_W];
-    assign rd_gain[2*m+1] = dp_row[GainBase+m*GainSlotW+GAIN_W+:GAIN_W];
+    localparam int Base = GainBase + m * GainSlotW;
+
+    assign dp_row[Base+:GainSlotW] = bank_rdata[bank_copy[MASK_WORDS+m]][Base+:GainSlotW];
+    assign rd_gain[0][2*m] = dp_row[Base+:GAIN_W];
+    assign rd_gain[0][2*m+1] = dp_row[Base+GAIN_W+:GAIN_W];
+  end
+
+  // Select the further gain copies
+  for (genvar c = 1; c < GAIN_COPIES; c++) begin : g_gain_copy
+    for (genvar m = 0; m < GainWords; m++) begin : g_word
+      localparam int Base = GainBase + m * GainSlotW;
+      logic [GainDataW-1:0] data;
+
+      assign data = bank_rdata[bank_copy[MASK_WORDS+c*GainWords+m]][Base+:GainDataW];
+      assign rd_gain[c][2*m] = data[GAIN_W-1:0];
+      assign rd_gain[c][2*m+1] = data[GAIN_W+:GAIN_W];
+    end
   end
 
   // Check the parity of both banks and select one
   // Each bank's check runs on its own registered row, so only the bank
-  // select lies between the unit's data_bank input and rd_parity_err.
+  // select lies between the control copy and rd_parity_err.
   logic [N_BANKS-1:0] bank_parity_err;
 
   for (genvar b = 0; b < N_BANKS; b++) begin : g_parity
@@ -165,7 +216,7 @@ module tcj_lut_banks
     assign bank_parity_err[b] = |word_bad;
   end
 
-  assign rd_parity_err = bank_parity_err[data_bank];
+  assign rd_parity_err = bank_parity_err[control_bank];
 
   // Answer APB two cycles after the request, from the registered read data
   logic [1:0] apb_pend;

@@ -1,17 +1,20 @@
 // LUT bank checker
 
 module tcj_lut_banks_chk #(
-    parameter int ROW_W = 5
+    parameter int ROW_W  = 5,
+    parameter int COPIES = 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic rd_en,
     input logic rd_bank,
+    input logic rd_ahead,
     input logic [ROW_W-1:0] rd_row,
     input logic [1:0] read_sel,
     input logic data_valid,
     input logic data_bank,
     input logic [ROW_W-1:0] data_row,
+    input logic [COPIES-1:0] bank_copy,
     input logic refill_wr,
     input logic [1:0] apb_blocked,
     input logic req,
@@ -36,6 +39,14 @@ module tcj_lut_banks_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     data_valid |-> read_line[1][data_bank] && row_line[1] == data_row);
 
+  // Every bank select copy names the bank of the decoded row
+  a_bank_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_valid |-> bank_copy == {COPIES{data_bank}});
+
+  a_ahead_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ahead |-> !rd_en);
+
   // Refill writes the other bank of the decoded row
   a_refill_decoded :
   assert property (@(posedge clk) disable iff (!rst_n) refill_wr |-> data_valid);
@@ -54,17 +65,20 @@ module tcj_lut_banks_chk #(
 endmodule
 
 bind tcj_lut_banks tcj_lut_banks_chk #(
-    .ROW_W(RowAddrW)
+    .ROW_W (RowAddrW),
+    .COPIES(BankCopies)
 ) u_lut_banks_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rd_en(rd_en),
     .rd_bank(rd_bank),
+    .rd_ahead(rd_ahead),
     .rd_row(rd_row),
     .read_sel(dp_sel | ahead_sel),
     .data_valid(data_valid),
     .data_bank(data_bank),
     .data_row(data_row),
+    .bank_copy(bank_copy),
     .refill_wr(refill_wr),
     .apb_blocked(apb_blocked),
     .req(ram.req),

@@ -505,6 +505,8 @@ void gain_bank_test() {
       }
     }
     tick();
+    // A read ahead decodes in the bank asked for in the cycle after it
+    if (!in_flight.empty() && in_flight.back().ahead) in_flight.back().bank = next.bank;
     in_flight.push_back(next);
   };
   auto drain = [&]() {
