@@ -413,8 +413,10 @@ recoded into radix-4 digits for all 16 gains and registered, so the stage that
 finds each slot's bin holds the bin select alone and each slot registers the
 digits of its gain. Every slot has its own registered copy of the row's
 parity error, which replaces the digits with those of unity gain. The top
-digit of a gain is 0 or 1, and its row carries the rounding term 2^14, as
-(E + 16) · 2^10 or alone, so six rows reduce to two in three levels. The stage after that holds
+digit of a gain is 0 or 1, so its row is E · 2^10 or zero, and the rounding
+term 2^14 is a seventh row. The tree passes that row to its last level,
+which is a half adder at every bit but bit 14, so the product stage holds
+three carry-save levels and that half level, and the bin stage holds no add. The stage after that holds
 the low add and the middle slice for both values of the low carry, so the
 output stage only selects, tests the overflow, zeroes a negative E and
 saturates. A carry in enters an add as a forced low bit of both operands, so

@@ -19,8 +19,8 @@ module tcj_jet_cal
     output slot_t [N_JET_SLOTS-1:0] slot
 );
 
-  localparam int Rows = GAIN_DIGITS;
-  localparam int Levels = 3;
+  localparam int Rows = GAIN_DIGITS + 1;
+  localparam int Levels = 4;
   localparam int RoundBit = 14;
   localparam int ResultLsb = 15;
   localparam int TopShift = 2 * (GAIN_DIGITS - 1);
@@ -28,8 +28,8 @@ module tcj_jet_cal
   if (csa_rows_after(Rows, Levels) != 2) begin : g_rows_check
     $error("tcj_jet_cal: carry-save tree does not end in two rows");
   end
-  if (GAIN_W % 2 != 0 || RoundBit < TopShift) begin : g_gain_check
-    $error("tcj_jet_cal: the top gain digit must be 0 or 1 and clear the rounding bit");
+  if (GAIN_W % 2 != 0) begin : g_gain_check
+    $error("tcj_jet_cal: the top gain digit must be 0 or 1");
   end
 
   typedef booth_t [GAIN_DIGITS-1:0] digits_t;
@@ -64,11 +64,8 @@ module tcj_jet_cal
   );
 
   // Select the gain of each slot's bin
-  // E + 16 is formed here so that the top row can carry the rounding term. E stays
-  // below 2^24 - 16 for every window size, so the sum does not wrap.
   digits_t [N_JET_SLOTS-1:0] digits_1;
   logic [N_JET_SLOTS-1:0][E_W-1:0] et_1;
-  logic [N_JET_SLOTS-1:0][E_W-1:0] et_up_1;
   logic [N_JET_SLOTS-1:0] valid_1;
   logic [N_JET_SLOTS-1:0][1:0] offset_1;
   logic [N_JET_SLOTS-1:0] sat_1;
@@ -79,7 +76,6 @@ module tcj_jet_cal
       logic [BIN_W-1:0] bin;
       bin = jet_bin(slot_et[j][E_W-1:8]);
       digits_1[j] <= row_bad[j] ? gain_digits(GAIN_UNITY) : row_digits[bin];
-      et_up_1[j]  <= slot_et[j] + E_W'(1 << (RoundBit - TopShift));
     end
     et_1 <= slot_et;
     valid_1 <= slot_valid;
@@ -90,8 +86,9 @@ module tcj_jet_cal
 
   // Reduce E g + 2^14 to two rows
   // Radix-4 digits of the gain, each complemented over its own bits, put their
-  // correction into the next row. The top digit is 0 or 1, and its row is either
-  // (E + 16) << 10 or the rounding term alone.
+  // correction into the next row. The top digit is 0 or 1, so its row is E << 10
+  // or zero. The rounding term is a row of its own, which the tree passes down
+  // to its last level, so that level is a half adder but for bit 14.
   logic [N_JET_SLOTS-1:0][1:0][PROD_W-1:0] pair_2;
   logic [N_JET_SLOTS-1:0] valid_2;
   logic [N_JET_SLOTS-1:0][1:0] offset_2;
@@ -112,8 +109,9 @@ module tcj_jet_cal
         rows[i]   = (digit[i].negative ? ~magnitude : magnitude) << (2 * i);
         if (i > 0) rows[i][2*i-2] = digit[i-1].negative;
       end
-      rows[Rows-1] = digit[Rows-1].once ? PROD_W'(et_up_1[j]) << TopShift : PROD_W'(1) << RoundBit;
-      rows[Rows-1][TopShift-2] = digit[Rows-2].negative;
+      rows[GAIN_DIGITS-1] = digit[GAIN_DIGITS-1].once ? PROD_W'(et_1[j]) << TopShift : '0;
+      rows[GAIN_DIGITS-1][TopShift-2] = digit[GAIN_DIGITS-2].negative;
+      rows[Rows-1] = PROD_W'(1) << RoundBit;
     end
 
     tcj_csa #(
