@@ -282,6 +282,10 @@ registers have no reset and are qualified by valid and the stream markers.
 RAMs sit behind ``tcj_ram_sp``. When ``TCJ_SRAM_IHP`` is defined, an array
 above 4,096 bits whose depth fills at least half of a macro's rows maps to
 IHP SG13G2 single-port macros (64 × 64 up to 64 rows, 256 × 64 up to 256).
+An instance with ``PARTIAL`` set maps any array above 2,048 bits to the
+smallest of these macros that holds its depth, with the upper address bits
+tied low, however few rows it fills. The LUT banks set it, so that their
+16-row arrays at N_ETA 16 are macros too.
 Any other array, and every array in simulation, uses the behavioural model,
 which synthesizes to flops. A 64 × 64 macro takes about the area of 1,000
 flops, so a half-full macro still costs less than the flops it replaces.

@@ -4,6 +4,10 @@ module tcj_ram_sp #(
     parameter  int DEPTH   = 32,
     parameter  int WIDTH   = 64,
     parameter  bit OUT_REG = 1'b0,
+    // verilator lint_off UNUSEDPARAM
+    // Only the macro mapping reads PARTIAL
+    parameter  bit PARTIAL = 1'b0,
+    // verilator lint_on UNUSEDPARAM
     localparam int AddrW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
@@ -18,6 +22,7 @@ module tcj_ram_sp #(
   // Bits only decides the macro mapping, which the simulation build leaves out
   /* verilator lint_off UNUSEDPARAM */
   localparam int Bits = DEPTH * WIDTH;
+  localparam int PartialBits = 2048;
   /* verilator lint_on UNUSEDPARAM */
   localparam int MacroW = 64;
   localparam int MacroDepth = (DEPTH <= 64) ? 64 : 256;
@@ -26,9 +31,13 @@ module tcj_ram_sp #(
 
   // A macro costs the area of several hundred flops, so an array takes
   // macros only when it fills at least half of their rows. Shallower arrays
-  // stay in flops, which the synthesis memory limit must allow for.
+  // stay in flops, which the synthesis memory limit must allow for. With
+  // PARTIAL set, an array of more than PartialBits takes the smallest macro
+  // that holds its depth however few rows it fills, because its flops, bit
+  // masks and row selects would cost more than the macro.
 `ifdef TCJ_SRAM_IHP
-  localparam bit UseMacro = (Bits > 4096) && (DEPTH <= 256) && (2 * DEPTH >= MacroDepth);
+  localparam bit FillsHalf = (Bits > 4096) && (2 * DEPTH >= MacroDepth);
+  localparam bit UseMacro = (DEPTH <= 256) && (FillsHalf || (PARTIAL && Bits > PartialBits));
 `else
   localparam bit UseMacro = 1'b0;
 `endif

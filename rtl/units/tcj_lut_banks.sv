@@ -155,7 +155,8 @@ module tcj_lut_banks
     tcj_ram_sp #(
         .DEPTH  (ROWS),
         .WIDTH  (RowW),
-        .OUT_REG(1'b1)
+        .OUT_REG(1'b1),
+        .PARTIAL(1'b1)
     ) u_ram (
         .clk(clk),
         .en(en || ahead_sel[b]),
