@@ -573,8 +573,8 @@ kept copy (``tcj_copies``) per mask word, one per gain word of every gain
 copy and one for the parity and refill selects, so no copy drives more than
 33 selects. The gains leave in ``GAIN_COPIES`` copies, each word behind its
 own bank select. The calibration unit takes one copy per eight towers, so each
-gain bit reaches eight towers and each RAM output bit eight selects, and the
-jet finder takes one. The ``data_bank`` input is kept for the checker, which
+gain bit reaches eight towers and each RAM output bit N_PHI / 8 selects (eight
+in the default build), and the jet finder takes one. The ``data_bank`` input is kept for the checker, which
 asserts that every copy equals it whenever a row is decoded. The row outputs
 are selects of flops, so the unit has no path from an input to an output.
 
