@@ -32,9 +32,56 @@ package tcj_jet_pkg;
     logic [ETA_BITS-1:0] eta;
   } strip_ctl_t;
 
-  // Phi columns served by one copy of a stage select, about 50 flops for each copy
+  // Phi columns of one eta-sum or seed slice, one group of jet slots
+  localparam int SLICE_COLS = 4;
+  localparam int N_SLICES = N_PHI / SLICE_COLS;
+
+  // Phi columns served by one copy of an eta-sum select, about 50 flops for each copy
   localparam int SUM_COPY_COLS = 1;
+
+  // Phi columns served by one copy of the seed selects
   localparam int SEED_COPY_COLS = 16;
+
+  // Eta-sum selects, grouped by the registers that read them
+  typedef struct packed {
+    logic [1:0] enter;
+    logic [1:0] leave;
+  } side_select_t;
+
+  typedef struct packed {
+    logic [1:0] lo;
+    logic [1:0] hi;
+  } clear_select_t;
+
+  typedef struct packed {
+    logic centre_lo;
+    logic centre_hi;
+    logic lower_lo;
+    logic lower_hi;
+    logic upper_lo;
+    logic upper_hi;
+  } annulus_select_t;
+
+  typedef struct packed {
+    logic [1:0] enter_lo;
+    logic [1:0] leave_lo;
+    logic [1:0] enter_hi;
+    logic [1:0] leave_hi;
+  } window_select_t;
+
+  typedef struct packed {
+    logic lo;
+    logic hi;
+  } out_select_t;
+
+  typedef struct packed {
+    side_select_t side;
+    clear_select_t side_clear;
+    annulus_select_t annulus;
+    window_select_t window;
+    clear_select_t window_clear;
+    out_select_t out;
+  } eta_select_t;
 
   // Centre c leaves the output register h + 14 cycles after strip c is sampled
   localparam int UNIT_LAT = HALF + 15;

@@ -24,6 +24,7 @@ JET_SOURCES := \
 	rtl/units/tcj_copy.sv \
 	rtl/units/tcj_copies.sv \
 	rtl/units/tcj_jet_ring.sv \
+	rtl/units/tcj_jet_eta_slice.sv \
 	rtl/units/tcj_jet_eta.sv \
 	rtl/units/tcj_jet_seed.sv \
 	rtl/units/tcj_jet_pu.sv \
