@@ -39,9 +39,6 @@ package tcj_jet_pkg;
   // Phi columns served by one copy of an eta-sum select, about 50 flops for each copy
   localparam int SUM_COPY_COLS = 1;
 
-  // Phi columns served by one copy of the seed selects
-  localparam int SEED_COPY_COLS = 16;
-
   // Eta-sum selects, grouped by the registers that read them
   typedef struct packed {
     logic [1:0] enter;
@@ -82,6 +79,13 @@ package tcj_jet_pkg;
     clear_select_t window_clear;
     out_select_t out;
   } eta_select_t;
+
+  // Seed selects: threshold, centre valid and the ownership of every window strip
+  typedef struct packed {
+    logic [15:0] thr;
+    logic centre_valid;
+    logic [WIN-1:0] strip_owned;
+  } seed_select_t;
 
   // Centre c leaves the output register h + 14 cycles after strip c is sampled
   localparam int UNIT_LAT = HALF + 15;

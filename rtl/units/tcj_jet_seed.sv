@@ -16,14 +16,11 @@ module tcj_jet_seed
     output logic [N_PHI-1:0] window_sat
 );
 
-  localparam int Span = 2 * HALF + 1;
-  localparam int Copies = (N_PHI + SEED_COPY_COLS - 1) / SEED_COPY_COLS;
+  if (N_PHI % SLICE_COLS != 0) begin : g_slice_check
+    $error("tcj_jet_seed: N_PHI must be a multiple of SLICE_COLS");
+  end
 
   typedef logic [CET_W-1:0] et_t;
-
-  function automatic et_t max2(input et_t a, input et_t b);
-    return (a > b) ? a : b;
-  endfunction
 
   function automatic logic owned(input strip_ctl_t record, input logic sel);
     // verilator lint_off UNUSEDSIGNAL
@@ -35,190 +32,119 @@ module tcj_jet_seed
   endfunction
 
   // Decode the selects a cycle ahead
-  // The threshold, the centre valid and the strip ownership are registered in one copy
-  // per SEED_COPY_COLS columns to bound their fanout.
-  typedef struct packed {
-    logic [15:0] thr;
-    logic centre_valid;
-    logic [Span-1:0] strip_owned;
-  } select_t;
-
-  select_t next_select;
-  select_t [Copies-1:0] select;
+  // The threshold, the centre valid and the strip ownership are registered in one
+  // copy per slice to bound their fanout.
+  seed_select_t next_select;
 
   always_comb begin
     next_select.thr = seed_thr[ctl_next[2].bank];
     next_select.centre_valid = ctl_next[3+HALF].valid;
-    for (int j = 0; j < Span; j++) begin
+    for (int j = 0; j < WIN; j++) begin
       next_select.strip_owned[j] = owned(ctl_next[3+j], ctl_next[3+HALF].sel);
     end
   end
 
-  tcj_copies #(
-      .WIDTH ($bits(select_t)),
-      .COPIES(Copies)
-  ) u_copies (
-      .clk(clk),
-      .clear(1'b0),
-      .d  (next_select),
-      .q  (select)
-  );
-
-  // Compare pairs and equal neighbours
-  // A closed ring always has its lowest tower below phi h, so only those towers are compared
-  // with the whole strip.
-  et_t [N_PHI-1:0] max_2;
-  et_t [N_PHI-1:0] et_0;
-  logic [N_PHI-1:0] sat_0;
-  logic [N_PHI-1:0] has_left;
-  logic [HALF-1:0][N_PHI-1:0] same_as;
+  // Find equal towers among the first h
+  // Only a tower below phi h can close a ring, and only if no lower tower of the
+  // ring equals it.
+  logic [HALF-1:0] head_tie;
+  logic [HALF-1:0] head_tie_q;
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < N_PHI; p++) begin
-      logic left_tie;
-      left_tie = 1'b0;
-      for (int d = 1; d <= HALF; d++) left_tie |= (et[p] == et[wrap(p-d)]);
-      max_2[p]    <= max2(et[p], et[wrap(p+1)]);
-      has_left[p] <= left_tie;
-      for (int i = 0; i < HALF; i++) same_as[i][p] <= (et[p] == et[i]);
-    end
-    et_0  <= et;
-    sat_0 <= sat;
-  end
-
-  // Test the ring closure
-  et_t  [N_PHI-1:0] max_4;
-  et_t  [N_PHI-1:0] max_2_q;
-  et_t  [N_PHI-1:0] et_1;
-  logic [N_PHI-1:0] closure_1;
-  logic [N_PHI-1:0] ring_sat_1;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < N_PHI; p++) begin
-      logic any_sat;
-      any_sat = 1'b0;
-      for (int d = -HALF; d <= HALF; d++) any_sat |= sat_0[wrap(p+d)];
-      max_4[p] <= max2(max_2[p], max_2[wrap(p+2)]);
-      ring_sat_1[p] <= any_sat;
-    end
-    closure_1 <= '0;
     for (int i = 0; i < HALF; i++) begin
-      closure_1[i] <= &(~same_as[i] | has_left) && !(|(same_as[i] & N_PHI'((1 << i) - 1)));
+      logic earlier;
+      earlier = 1'b0;
+      for (int q = 0; q < i; q++) earlier |= (et[q] == et[i]);
+      head_tie[i] <= earlier;
     end
-    max_2_q <= max_2;
-    et_1 <= et_0;
+    head_tie_q <= head_tie;
   end
 
-  // Take the side maxima
-  // The left and right sides of every centre are runs of h towers, so one array of
-  // run maxima serves both, shifted.
-  et_t  [N_PHI-1:0] run_max;
-  et_t  [N_PHI-1:0] left_max;
-  et_t  [N_PHI-1:0] right_max;
-  et_t  [N_PHI-1:0] max_8;
-  et_t  [N_PHI-1:0] window_7;
-  et_t  [N_PHI-1:0] et_2;
-  logic [N_PHI-1:0] closure_2;
-  logic [N_PHI-1:0] ring_sat_2;
+  // Gather the slice registers read by neighbours
+  logic [N_PHI-1:0] sat_0;
+  et_t [N_PHI-1:0] max_2;
+  et_t [N_PHI-1:0] max_4;
+  et_t [N_PHI-1:0] run_max;
+  et_t [N_PHI-1:0] max_8;
+  logic [N_SLICES-1:0][HALF-1:0] closed;
 
-  function automatic et_t side_max(input int start);
-    case (HALF)
-      3: return max2(max_2_q[wrap(start)], max_2_q[wrap(start+1)]);
-      4: return max_4[wrap(start)];
-      default: return max2(max_4[wrap(start)], max_4[wrap(start+1)]);
-    endcase
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < N_PHI; p++) begin
-      run_max[p]  <= side_max(p);
-      max_8[p]    <= max2(max_4[p], max_4[wrap(p+4)]);
-      window_7[p] <= max2(max_4[wrap(p-3)], max_4[p]);
-    end
-    et_2 <= et_1;
-    closure_2 <= closure_1;
-    ring_sat_2 <= ring_sat_1;
-  end
+  // Close the ring
+  // A tower of the first h closes the ring when every tower equal to it has an
+  // equal tower within h below it in phi.
+  logic [HALF-1:0] closure;
+  logic [HALF-1:0] closed_all;
+  logic [N_PHI-1:0] column_closure;
 
   always_comb begin
-    for (int p = 0; p < N_PHI; p++) begin
-      left_max[p]  = run_max[wrap(p-HALF)];
-      right_max[p] = run_max[wrap(p+1)];
-    end
-  end
-
-  // Test within the strip
-  et_t  [N_PHI-1:0] full_max;
-  logic [N_PHI-1:0] own_ok;
-  et_t  [N_PHI-1:0] et_3;
-  logic [N_PHI-1:0] ring_sat_3;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < N_PHI; p++) begin
-      case (WIN)
-        7: full_max[p] <= window_7[p];
-        9: full_max[p] <= max2(max_8[wrap(p-4)], max_8[wrap(p-3)]);
-        default: full_max[p] <= max2(max_8[wrap(p-5)], max_8[wrap(p-2)]);
-      endcase
-      own_ok[p] <= (et_2[p] >= right_max[p])
-          && (closure_2[p] ? (et_2[p] >= left_max[p]) : (et_2[p] > left_max[p]))
-          && (16'(et_2[p]) >= select[p/SEED_COPY_COLS].thr) && (et_2[p] != '0);
-    end
-    et_3 <= et_2;
-    ring_sat_3 <= ring_sat_2;
-  end
-
-  // Delay the strip results
-  et_t  [Span-1:1][N_PHI-1:0] full_max_q;
-  logic [Span-1:1][N_PHI-1:0] ring_sat_q;
-  et_t  [  HALF:1][N_PHI-1:0] et_q;
-  logic [  HALF:1][N_PHI-1:0] own_ok_q;
-
-  always_ff @(posedge clk) begin
-    full_max_q[1] <= full_max;
-    ring_sat_q[1] <= ring_sat_3;
-    et_q[1] <= et_3;
-    own_ok_q[1] <= own_ok;
-    for (int j = 2; j < Span; j++) begin
-      full_max_q[j] <= full_max_q[j-1];
-      ring_sat_q[j] <= ring_sat_q[j-1];
-    end
-    for (int j = 2; j <= HALF; j++) begin
-      et_q[j] <= et_q[j-1];
-      own_ok_q[j] <= own_ok_q[j-1];
-    end
-  end
-
-  // Test across the strips
-  // Strips of another event count as zero.
-  et_t  [Span-1:0][N_PHI-1:0] strip_max;
-  logic [Span-1:0][N_PHI-1:0] strip_sat;
-
-  always_comb begin
-    strip_max[0] = full_max;
-    strip_sat[0] = ring_sat_3;
-    for (int j = 1; j < Span; j++) begin
-      strip_max[j] = full_max_q[j];
-      strip_sat[j] = ring_sat_q[j];
-    end
+    closed_all = '1;
+    for (int s = 0; s < N_SLICES; s++) closed_all &= closed[s];
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < N_PHI; p++) begin
-      logic [Span-1:0] strip_owned;
-      logic beats;
-      logic any_sat;
-      strip_owned = select[p/SEED_COPY_COLS].strip_owned;
-      beats = select[p/SEED_COPY_COLS].centre_valid && own_ok_q[HALF][p];
-      any_sat = 1'b0;
-      for (int j = 0; j < Span; j++) begin
-        if (j < HALF) beats &= !strip_owned[j] || (et_q[HALF][p] >= strip_max[j][p]);
-        if (j > HALF) beats &= !strip_owned[j] || (et_q[HALF][p] > strip_max[j][p]);
-        any_sat |= strip_owned[j] && strip_sat[j][p];
+    closure <= closed_all & ~head_tie_q;
+  end
+
+  assign column_closure = N_PHI'(closure);
+
+  // Share the first h towers with every slice
+  logic [HALF-1:0][CET_W-1:0] et_head;
+
+  assign et_head = et[HALF-1:0];
+
+  // Test the seeds per group of columns
+  // A slice takes the towers and registers of its neighbours within the window
+  // as inputs, so every column index stays outside it.
+  for (genvar s = 0; s < N_SLICES; s++) begin : g_slice
+    localparam int Base = s * SLICE_COLS;
+
+    logic [HALF-1:0][CET_W-1:0] et_below;
+    logic [HALF-1:0] sat_below;
+    logic [HALF-1:0] sat_above;
+    logic [1:0][CET_W-1:0] max_2_above;
+    logic [2:0][CET_W-1:0] max_4_below;
+    logic [3:0][CET_W-1:0] max_4_above;
+    logic [HALF-1:0][CET_W-1:0] run_max_below;
+    logic [HALF-1:0][CET_W-1:0] max_8_below;
+
+    always_comb begin
+      for (int j = 0; j < HALF; j++) begin
+        et_below[j] = et[wrap(Base-HALF+j)];
+        sat_below[j] = sat_0[wrap(Base-HALF+j)];
+        sat_above[j] = sat_0[wrap(Base+SLICE_COLS+j)];
+        run_max_below[j] = run_max[wrap(Base-HALF+j)];
+        max_8_below[j] = max_8[wrap(Base-HALF+j)];
       end
-      seed[p] <= beats;
-      window_sat[p] <= any_sat;
+      for (int j = 0; j < 2; j++) max_2_above[j] = max_2[wrap(Base+SLICE_COLS+j)];
+      for (int j = 0; j < 3; j++) max_4_below[j] = max_4[wrap(Base-3+j)];
+      for (int j = 0; j < 4; j++) max_4_above[j] = max_4[wrap(Base+SLICE_COLS+j)];
     end
+
+    tcj_jet_seed_slice u_slice (
+        .clk(clk),
+        .next_select(next_select),
+        .et(et[Base+:SLICE_COLS]),
+        .sat(sat[Base+:SLICE_COLS]),
+        .et_below(et_below),
+        .et_above(et[wrap(Base+SLICE_COLS)]),
+        .et_head(et_head),
+        .sat_below(sat_below),
+        .sat_above(sat_above),
+        .max_2_above(max_2_above),
+        .max_4_below(max_4_below),
+        .max_4_above(max_4_above),
+        .run_max_below(run_max_below),
+        .run_max_above(run_max[wrap(Base+SLICE_COLS)]),
+        .max_8_below(max_8_below),
+        .closure(column_closure[Base+:SLICE_COLS]),
+        .sat_0(sat_0[Base+:SLICE_COLS]),
+        .max_2(max_2[Base+:SLICE_COLS]),
+        .max_4(max_4[Base+:SLICE_COLS]),
+        .run_max(run_max[Base+:SLICE_COLS]),
+        .max_8(max_8[Base+:SLICE_COLS]),
+        .closed(closed[s]),
+        .seed(seed[Base+:SLICE_COLS]),
+        .window_sat(window_sat[Base+:SLICE_COLS])
+    );
   end
 
 endmodule

@@ -26,6 +26,7 @@ JET_SOURCES := \
 	rtl/units/tcj_jet_ring.sv \
 	rtl/units/tcj_jet_eta_slice.sv \
 	rtl/units/tcj_jet_eta.sv \
+	rtl/units/tcj_jet_seed_slice.sv \
 	rtl/units/tcj_jet_seed.sv \
 	rtl/units/tcj_jet_pu.sv \
 	rtl/units/tcj_jet_cal.sv \
