@@ -384,6 +384,25 @@ three.
 Jet and cluster arithmetic
 --------------------------
 
+The eta sums and the seed test are each built from identical slices of
+``SLICE_COLS`` (4) phi columns, the width of one group of jet slots
+(``tcj_jet_eta_slice`` and ``tcj_jet_seed_slice``), so that a layout of the
+smallest build handles one slice and repeats it. A slice has no parameter
+and no port that names its columns. The eta slice takes the towers at h + 1
+below and above each of its columns as inputs. The seed slice takes the
+towers of the neighbouring columns that its windows reach, and from its
+neighbours' registers the saturation bits and the maxima of pairs, of four
+towers, of the side runs and of eight towers. The towers come from the strip
+register of the calibration, so every input of a slice comes from a register
+and no path of one stage runs through two slices.
+
+The ring closure of the seed test is the one result that needs every
+column. Each slice registers the AND of its own columns, and ``tcj_jet_seed``
+ANDs the slices' results in the next stage, together with its own test for
+equal towers among the first h. The closure reaches the own-window test in
+the same cycle as before the split, so the slices change no result and no
+cycle.
+
 The eta sums and the seed test do not decode the strip records in the cycle
 that uses them. They decode ``ctl_next``, the value that the record shift
 register takes at the next edge, and register every accumulator select, clear
@@ -391,12 +410,12 @@ and ownership bit in ``tcj_copies``, one kept ``tcj_copy`` per group of
 loads. The eta sums split their selects into six groups by
 the registers that read them (side terms, side accumulators, annulus, window
 terms, window accumulators and the output select), and every phi column has
-its own copy of each group (``SUM_COPY_COLS`` is one). A copy then feeds about
-50 flops, where one copy of all selects for two columns fed about 500. One
-copy of the seed selects serves ``SEED_COPY_COLS`` (16) columns, about 50
-flops as well. Like ``tcj_tmr_copy``, the copy module carries
-``keep_hierarchy``, because Yosys would otherwise merge copies that share
-their input.
+its own copy of each group (``SUM_COPY_COLS`` is one), registered in its
+slice. A copy then feeds about 50 flops, where one copy of all selects for
+two columns fed about 500. Every seed slice registers its own copy of the
+seed selects for its four columns. Like ``tcj_tmr_copy``, the copy module
+carries ``keep_hierarchy``, because Yosys would otherwise merge copies that
+share their input.
 
 The jet annulus is built from the window ring sums of its two outer strips and
 a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers
