@@ -15,7 +15,10 @@ module tcj_jet_seed_slice
     input logic [HALF-1:0] sat_above,
     input logic [1:0][CET_W-1:0] max_2_above,
     input logic [2:0][CET_W-1:0] max_4_below,
+    // verilator lint_off UNUSEDSIGNAL
+    // The window of seven reads no run of eight
     input logic [3:0][CET_W-1:0] max_4_above,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [HALF-1:0][CET_W-1:0] run_max_below,
     input logic [CET_W-1:0] run_max_above,
     // verilator lint_off UNUSEDSIGNAL
@@ -128,11 +131,21 @@ module tcj_jet_seed_slice
   always_ff @(posedge clk) begin
     for (int k = 0; k < SLICE_COLS; k++) begin
       run_max[k]  <= side_max(k);
-      max_8[k]    <= max2(max_4_ext[k+3], max_4_ext[k+7]);
       window_7[k] <= max2(max_4_ext[k], max_4_ext[k+3]);
     end
     et_2 <= et_1;
     ring_sat_2 <= ring_sat_1;
+  end
+
+  // Take the runs of eight for the wider windows
+  // The window of seven reads none, and the output is tied off because a kept
+  // slice would otherwise keep these registers for a neighbour that never reads them.
+  if (WIN > 7) begin : g_run_8
+    always_ff @(posedge clk) begin
+      for (int k = 0; k < SLICE_COLS; k++) max_8[k] <= max2(max_4_ext[k+3], max_4_ext[k+7]);
+    end
+  end else begin : g_no_run_8
+    assign max_8 = '0;
   end
 
   always_comb begin
