@@ -8,6 +8,7 @@ rtl/units/tcj_lut_banks_chk.sv
 rtl/units/tcj_perm_chk.sv
 rtl/units/tcj_perm_select_chk.sv
 rtl/units/tcj_rx_chk.sv
+rtl/units/tcj_rx_lane_chk.sv
 rtl/units/tcj_sort_chk.sv
 rtl/units/tcj_sum_chk.sv
 rtl/units/tcj_cordic_chk.sv

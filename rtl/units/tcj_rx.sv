@@ -17,8 +17,6 @@ module tcj_rx
     tcj_spy_lane_if.rx spy
 );
 
-  localparam int TowerW = $bits(lane_tower_t);
-  localparam int RawW = $bits(raw_tower_t);
   localparam int CrcW = tcj_crc_pkg::CRC_W;
 
   // Sequence the event words. Word j is read in the cycle before edge E_k + j + 2, one
@@ -29,15 +27,6 @@ module tcj_rx
     logic last;
     logic [ETA_BITS-1:0] index;
   } sequence_t;
-
-  localparam int LaneGroup = 2;
-  localparam int LaneCopies = (N_LANES + LaneGroup - 1) / LaneGroup;
-
-  typedef struct packed {
-    logic reading;
-    logic first;
-    logic last;
-  } lane_sequence_t;
 
   typedef struct packed {
     logic reading;
@@ -78,12 +67,11 @@ module tcj_rx
 
   assign last_word = count_q.last;
 
-  // Copy the sequence for each consumer and each pair of lanes, so that no
-  // flop drives more than a few dozen loads. Each copy loads the same next
-  // value as the master, reset included.
+  // Copy the sequence for each consumer, so that no flop drives more than a
+  // few dozen loads. Each copy loads the same next value as the master, reset
+  // included.
   sequence_t arrival_copy;
   count_t spy_copy;
-  lane_sequence_t [LaneCopies-1:0] lane_copy;
 
   tcj_copy #(
       .WIDTH($bits(sequence_t))
@@ -102,17 +90,6 @@ module tcj_rx
       .d({sequence_next.reading, sequence_next.last, sequence_next.index}),
       .q(spy_copy)
   );
-
-  for (genvar g = 0; g < LaneCopies; g++) begin : g_lane_copy
-    tcj_copy #(
-        .WIDTH($bits(lane_sequence_t))
-    ) u_copy (
-        .clk(clk),
-        .clear(1'b0),
-        .d({sequence_next.reading, sequence_next.first, sequence_next.last}),
-        .q(lane_copy[g])
-    );
-  end
 
   always_ff @(posedge clk) begin
     if (timing.ev_start) begin
@@ -135,23 +112,22 @@ module tcj_rx
     end
   end
 
+  // Replace the words of a played event with the stored ones. Playback of an
+  // event is known in the cycle of its start, and the spy gives each played
+  // word in the cycle before its delivery.
+  logic play_next;
+
+  assign play_next = (timing.ev_start && spy.play_ready) || (spy.play && !last_word);
+
   // Align and check each lane
-  lane_word_t [N_LANES-1:0] word_next;
   lane_word_t [N_LANES-1:0] word;
+  raw_tower_t [N_LANES-1:0][TOWERS_PER_WORD-1:0] tower;
   logic [N_LANES-1:0] masked;
   logic [N_LANES-1:0] crc_error;
   logic [N_LANES-1:0] fail;
   logic [N_LANES-1:0] locked;
 
-  logic [N_LANES-1:0] lane_reading;
-  logic [N_LANES-1:0] lane_first;
-  logic [N_LANES-1:0] lane_last;
-
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
-    assign lane_reading[l] = lane_copy[l/LaneGroup].reading;
-    assign lane_first[l] = lane_copy[l/LaneGroup].first;
-    assign lane_last[l] = lane_copy[l/LaneGroup].last;
-
     tcj_rx_lane u_lane (
         .clk(clk),
         .rst_n(rst_n),
@@ -166,11 +142,12 @@ module tcj_rx
         .armed(lock_armed),
         .reading_next(sequence_next.reading),
         .first_next(sequence_next.first),
-        .reading(lane_reading[l]),
-        .first_word(lane_first[l]),
-        .last_word(lane_last[l]),
-        .word_next(word_next[l]),
+        .last_next(sequence_next.last),
+        .play_next(play_next),
+        .play_ready(spy.play_ready),
+        .play_word(spy.play_word[l]),
         .word(word[l]),
+        .tower(tower[l]),
         .masked(masked[l]),
         .crc_error(crc_error[l]),
         .fail(fail[l]),
@@ -223,26 +200,7 @@ module tcj_rx
     end
   end
 
-  // Replace the words of a played event with the stored ones, one edge
-  // ahead, and register the towers without the spare bits. Playback of an
-  // event is known in the cycle of its start, and the spy gives each played
-  // word in the cycle before its delivery.
-  logic play_next;
-  lane_word_t [N_LANES-1:0] taken;
-  raw_tower_t [N_LANES-1:0][TOWERS_PER_WORD-1:0] tower_q;
-
-  assign play_next = (timing.ev_start && spy.play_ready) || (spy.play && !last_word);
-  assign taken = play_next ? spy.play_word : word_next;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < N_LANES; l++) begin
-      for (int s = 0; s < TOWERS_PER_WORD; s++) begin
-        tower_q[l][s] <= raw_tower_t'(taken[l][s*TowerW+:RawW]);
-      end
-    end
-  end
-
-  assign arrival.tower = tower_q;
+  assign arrival.tower = tower;
   assign arrival.valid = arrival_copy.reading;
   assign arrival.first = arrival_copy.first;
   assign arrival.last = arrival_copy.last;

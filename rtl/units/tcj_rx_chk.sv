@@ -22,10 +22,7 @@ module tcj_rx_chk
     input logic [ETA_BITS-1:0] master_index,
     input logic spy_valid,
     input logic spy_last,
-    input logic [ETA_BITS-1:0] spy_index,
-    input logic [N_LANES-1:0] lane_reading,
-    input logic [N_LANES-1:0] lane_first,
-    input logic [N_LANES-1:0] lane_last
+    input logic [ETA_BITS-1:0] spy_index
 );
 
   default clocking cb @(posedge clk);
@@ -72,10 +69,6 @@ module tcj_rx_chk
 
     a_crc_fails :
     assert property (lane_crc[l] |-> lane_fail[l]);
-
-    a_lane_copy :
-    assert property (lane_reading[l] == master_reading && lane_last[l] == master_last
-        && lane_first[l] == (master_reading && master_index == '0));
   end
 
 endmodule
@@ -100,8 +93,5 @@ bind tcj_rx tcj_rx_chk u_chk (
     .master_index(count_q.index),
     .spy_valid(spy.valid),
     .spy_last(spy.last),
-    .spy_index(spy.index),
-    .lane_reading(lane_reading),
-    .lane_first(lane_first),
-    .lane_last(lane_last)
+    .spy_index(spy.index)
 );

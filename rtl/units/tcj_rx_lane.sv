@@ -17,15 +17,18 @@ module tcj_rx_lane
     input logic unlock,
     input logic armed,
 
-    // Word read in the next cycle, and the word read now
+    // Word read in the next cycle
     input logic reading_next,
     input logic first_next,
-    input logic reading,
-    input logic first_word,
-    input logic last_word,
+    input logic last_next,
 
-    output lane_word_t word_next,
+    // Played word of the next cycle
+    input logic play_next,
+    input logic play_ready,
+    input lane_word_t play_word,
+
     output lane_word_t word,
+    output raw_tower_t [TOWERS_PER_WORD-1:0] tower,
     output logic masked,
     output logic crc_error,
     output logic fail,
@@ -38,6 +41,8 @@ module tcj_rx_lane
   localparam int Depth = 3;
   localparam int PosW = 2;
   localparam logic [1:0] LateLead = 2'd0;
+  localparam int TowerW = $bits(lane_tower_t);
+  localparam int RawW = $bits(raw_tower_t);
 
   typedef enum logic [1:0] {
     UNLOCKED,
@@ -87,22 +92,8 @@ module tcj_rx_lane
   lane_state_e state;
   logic [PosW-1:0] position;
 
-  // Check the CRC of the word read now. A mismatch fails the lane from the
-  // next word on, which is word 0 of the next event, decided in this cycle.
-  logic [CRC_W-1:0] crc;
-  logic [CRC_W-1:0] crc_next;
-  logic [CRC_W-1:0] word_crc;
-  logic delivered;
-
-  assign crc_next = tcj_crc_pkg::crc16_update64(first_word ? CRC_INIT : crc, word);
-
-  always_ff @(posedge clk) begin
-    if (reading) crc <= crc_next;
-  end
-
-  assign crc_error = delivered && last_word && (crc_next != word_crc);
-
-  // State seen by the word decided now
+  // State seen by the word decided now. The CRC result of the word read now
+  // was registered with that word.
   lane_state_e state_now;
 
   assign state_now = unlock ? UNLOCKED : crc_error ? FAILED : state;
@@ -141,16 +132,14 @@ module tcj_rx_lane
 
   assign found = seen && !twice;
 
-  // Select the word at the lane's lead
+  // Check the flags at the lane's lead
   logic lock_now;
   logic [PosW-1:0] read_position;
-  lane_word_t read_data;
   logic read_valid;
   logic read_first;
 
   assign lock_now = reading_next && first_next && try_lock_now && (state_now != LOCKED) && found;
   assign read_position = lock_now ? found_position : position;
-  assign read_data = window_data[read_position];
   assign read_valid = window_valid[read_position];
   assign read_first = window_first[read_position];
 
@@ -159,16 +148,8 @@ module tcj_rx_lane
   logic delivering;
 
   assign protocol_error = reading_next && (state_now == LOCKED) &&
-      !(read_valid && (read_first == first_next));
+      !(read_valid && read_first == first_next);
   assign delivering = lock_now || (reading_next && (state_now == LOCKED) && !protocol_error);
-
-  // Register the masked word for the next read cycle
-  assign word_next = delivering ? read_data : '0;
-
-  always_ff @(posedge clk) begin
-    word <= word_next;
-    word_crc <= window_crc[read_position];
-  end
 
   // Keep this cycle's decision for the read cycle, where the marker and the
   // status see it as before
@@ -178,14 +159,12 @@ module tcj_rx_lane
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
-      delivered <= 1'b0;
       masked <= 1'b0;
       lock_seen <= 1'b0;
       protocol_seen <= 1'b0;
       state_seen <= UNLOCKED;
       locked <= 1'b0;
     end else begin
-      delivered <= delivering;
       masked <= reading_next && !delivering;
       lock_seen <= lock_now;
       protocol_seen <= protocol_error;
@@ -210,19 +189,181 @@ module tcj_rx_lane
   end
 
   // Update the lane state
+  lane_state_e state_next;
+  logic [PosW-1:0] position_next;
+
+  always_comb begin
+    state_next = state_now;
+    position_next = position;
+    if (!rst_n || soft_rst) begin
+      state_next = UNLOCKED;
+      position_next = '0;
+    end else if (lock_now) begin
+      state_next = LOCKED;
+      position_next = found_position;
+    end else if (protocol_error) begin
+      state_next = FAILED;
+    end else if (unlock) begin
+      position_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state <= state_next;
+    position <= position_next;
+  end
+
+  // Choose the window position of the next cycle's word one edge ahead. Word
+  // 1 onwards comes from the lane's position. Word 0 comes from the only
+  // first-word flag in the window when there is one, and otherwise from the
+  // position, because a lane that locks or stays LOCKED delivers exactly
+  // those words. The pins alone are not seen yet, so a lane at position 0
+  // with one older flag in the window is given the guard, and its pins win
+  // over that flag when they carry a flag too.
+  typedef struct packed {
+    logic [Depth-1:0] hot;
+    logic guard;
+  } pick_t;
+
+  typedef struct packed {
+    logic later;
+    logic played;
+  } play_pick_t;
+
+  localparam int PickWord = 0;
+  localparam int PickTower = 1;
+  localparam int PickCrc = 2;
+  localparam int PickCopies = 3;
+
+  logic later_next;
+  logic [Depth-1:1] starts_next;
+  pick_t pick_next;
+
+  assign later_next = reading_next && !last_next;
+  assign starts_next = starts[Depth-2:0];
+
+  always_comb begin
+    pick_next = '0;
+    if (later_next || (starts_next[1] && starts_next[2])) begin
+      pick_next.hot = Depth'(1) << position_next;
+    end else if (starts_next[2]) begin
+      pick_next.hot[2] = 1'b1;
+      pick_next.guard = position_next == '0;
+    end else if (starts_next[1]) begin
+      pick_next.hot[1] = 1'b1;
+      pick_next.guard = position_next == '0;
+    end else begin
+      pick_next.hot[0] = 1'b1;
+    end
+  end
+
+  // Copy the select per group of loads: the word, the towers and the CRC sideband
+  pick_t [PickCopies-1:0] pick;
+  play_pick_t play_pick;
+
+  tcj_copies #(
+      .WIDTH ($bits(pick_t)),
+      .COPIES(PickCopies)
+  ) u_pick (
+      .clk(clk),
+      .clear(1'b0),
+      .d(pick_next),
+      .q(pick)
+  );
+
+  // The played choice of word 0 is the spy's play_ready flop. Later words
+  // take the choice registered at the word before, which holds over the
+  // event.
+  tcj_copy #(
+      .WIDTH($bits(play_pick_t))
+  ) u_play_pick (
+      .clk(clk),
+      .clear(1'b0),
+      .d({later_next, play_next}),
+      .q(play_pick)
+  );
+
+  // Apply the guard per group
+  logic [PickCopies-1:0] pins_win;
+  logic [PickCopies-1:0][Depth-1:0] hot;
+  logic play_now;
+
+  for (genvar c = 0; c < PickCopies; c++) begin : g_hot
+    assign pins_win[c] = pick[c].guard && pin_valid && pin_first;
+    assign hot[c] = pins_win[c] ? Depth'(1) : pick[c].hot;
+  end
+
+  assign play_now = play_pick.later ? play_pick.played : play_ready;
+
+  // Select the words
+  lane_word_t word_pick;
+  raw_tower_t [TOWERS_PER_WORD-1:0] tower_pick;
+  logic [CRC_W-1:0] crc_pick;
+
+  always_comb begin
+    word_pick = '0;
+    crc_pick  = '0;
+    for (int p = 0; p < Depth; p++) begin
+      word_pick = word_pick | (window_data[p] & {LANE_W{hot[PickWord][p]}});
+      crc_pick  = crc_pick | (window_crc[p] & {CRC_W{hot[PickCrc][p]}});
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < TOWERS_PER_WORD; s++) begin
+      tower_pick[s] = raw_tower_t'(play_word[s*TowerW+:RawW]) & {RawW{play_now}};
+      for (int p = 0; p < Depth; p++) begin
+        tower_pick[s] = tower_pick[s]
+            | (raw_tower_t'(window_data[p][s*TowerW+:RawW]) & {RawW{hot[PickTower][p] && !play_now}});
+      end
+    end
+  end
+
+  // Check the CRC of the word decided now and register the result with it.
+  // A mismatch fails the lane from the next word on, which is word 0 of the
+  // next event.
+  logic [CRC_W-1:0] crc;
+  logic [CRC_W-1:0] crc_next;
+
+  assign crc_next = tcj_crc_pkg::crc16_update64(play_pick.later ? crc : CRC_INIT, word_pick);
+
+  always_ff @(posedge clk) begin
+    if (reading_next) crc <= crc_next;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
-      state <= UNLOCKED;
-      position <= '0;
-    end else if (lock_now) begin
-      state <= LOCKED;
-      position <= found_position;
-    end else if (protocol_error) begin
-      state <= FAILED;
+      crc_error <= 1'b0;
     end else begin
-      state <= state_now;
-      if (unlock) position <= '0;
+      crc_error <= delivering && last_next && (crc_next != crc_pick);
     end
+  end
+
+  // Register the words unmasked. The mask of each is a flop of its own, so
+  // the output is an AND of flops.
+  lane_word_t word_q;
+  raw_tower_t [TOWERS_PER_WORD-1:0] tower_q;
+  logic keep_word;
+  logic keep_tower;
+
+  always_ff @(posedge clk) begin
+    word_q  <= word_pick;
+    tower_q <= tower_pick;
+  end
+
+  tcj_copy #(
+      .WIDTH(2)
+  ) u_keep (
+      .clk(clk),
+      .clear(1'b0),
+      .d({delivering, play_next || delivering}),
+      .q({keep_word, keep_tower})
+  );
+
+  assign word = word_q & {LANE_W{keep_word}};
+
+  for (genvar s = 0; s < TOWERS_PER_WORD; s++) begin : g_tower
+    assign tower[s] = tower_q[s] & {RawW{keep_tower}};
   end
 
   assign fail = protocol_seen || crc_error;

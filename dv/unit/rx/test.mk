@@ -9,8 +9,8 @@ RX_DEFINES_phi32 := +define+TCJ_N_PHI=32
 RX_DEFINES_phi128 := +define+TCJ_N_PHI=128
 RX_DEFINES_eta64 := +define+TCJ_N_ETA=64
 RX_SOURCES := rtl/tcj_pkg.sv rtl/tcj_crc_pkg.sv rtl/if/tcj_flag_if.sv rtl/if/tcj_timing_if.sv \
-  rtl/if/tcj_cfg_if.sv rtl/if/tcj_status_if.sv rtl/if/tcj_arrival_if.sv rtl/if/tcj_spy_lane_if.sv rtl/units/tcj_copy.sv rtl/units/tcj_rx_lane.sv \
-  rtl/units/tcj_rx.sv rtl/units/tcj_rx_chk.sv dv/unit/rx/tcj_rx_tb.sv
+  rtl/if/tcj_cfg_if.sv rtl/if/tcj_status_if.sv rtl/if/tcj_arrival_if.sv rtl/if/tcj_spy_lane_if.sv rtl/units/tcj_copy.sv rtl/units/tcj_copies.sv \
+  rtl/units/tcj_rx_lane.sv rtl/units/tcj_rx.sv rtl/units/tcj_rx_chk.sv rtl/units/tcj_rx_lane_chk.sv dv/unit/rx/tcj_rx_tb.sv
 
 .PHONY: test-rx
 test-rx: $(foreach b,$(RX_BUILDS),$(BUILD)/rx/$(b)/Vtcj_rx_tb)
