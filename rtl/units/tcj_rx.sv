@@ -57,8 +57,11 @@ module tcj_rx
       sequence_next.reading = !count_q.last;
       sequence_next.index   = count_q.index + ETA_BITS'(1);
     end
-    sequence_next.first = sequence_next.reading && (sequence_next.index == '0);
-    sequence_next.last  = sequence_next.reading && (sequence_next.index == ETA_BITS'(N_ETA - 1));
+    // Mark the first and last words from the start strobe and the present
+    // index, so that every lane sees them two gates after the start
+    sequence_next.first = sequence_next.reading && timing.ev_start;
+    sequence_next.last = sequence_next.reading && !timing.ev_start
+        && (count_q.index == ETA_BITS'(N_ETA - 2));
   end
 
   always_ff @(posedge clk) begin

@@ -132,16 +132,16 @@ module tcj_rx_lane
 
   assign found = seen && !twice;
 
-  // Check the flags at the lane's lead
+  // Check the flags at the lane's lead. Only a lane that is LOCKED in this
+  // cycle is checked, and it reads at its position, so the lock decision is
+  // not waited for.
   logic lock_now;
-  logic [PosW-1:0] read_position;
   logic read_valid;
   logic read_first;
 
   assign lock_now = reading_next && first_next && try_lock_now && (state_now != LOCKED) && found;
-  assign read_position = lock_now ? found_position : position;
-  assign read_valid = window_valid[read_position];
-  assign read_first = window_first[read_position];
+  assign read_valid = window_valid[position];
+  assign read_first = window_first[position];
 
   // Check the protocol of a locked lane
   logic protocol_error;
@@ -327,8 +327,10 @@ module tcj_rx_lane
 
   assign crc_next = tcj_crc_pkg::crc16_update64(play_pick.later ? crc : CRC_INIT, word_pick);
 
+  // Run the CRC every cycle. Word 0 restarts it, and only an event whose
+  // every word was delivered is checked.
   always_ff @(posedge clk) begin
-    if (reading_next) crc <= crc_next;
+    crc <= crc_next;
   end
 
   always_ff @(posedge clk) begin

@@ -22,7 +22,9 @@ module tcj_rx_lane_chk
     input logic first_next,
     input logic last_next,
     input logic delivering,
-    input logic [POS_W-1:0] read_position,
+    input logic lock_now,
+    input logic [POS_W-1:0] found_position,
+    input logic [POS_W-1:0] position,
     input logic play_next,
     input lane_word_t play_word,
     input logic [PICK_W-1:0] pick_next,
@@ -60,8 +62,10 @@ module tcj_rx_lane_chk
   assert property (##1 keep == $past({delivering, play_next || delivering}));
 
   // Select what the window position and the playback choice give
+  logic [POS_W-1:0] read_position;
   logic [DEPTH-1:0] read_hot;
 
+  assign read_position = lock_now ? found_position : position;
   assign read_hot = DEPTH'(1) << read_position;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_hot
@@ -141,7 +145,9 @@ bind tcj_rx_lane tcj_rx_lane_chk #(
     .first_next(first_next),
     .last_next(last_next),
     .delivering(delivering),
-    .read_position(read_position),
+    .lock_now(lock_now),
+    .found_position(found_position),
+    .position(position),
     .play_next(play_next),
     .play_word(play_word),
     .pick_next(pick_next),
