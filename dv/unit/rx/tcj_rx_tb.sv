@@ -95,6 +95,7 @@ module tcj_rx_tb;
   int n_resync_unlock = 0;
   int n_relock = 0;
   int n_burst = 0;
+  int n_stray = 0;
   int errors = 0;
   int checks = 0;
 
@@ -131,6 +132,7 @@ module tcj_rx_tb;
     int fault;
     int j;
     bit burst;
+    bit gap;
 
     last_edge = Edges;
     foreach (pin_data[l]) begin
@@ -159,7 +161,9 @@ module tcj_rx_tb;
       ev.tag = k % N_TAGS;
       ev.bank = 1'($urandom);
       ev.resync = 0;
+      gap = 0;
       if (k > 0 && $urandom_range(99) < 6) begin
+        gap = 1;
         // A drain gap as after a resync
         ev.ek = ek + D_MIN + $urandom_range(2, N_ETA);
         ev.resync = $urandom_range(1);
@@ -203,6 +207,12 @@ module tcj_rx_tb;
           else if (lead[l] == 1) lead[l] = 0;
           else lead[l] = $urandom_range(1) ? 1 : -1;
           n_slip++;
+        end
+
+        // A stray first word in a drain gap, one or two edges ahead of word 0
+        if (gap && $urandom_range(2) == 0) begin
+          put(l, ek + lead[l] - $urandom_range(1, 2), {$urandom, $urandom}, 1, 16'($urandom));
+          n_stray++;
         end
 
         crc = 16'hFFFF;
@@ -494,15 +504,16 @@ module tcj_rx_tb;
              n_lock[1], n_lock[2], n_relock);
     $display("summary: %0d slips, %0d out-of-window stretches, %0d valid drops, %0d marker bursts",
              n_slip, n_out_of_window, n_valid_drop, n_burst);
-    $display("summary: %0d missing and %0d extra first flags, %0d CRC faults injected",
-             n_first_missing, n_first_extra, n_crc_bad);
+    $display("summary: %0d missing, %0d extra and %0d stray first flags, %0d CRC faults injected",
+             n_first_missing, n_first_extra, n_stray, n_crc_bad);
     $display("summary: %0d lane failures, %0d CRC flags, %0d soft resets, %0d resets, %0d resyncs",
              n_fail, n_crc_flag, n_soft, n_reset, n_resync_unlock);
     if (n_lock[0] == 0 || n_lock[1] == 0 || n_lock[2] == 0) begin
       errors++;
       $display("  FAIL: a lead was never locked");
     end
-    if (n_relock == 0 || n_crc_flag == 0 || n_soft == 0 || n_reset == 0 || n_resync_unlock == 0)
+    if (n_relock == 0 || n_crc_flag == 0 || n_soft == 0 || n_reset == 0 || n_resync_unlock == 0
+        || n_stray == 0)
     begin
       errors++;
       $display("  FAIL: a listed case was not reached");
