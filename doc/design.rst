@@ -34,8 +34,9 @@ Units
      - Latency
    * - tcj_rx
      - three-word deskew window per lane (the pins and two words written
-       from them), alignment state machine, 64-bit parallel CRC-16, lane
-       masking and playback select into the output register
+       from them), alignment state machine, 64-bit parallel CRC-16, a word
+       and playback select registered one edge ahead, masks after the output
+       registers
      - 2
    * - tcj_perm
      - reorderer built from the link map by elementary bit exchanges
@@ -83,6 +84,49 @@ counts and holding depths) comes from constant functions in ``tcj_pkg`` and is
 never typed in. Elaboration stops when the link map is not a bijection, when
 the reorderer's delay differs from D_MIN, or when the schedule exceeds
 D_MIN + 48.
+
+Input lanes
+-----------
+
+Each lane of ``tcj_rx`` writes its pins into two buffer words every cycle, so
+its deskew window holds the pins (position 0, a lead of +1) and the two
+earlier words (positions 1 and 2). The word that the lane delivers next is
+decided one cycle ahead and loaded into the word register (for the spy) and
+the tower register (for the reorderer) at the edge where it is read.
+
+The window position of that word is registered one edge earlier still, as a
+one-hot select with one kept copy for each group of loads: the 64 word bits,
+the 52 tower bits and the 16 sideband bits. Words 1 onwards come from the
+lane's position. Word 0 comes from the only first-word flag in the window
+when there is one, and otherwise from the lane's position, because a lane
+that locks, and a lane that stays LOCKED, delivers exactly these words. The
+flags at positions 1 and 2 are known a cycle early, but the pins are not. A
+lane whose position is 0 and which sees exactly one flag at position 1 or 2
+is therefore given a guard bit, and its pins win over the older flag when
+they carry a flag too. This is the only select that waits on a pin.
+
+The playback choice of word 0 is the spy's ``play_ready`` flop. From word 1
+on, the choice registered at the word before is used, because playback
+switches only at event boundaries.
+
+Whether a word is delivered depends on the event start, the resync, the
+marker and the late lane's flags, which are all known only in the decide
+cycle. The mask is therefore a flop of its own per register (``keep_word``
+and ``keep_tower``), and each output is the AND of the word register and its
+mask flop. A word that is not delivered and not played is zero at the
+outputs, as before.
+
+The CRC is computed on the selected word in its decide cycle, from the
+running CRC of the event's earlier words, and the mismatch of word N_ETA − 1
+is registered with that word. A CRC failure is then a flop in the cycle that
+decides word 0 of the next event. The running CRC covers undelivered words
+as well, but only an event whose every word was delivered is checked.
+
+The lane checker ``tcj_rx_lane_chk`` asserts that every select copy equals
+its master, that the select equals the position the lane state machine
+reads for every delivered word, and that the word, the towers and the CRC
+result equal what a direct select of the window and a CRC of the registered
+word would give.
 
 Reorderer
 ---------
@@ -222,9 +266,9 @@ reads the flags, bunch and orbit from that sample register. Testing the sent
 frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
 in the pipeline (parity, saturation) select its own event.
 
-The playback mux is one 2:1 level after the lane's deskew mux and mask in
-``tcj_rx``, in front of the output register that ``tcj_rx`` loads one edge
-before it delivers the word, so the latency is unchanged (RX_LAT stays 2).
+The played word is one more input of the tower select in ``tcj_rx``, in
+front of the output register that ``tcj_rx`` loads one edge before it
+delivers the word, so the latency is unchanged (RX_LAT stays 2).
 The spy therefore gives each played word one cycle before its delivery, and
 whether an event that starts now is played is held in the flop
 ``play_ready``, so that ``tcj_rx`` selects word 0 in the cycle of the event
@@ -308,9 +352,10 @@ a cancel can meet a swap that ctl takes at the cancel edge, a cancel first
 withdraws the arm and ends the lock one edge later, once the registers know
 whether the swap was taken. ``tcj_lut_banks`` checks the parity of both banks' registered rows and
 selects the result. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
-and ``tcj_rx`` loads its word sequence into one kept copy per consumer (the
-arrival stream, the spy lane interface and every pair of lanes), each equal
-to the master by assertion. ``tcj_perm`` drives its towers from the last
+or for the towers and the spy's lane words from the AND of a flop with a mask
+flop, and ``tcj_rx`` loads its word sequence into one kept copy per consumer
+(the arrival stream and the spy lane interface), each equal to the master by
+assertion. ``tcj_perm`` drives its towers from the last
 exchange select (a flop) and its markers from flops. The spy outputs toward
 ``tcj_rx`` (``play``, ``play_ready``, ``play_word``) are flops, and its
 answers to the csr are selects of flops and of the RAM output registers on
