@@ -72,35 +72,29 @@ module tcj_spy_play
     stop_req_next = stop_req;
     stopping_next = stopping;
     final_event_next = final_event;
+    if (fetch) ready_next = 1'b1;
+    if (stop && state != IDLE) stop_req_next = 1'b1;
+    if (stop_req) stopping_next = 1'b1;
+
     if (!rst_n || soft_rst) begin
       state_next = IDLE;
-      ready_next = 1'b0;
-      stop_req_next = 1'b0;
-      stopping_next = 1'b0;
-      final_event_next = 1'b0;
     end else if (start) begin
       state_next = WAIT;
+    end else if (begin_event) begin
+      state_next = ACTIVE;
+      final_event_next = last_of_count;
+    end else if (finish) begin
+      state_next = IDLE;
+    end else if (ending_active) begin
+      state_next = WAIT;
+    end
+
+    // Clear the run flags at reset, START and the end of playback
+    if (!rst_n || soft_rst || start || finish) begin
       ready_next = 1'b0;
       stop_req_next = 1'b0;
       stopping_next = 1'b0;
       final_event_next = 1'b0;
-    end else begin
-      if (fetch) ready_next = 1'b1;
-      if (stop && state != IDLE) stop_req_next = 1'b1;
-      if (stop_req) stopping_next = 1'b1;
-
-      if (begin_event) begin
-        state_next = ACTIVE;
-        final_event_next = last_of_count;
-      end else if (finish) begin
-        state_next = IDLE;
-        ready_next = 1'b0;
-        stop_req_next = 1'b0;
-        stopping_next = 1'b0;
-        final_event_next = 1'b0;
-      end else if (ending_active) begin
-        state_next = WAIT;
-      end
     end
   end
 
