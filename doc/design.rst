@@ -177,12 +177,16 @@ Spy and playback
 The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
 spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
 request, acts on it one edge later and answers one edge after that, so every
-spy access has two wait states. A window read that will be served reads its
-RAM already in the request cycle, so that a flop takes the macro output and
-the answer comes from flops only. Its settings (lane select, freeze condition,
-flag mask and playback settings) sit in ``tcj_tmr`` registers, and the OR of
-their mismatch outputs goes back to the csr. The unit is split into these
-parts:
+spy access has two wait states. The refusal rules, the merged write value and
+every action and setting load are decided in the request cycle, from the
+request and the state after its edge, and registered. The registered request
+address then only selects the read answer, and nothing it decodes reaches the
+RAM pins or the playback and freeze state. A window read that will be served
+reads its RAM already in the request cycle, so that a flop takes the macro
+output and the answer comes from flops only. Its settings (lane select,
+freeze condition, flag mask and playback settings) sit in ``tcj_tmr``
+registers, and the OR of their mismatch outputs is registered and goes back
+to the csr. The unit is split into these parts:
 
 .. list-table::
    :header-rows: 1
@@ -250,10 +254,21 @@ when the port is free, and a read of that row returns the stored word from
 the sample register. A playback read at the edge where playback ends is
 never used, so it is dropped. A window write that will be served is decoded
 in the request cycle, like the early read, and registered, so the macros take
-its enable, row and mask from flops (one enable and half select per input
-lane macro, one word select per 32 mask bits of the frame buffer). The
-checker asserts that each of these registered copies equals the request it
-was decoded from. After ARM_FRAME the frame spy captures as after ARM while the input
+its enable, row and mask from flops. Each input lane macro has its own copies
+of its port selects, decided one edge ahead: the lane select compare (from
+the lane select's next value), the window write enable, the write data
+select, one mask enable per half word and the playback port flag (playing,
+or START acting). Capture and playback never use the port at the same time,
+so the playback port flag selects between their rows, and the window write
+flag selects the data and mask, each copy driving at most 64 pins. The frame
+buffer has one write data select per macro column and one mask enable per
+32 bits. The window read's lane select is one registered copy per macro
+column and answer byte, with a registered column select, so that the answer
+is one short select per column and one select between the columns. The
+freeze compares of the bunch, orbit and flags are taken as the frame word is
+sampled, against the condition of the cycle in which the word is stored, so
+the freeze decision reads flops only. The checker asserts that each of these
+registered copies equals its master or the request it was decoded from. After ARM_FRAME the frame spy captures as after ARM while the input
 rows are left to playback, and a played event's record gets zero lane bits
 from the played flag at its last word. The bound checker ``tcj_spy_chk``
 asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
@@ -314,10 +329,11 @@ to the master by assertion. ``tcj_perm`` drives its towers from the last
 exchange select (a flop) and its markers from flops. The spy outputs toward
 ``tcj_rx`` (``play``, ``play_ready``, ``play_word``) are flops, and its
 answers to the csr are selects of flops and of the RAM output registers on
-flop selects. The one exception is ``tmr_mismatch``, the OR of the compares of
-the spy settings' copies, which ``tcj_csr`` ORs with its own compares and
-registers, because a flop in the spy would count an upset one edge later than
-an upset of the csr's own copies. The paths below still
+flop selects. ``tmr_mismatch`` is the registered OR of the compares of the
+spy settings' copies. ``tcj_csr`` ORs it behind its own sample register of
+its compares, so that a spy upset counts at the same edge as a csr one. The
+csr's requests to the spy leave from flops, and ``req`` only through the
+reset gate. The paths below still
 run from a unit input to a unit output without a register, each through a
 few gates, because a register there would add a cycle that the schedule or
 the APB timing does not have.
@@ -355,7 +371,8 @@ sends one request in its first access cycle, on ``tcj_ram_if`` or on
 ``tcj_spy_bus_if``, and holds pready low until the owner acknowledges. The
 acknowledge, read data and error are registered and end the access one edge
 later, so at most one request is outstanding. The spy bus also brings the spy unit's
-interrupt events and the mismatch of its triplicated settings.
+interrupt events and the registered mismatch of its triplicated settings.
+The spy request is decoded from paddr at the setup edge into a flop.
 
 Configuration lives in ``tcj_csr_cfg``. Each setting is a ``tcj_tmr``: three
 ``tcj_tmr_copy`` instances and a bit-by-bit majority voter. The voted value

@@ -19,7 +19,7 @@ interface tcj_spy_bus_if;
   logic frozen_event;
   logic play_done_event;
 
-  // Disagreement between the copies of a triplicated spy setting
+  // Disagreement between the copies of a triplicated spy setting, registered
   logic tmr_mismatch;
 
   modport master(

@@ -364,8 +364,7 @@ module tcj_csr
   // Gather every copy mismatch
   logic tmr_mismatch;
 
-  assign tmr_mismatch = cfg_mismatch || soft_rst_mismatch || status.ctl_tmr_mismatch
-      || spy.tmr_mismatch;
+  assign tmr_mismatch = cfg_mismatch || soft_rst_mismatch || status.ctl_tmr_mismatch;
 
   // Counters, sticky bits and interrupt
   tcj_csr_status u_status (
@@ -381,6 +380,7 @@ module tcj_csr
       .swap(swap),
       .unlock(lock_end),
       .tmr_mismatch(tmr_mismatch),
+      .spy_tmr_mismatch(spy.tmr_mismatch),
       .spy_frozen(spy.frozen_event),
       .play_done(spy.play_done_event),
       .cnt_clear(cnt_clear),
@@ -435,7 +435,20 @@ module tcj_csr
     end
   end
 
-  assign spy.req = rst_n && spy_start;
+  // Decode the spy request at the setup edge, so that it leaves from a flop in
+  // the first access cycle, where spy_start is high. Only the reset gate
+  // follows it.
+  logic spy_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_request <= 1'b0;
+    end else begin
+      spy_request <= setup && (paddr[APB_ADDR_W-1:PAGE_LSB] >= PAGE_SPY);
+    end
+  end
+
+  assign spy.req = rst_n && spy_request;
   assign spy.we = req_write;
   assign spy.addr = req_addr;
   assign spy.wdata = req_wdata;

@@ -36,7 +36,8 @@ module tcj_csr_chk (
     input logic tmr_seen,
     input logic cnt_clear,
     input logic irq_tmr,
-    input logic [31:0] cnt_tmr
+    input logic [31:0] cnt_tmr,
+    input logic spy_request_decoded
 );
 
   // APB master rules the slave relies on
@@ -99,6 +100,9 @@ module tcj_csr_chk (
   a_spy_req_in_first_access :
   assert property (@(posedge clk) spy_req |-> rst_n && psel && penable && !spy_busy && !ram_busy
       && paddr >= 16'h3000);
+
+  a_spy_req_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req == spy_request_decoded);
 
   a_spy_waits_for_ack :
   assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> !pready);
@@ -200,8 +204,9 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .unlock(unlock),
     .own_mismatch(cfg_mismatch || soft_rst_mismatch),
     .copy_mismatch(tmr_mismatch),
-    .tmr_seen(u_status.tmr_mismatch_q),
+    .tmr_seen(u_status.tmr_seen),
     .cnt_clear(u_status.clear_copy[tcj_csr_pkg::CNT_TMR]),
     .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),
-    .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR])
+    .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR]),
+    .spy_request_decoded(spy_start)
 );

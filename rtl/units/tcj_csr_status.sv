@@ -18,6 +18,8 @@ module tcj_csr_status
     input logic swap,
     input logic unlock,
     input logic tmr_mismatch,
+    // Spy copy compares, registered in the spy like the samples below
+    input logic spy_tmr_mismatch,
     input logic spy_frozen,
     input logic play_done,
 
@@ -51,6 +53,7 @@ module tcj_csr_status
   logic slot_drop_q;
   logic frame_sent_q;
   logic tmr_mismatch_q;
+  logic tmr_seen;
   logic spy_frozen_q;
   logic play_done_q;
 
@@ -83,6 +86,8 @@ module tcj_csr_status
       play_done_q <= play_done;
     end
   end
+
+  assign tmr_seen = tmr_mismatch_q || spy_tmr_mismatch;
 
   // Copy the counter clear, one flop per counter group, to bound its fanout.
   // The counters clear one edge after the write.
@@ -131,7 +136,7 @@ module tcj_csr_status
   assign single_event[CNT_MARKER] = marker_err_q;
   assign single_event[CNT_SLOT_DROP] = slot_drop_q;
   assign single_event[CNT_FRAMES] = frame_sent_q;
-  assign single_event[CNT_TMR] = tmr_mismatch_q;
+  assign single_event[CNT_TMR] = tmr_seen;
 
   for (genvar c = CNT_CAL_PARITY; c < N_COUNTERS; c++) begin : g_cnt
     tcj_csr_cnt #(
@@ -181,7 +186,7 @@ module tcj_csr_status
   assign irq_set[IRQ_SWAP] = swap;
   assign irq_set[IRQ_UNLOCK] = unlock;
   assign irq_set[IRQ_SLOT_DROP] = slot_drop_q;
-  assign irq_set[IRQ_TMR] = tmr_mismatch_q;
+  assign irq_set[IRQ_TMR] = tmr_seen;
   assign irq_set[IRQ_SPY_FROZEN] = spy_frozen_q;
   assign irq_set[IRQ_PLAY_DONE] = play_done_q;
 

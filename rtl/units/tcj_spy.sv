@@ -24,7 +24,6 @@ module tcj_spy
   logic req_we;
   logic [AddrW-1:0] req_addr;
   logic [31:0] req_wdata;
-  logic [3:0] req_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -39,7 +38,6 @@ module tcj_spy
       req_we <= bus.we;
       req_addr <= bus.addr;
       req_wdata <= bus.wdata;
-      req_strb <= bus.strb;
     end
   end
 
@@ -60,34 +58,15 @@ module tcj_spy
   // Decode the address
   logic [3:0] page;
   logic [9:0] word;
-  logic aligned;
   logic reg_page;
-  logic in_page;
-  logic frame_page;
   logic [3:0] record_slot_full;
   logic record_hit;
-  logic in_hit;
-  logic [6:0] frame_row_full;
-  logic frame_hit;
 
   assign page = req_addr[AddrW-1:PAGE_LSB];
   assign word = req_addr[PAGE_LSB-1:2];
-  assign aligned = req_addr[1:0] == 2'b00;
   assign reg_page = page == PAGE_SPY_REGS;
-  assign in_page = page == PAGE_SPY_IN;
-  assign frame_page = page == PAGE_SPY_FRAME;
   assign record_slot_full = req_addr[7:4];
   assign record_hit = (req_addr[11:8] == RECORD_BLOCK) && (int'(record_slot_full) < SPY_EVENTS);
-  assign in_hit = !req_addr[11];
-  assign frame_row_full = req_addr[11:5];
-  assign frame_hit = (int'(frame_row_full) < FRAME_ROWS) && (int'(frame_row_full[2:0]) < FRAME_WORDS);
-
-  // Expand the byte strobes
-  logic [31:0] byte_mask;
-  logic [31:0] set_bits;
-
-  assign byte_mask = strobe_mask(req_strb);
-  assign set_bits  = req_wdata & byte_mask;
 
   // Status word
   logic [31:0] status_value;
@@ -105,92 +84,161 @@ module tcj_spy
     end
   end
 
-  // Look up the register, its read value and its refusal rules
+  // Read the register
   logic [31:0] reg_rdata;
-  logic [31:0] merged;
+
+  always_comb begin
+    reg_rdata = '0;
+    if (reg_page && record_hit) begin
+      reg_rdata = record_data;
+    end else if (reg_page) begin
+      case (word)
+        10'(WORD_SPY_STATUS): reg_rdata = status_value;
+        10'(WORD_SPY_LANE): reg_rdata[LANE_BITS-1:0] = lane_select;
+        10'(WORD_SPY_COND): begin
+          reg_rdata[BUNCH_W-1:0]   = cond.bunch;
+          reg_rdata[COND_BUNCH_EN] = cond.bunch_en;
+          reg_rdata[COND_ORBIT_EN] = cond.orbit_en;
+        end
+        10'(WORD_SPY_COND_ORBIT): reg_rdata = cond_orbit;
+        10'(WORD_SPY_FLAG_MASK): reg_rdata[FLAG_W-1:0] = flag_mask;
+        10'(WORD_PLAY_CFG): begin
+          reg_rdata[SPY_ROW_W-1:0] = play_cfg.first_row;
+          reg_rdata[PLAY_CFG_EVENTS+:PLAY_EVENTS_W] = play_cfg.events;
+          reg_rdata[PLAY_CFG_PASSES+:PLAY_PASSES_W] = play_cfg.passes;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Decide the access one edge before it acts
+  // The request cycle tests the refusal rules on the state after its edge and
+  // registers every action and load, so that the request flops steer nothing
+  // in the cycle the access acts in. A request never meets a pending access,
+  // so the settings it merges with are the ones after the edge.
+  logic [3:0] early_page;
+  logic [9:0] early_word;
+  logic early_aligned;
+  logic early_reg_page;
+  logic early_in_page;
+  logic early_frame_page;
+  logic [3:0] early_record_slot;
+  logic early_record_hit;
+  logic [6:0] early_frame_row;
+  logic early_frame_hit;
+  logic armed_next;
+  logic frame_only_next;
+  logic playing_next;
+
+  assign early_page = bus.addr[AddrW-1:PAGE_LSB];
+  assign early_word = bus.addr[PAGE_LSB-1:2];
+  assign early_aligned = bus.addr[1:0] == 2'b00;
+  assign early_reg_page = early_page == PAGE_SPY_REGS;
+  assign early_in_page = early_page == PAGE_SPY_IN;
+  assign early_frame_page = early_page == PAGE_SPY_FRAME;
+  assign early_record_slot = bus.addr[7:4];
+  assign early_record_hit = (bus.addr[11:8] == RECORD_BLOCK)
+      && (int'(early_record_slot) < SPY_EVENTS);
+  assign early_frame_row = bus.addr[11:5];
+  assign early_frame_hit = (int'(early_frame_row) < FRAME_ROWS)
+      && (int'(early_frame_row[2:0]) < FRAME_WORDS);
+
+  // Expand the byte strobes
+  logic [31:0] byte_mask;
+  logic [31:0] set_bits;
+
+  assign byte_mask = strobe_mask(bus.strb);
+  assign set_bits  = bus.wdata & byte_mask;
+
+  // Look up the register, its merged value and its refusal rules
+  logic [31:0] early_value;
+  logic [31:0] early_merged;
   logic writable;
-  logic error;
+  logic early_error;
   logic [PLAY_EVENTS_W-1:0] merged_events;
   logic ctrl_clash;
 
-  assign merged_events = merged[PLAY_CFG_EVENTS+:PLAY_EVENTS_W];
+  assign merged_events = early_merged[PLAY_CFG_EVENTS+:PLAY_EVENTS_W];
 
   // Refuse a SPY_CTRL write that sets two of ARM, FREEZE and ARM_FRAME
   assign ctrl_clash = (set_bits[SPY_CTRL_ARM] && set_bits[SPY_CTRL_FREEZE])
       || (set_bits[SPY_CTRL_ARM_FRAME] && (set_bits[SPY_CTRL_ARM] || set_bits[SPY_CTRL_FREEZE]));
 
   always_comb begin
-    reg_rdata = '0;
-    merged = '0;
+    early_value = '0;
     writable = 1'b0;
-    error = 1'b0;
-    if (!aligned) begin
-      error = 1'b1;
-    end else if (reg_page && record_hit) begin
-      reg_rdata = record_data;
-      error = armed;
-    end else if (reg_page) begin
-      case (word)
+    early_error = 1'b0;
+    if (!early_aligned) begin
+      early_error = 1'b1;
+    end else if (early_reg_page && early_record_hit) begin
+      early_error = armed_next;
+    end else if (early_reg_page) begin
+      case (early_word)
         10'(WORD_SPY_CTRL): begin
           writable = 1'b1;
-          error = req_we && (ctrl_clash || (set_bits[SPY_CTRL_ARM] && (armed || playing))
-              || (set_bits[SPY_CTRL_ARM_FRAME] && armed) || (set_bits[SPY_CTRL_FREEZE] && !armed));
+          early_error = bus.we && (ctrl_clash
+              || (set_bits[SPY_CTRL_ARM] && (armed_next || playing_next))
+              || (set_bits[SPY_CTRL_ARM_FRAME] && armed_next)
+              || (set_bits[SPY_CTRL_FREEZE] && !armed_next));
         end
-        10'(WORD_SPY_STATUS): reg_rdata = status_value;
+        10'(WORD_SPY_STATUS): ;
         10'(WORD_SPY_LANE): begin
-          reg_rdata[LANE_BITS-1:0] = lane_select;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          early_value[LANE_BITS-1:0] = lane_select;
           writable = 1'b1;
-          error = req_we && (merged >= 32'(N_LANES));
+          early_error = bus.we && (early_merged >= 32'(N_LANES));
         end
         10'(WORD_SPY_COND): begin
-          reg_rdata[BUNCH_W-1:0] = cond.bunch;
-          reg_rdata[COND_BUNCH_EN] = cond.bunch_en;
-          reg_rdata[COND_ORBIT_EN] = cond.orbit_en;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          early_value[BUNCH_W-1:0] = cond.bunch;
+          early_value[COND_BUNCH_EN] = cond.bunch_en;
+          early_value[COND_ORBIT_EN] = cond.orbit_en;
           writable = 1'b1;
         end
         10'(WORD_SPY_COND_ORBIT): begin
-          reg_rdata = cond_orbit;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          early_value = cond_orbit;
           writable = 1'b1;
         end
         10'(WORD_SPY_FLAG_MASK): begin
-          reg_rdata[FLAG_W-1:0] = flag_mask;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          early_value[FLAG_W-1:0] = flag_mask;
           writable = 1'b1;
         end
         10'(WORD_PLAY_CTRL): begin
           writable = 1'b1;
-          error = req_we && ((set_bits[PLAY_CTRL_START] && set_bits[PLAY_CTRL_STOP])
-              || (set_bits[PLAY_CTRL_START] && ((armed && !frame_only) || playing)));
+          early_error = bus.we && ((set_bits[PLAY_CTRL_START] && set_bits[PLAY_CTRL_STOP])
+              || (set_bits[PLAY_CTRL_START] && ((armed_next && !frame_only_next)
+              || playing_next)));
         end
         10'(WORD_PLAY_CFG): begin
-          reg_rdata[SPY_ROW_W-1:0] = play_cfg.first_row;
-          reg_rdata[PLAY_CFG_EVENTS+:PLAY_EVENTS_W] = play_cfg.events;
-          reg_rdata[PLAY_CFG_PASSES+:PLAY_PASSES_W] = play_cfg.passes;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          early_value[SPY_ROW_W-1:0] = play_cfg.first_row;
+          early_value[PLAY_CFG_EVENTS+:PLAY_EVENTS_W] = play_cfg.events;
+          early_value[PLAY_CFG_PASSES+:PLAY_PASSES_W] = play_cfg.passes;
           writable = 1'b1;
-          error = req_we && (playing || (merged_events == '0)
+          early_error = bus.we && (playing_next || (merged_events == '0)
               || (int'(merged_events) > SPY_EVENTS));
         end
-        default: error = 1'b1;
+        default: early_error = 1'b1;
       endcase
-    end else if (in_page) begin
+    end else if (early_in_page) begin
       writable = 1'b1;
-      error = !in_hit || armed || playing || (req_we && req_strb != 4'hF);
-    end else if (frame_page) begin
+      early_error = bus.addr[11] || armed_next || playing_next || (bus.we && bus.strb != 4'hF);
+    end else if (early_frame_page) begin
       writable = 1'b1;
-      error = !frame_hit || armed || (req_we && req_strb != 4'hF);
+      early_error = !early_frame_hit || armed_next || (bus.we && bus.strb != 4'hF);
     end else begin
-      error = 1'b1;
+      early_error = 1'b1;
     end
-    if (req_we && !writable) error = 1'b1;
+    if (bus.we && !writable) early_error = 1'b1;
   end
 
-  // Act on the access
-  logic served;
-  logic reg_write;
+  assign early_merged = merge_bytes(early_value, byte_mask, bus.wdata);
+
+  // Register the actions and loads of a served access
+  logic early_served;
+  logic early_reg_write;
+  logic early_ctrl;
+  logic early_play_ctrl;
+  logic error;
+  logic [31:0] merged;
   logic arm;
   logic arm_frame;
   logic arming;
@@ -199,17 +247,78 @@ module tcj_spy
   logic play_stop;
   logic in_access;
   logic frame_access;
+  logic load_lane;
+  logic load_cond;
+  logic load_cond_orbit;
+  logic load_flag_mask;
+  logic load_play_cfg;
 
-  assign served = pending && !error;
-  assign reg_write = served && req_we && reg_page && !record_hit;
-  assign arm = reg_write && (word == 10'(WORD_SPY_CTRL)) && set_bits[SPY_CTRL_ARM];
-  assign arm_frame = reg_write && (word == 10'(WORD_SPY_CTRL)) && set_bits[SPY_CTRL_ARM_FRAME];
+  assign early_served = bus.req && !early_error;
+  assign early_reg_write = early_served && bus.we && early_reg_page && !early_record_hit;
+  assign early_ctrl = early_reg_write && (early_word == 10'(WORD_SPY_CTRL));
+  assign early_play_ctrl = early_reg_write && (early_word == 10'(WORD_PLAY_CTRL));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm <= 1'b0;
+      arm_frame <= 1'b0;
+      freeze_request <= 1'b0;
+      play_start <= 1'b0;
+      play_stop <= 1'b0;
+      in_access <= 1'b0;
+      frame_access <= 1'b0;
+      load_lane <= 1'b0;
+      load_cond <= 1'b0;
+      load_cond_orbit <= 1'b0;
+      load_flag_mask <= 1'b0;
+      load_play_cfg <= 1'b0;
+    end else begin
+      arm <= early_ctrl && set_bits[SPY_CTRL_ARM];
+      arm_frame <= early_ctrl && set_bits[SPY_CTRL_ARM_FRAME];
+      freeze_request <= early_ctrl && set_bits[SPY_CTRL_FREEZE];
+      play_start <= early_play_ctrl && set_bits[PLAY_CTRL_START];
+      play_stop <= early_play_ctrl && set_bits[PLAY_CTRL_STOP];
+      in_access <= early_served && early_in_page;
+      frame_access <= early_served && early_frame_page;
+      load_lane <= early_reg_write && (early_word == 10'(WORD_SPY_LANE));
+      load_cond <= early_reg_write && (early_word == 10'(WORD_SPY_COND));
+      load_cond_orbit <= early_reg_write && (early_word == 10'(WORD_SPY_COND_ORBIT));
+      load_flag_mask <= early_reg_write && (early_word == 10'(WORD_SPY_FLAG_MASK));
+      load_play_cfg <= early_reg_write && (early_word == 10'(WORD_PLAY_CFG));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bus.req) begin
+      error  <= early_error;
+      merged <= early_merged;
+    end
+  end
+
   assign arming = arm || arm_frame;
-  assign freeze_request = reg_write && (word == 10'(WORD_SPY_CTRL)) && set_bits[SPY_CTRL_FREEZE];
-  assign play_start = reg_write && (word == 10'(WORD_PLAY_CTRL)) && set_bits[PLAY_CTRL_START];
-  assign play_stop = reg_write && (word == 10'(WORD_PLAY_CTRL)) && set_bits[PLAY_CTRL_STOP];
-  assign in_access = served && in_page;
-  assign frame_access = served && frame_page;
+
+  // Form each setting's next value, which the early decisions read
+  logic [LANE_BITS-1:0] lane_load_value;
+  cond_t cond_load_value;
+  flags_t flag_mask_load_value;
+  play_cfg_t play_cfg_load_value;
+  logic [LANE_BITS-1:0] lane_select_next;
+  cond_t cond_next;
+  logic [ORBIT_W-1:0] cond_orbit_next;
+  flags_t flag_mask_next;
+
+  assign lane_load_value = merged[LANE_BITS-1:0];
+  assign cond_load_value = {merged[COND_ORBIT_EN], merged[COND_BUNCH_EN], merged[BUNCH_W-1:0]};
+  assign flag_mask_load_value = merged[FLAG_W-1:0];
+  assign play_cfg_load_value = {
+    merged[PLAY_CFG_PASSES+:PLAY_PASSES_W],
+    merged[PLAY_CFG_EVENTS+:PLAY_EVENTS_W],
+    merged[SPY_ROW_W-1:0]
+  };
+  assign lane_select_next = !rst_n ? '0 : load_lane ? lane_load_value : lane_select;
+  assign cond_next = load_cond ? cond_load_value : cond;
+  assign cond_orbit_next = load_cond_orbit ? merged : cond_orbit;
+  assign flag_mask_next = load_flag_mask ? flag_mask_load_value : flag_mask;
 
   // Keep the settings in three copies
   logic [N_SETTINGS-1:0] mismatch;
@@ -219,8 +328,8 @@ module tcj_spy
   ) u_lane_select (
       .clk(clk),
       .rst_n(rst_n),
-      .load(reg_write && (word == 10'(WORD_SPY_LANE))),
-      .load_value(merged[LANE_BITS-1:0]),
+      .load(load_lane),
+      .load_value(lane_load_value),
       .value(lane_select),
       .mismatch(mismatch[0])
   );
@@ -230,8 +339,8 @@ module tcj_spy
   ) u_cond (
       .clk(clk),
       .rst_n(rst_n),
-      .load(reg_write && (word == 10'(WORD_SPY_COND))),
-      .load_value({merged[COND_ORBIT_EN], merged[COND_BUNCH_EN], merged[BUNCH_W-1:0]}),
+      .load(load_cond),
+      .load_value(cond_load_value),
       .value(cond),
       .mismatch(mismatch[1])
   );
@@ -241,7 +350,7 @@ module tcj_spy
   ) u_cond_orbit (
       .clk(clk),
       .rst_n(rst_n),
-      .load(reg_write && (word == 10'(WORD_SPY_COND_ORBIT))),
+      .load(load_cond_orbit),
       .load_value(merged),
       .value(cond_orbit),
       .mismatch(mismatch[2])
@@ -252,8 +361,8 @@ module tcj_spy
   ) u_flag_mask (
       .clk(clk),
       .rst_n(rst_n),
-      .load(reg_write && (word == 10'(WORD_SPY_FLAG_MASK))),
-      .load_value(merged[FLAG_W-1:0]),
+      .load(load_flag_mask),
+      .load_value(flag_mask_load_value),
       .value(flag_mask),
       .mismatch(mismatch[3])
   );
@@ -264,8 +373,8 @@ module tcj_spy
   ) u_play_cfg (
       .clk(clk),
       .rst_n(rst_n),
-      .load(reg_write && (word == 10'(WORD_PLAY_CFG))),
-      .load_value({merged[PLAY_CFG_PASSES+:PLAY_PASSES_W], merged_events, merged[SPY_ROW_W-1:0]}),
+      .load(load_play_cfg),
+      .load_value(play_cfg_load_value),
       .value(play_cfg),
       .mismatch(mismatch[4])
   );
@@ -279,7 +388,6 @@ module tcj_spy
   logic [SPY_SLOT_W-1:0] done_slot;
   logic [BUNCH_W-1:0] done_bunch;
   logic [ORBIT_W-1:0] done_orbit;
-  flags_t done_flags;
 
   tcj_spy_record u_record (
       .clk(clk),
@@ -312,15 +420,26 @@ module tcj_spy
       .read_data(record_data)
   );
 
+  // Compare each frame word as it is sampled
+  // The compare uses the condition of the next cycle, in which the stored
+  // word is tested, so that the freeze decision reads flops only.
+  logic bunch_hit;
+  logic orbit_hit;
+  logic flag_hit;
+
+  always_ff @(posedge clk) begin
+    if (tx_valid) begin
+      bunch_hit <= cond_next.bunch_en && (tx_data[FRAME_BUNCH_LSB+:BUNCH_W] == cond_next.bunch);
+      orbit_hit <= !cond_next.orbit_en || (tx_data[FRAME_ORBIT_LSB+:ORBIT_W] == cond_orbit_next);
+      flag_hit  <= |(tx_data[FRAME_FLAGS_LSB+:FLAG_W] & flag_mask_next);
+    end
+  end
+
   // Freeze on a matching frame or on request
-  logic bunch_match;
-  logic orbit_match;
   logic match;
   logic freeze;
 
-  assign bunch_match = cond.bunch_en && (done_bunch == cond.bunch);
-  assign orbit_match = !cond.orbit_en || (done_orbit == cond_orbit);
-  assign match = frame_done && ((bunch_match && orbit_match) || |(done_flags & flag_mask));
+  assign match  = frame_done && ((bunch_hit && orbit_hit) || flag_hit);
   assign freeze = armed && (freeze_request || match);
 
   always_ff @(posedge clk) begin
@@ -342,11 +461,13 @@ module tcj_spy
     end
   end
 
+  assign armed_next = arming || (armed && !freeze);
+  assign frame_only_next = arming ? arm_frame : frame_only;
+
   // Playback
   logic play_read;
   logic play_hold;
   logic play_take;
-  logic playing_next;
   logic [SPY_ROW_W-1:0] play_row;
 
   tcj_spy_play u_play (
@@ -369,37 +490,26 @@ module tcj_spy
       .done(bus.play_done_event)
   );
 
-  // Predict a served window read one edge before it acts
-  // The RAM is read in the request cycle, so that a flop takes the macro
-  // output before the answer. The refusal rules see the state after this
-  // edge, which is the state the access acts on.
-  logic [3:0] early_page;
-  logic early_aligned;
-  logic [6:0] early_frame_row;
-  logic armed_next;
+  // Read a served window in the request cycle
+  // The RAM is read one edge before the access acts, so that a flop takes
+  // the macro output before the answer.
   logic early_in;
   logic early_frame;
 
-  assign early_page = bus.addr[AddrW-1:PAGE_LSB];
-  assign early_aligned = bus.addr[1:0] == 2'b00;
-  assign early_frame_row = bus.addr[11:5];
-  assign armed_next = arming || (armed && !freeze);
-  assign early_in = bus.req && !bus.we && early_aligned && (early_page == PAGE_SPY_IN)
-      && !bus.addr[11] && !armed_next && !playing_next;
-  assign early_frame = bus.req && !bus.we && early_aligned && (early_page == PAGE_SPY_FRAME)
-      && (int'(early_frame_row) < FRAME_ROWS) && (int'(early_frame_row[2:0]) < FRAME_WORDS)
-      && !armed_next;
+  assign early_in = bus.req && !bus.we && early_aligned && early_in_page && !bus.addr[11]
+      && !armed_next && !playing_next;
+  assign early_frame = bus.req && !bus.we && early_aligned && early_frame_page
+      && early_frame_hit && !armed_next;
 
-  // Predict a served window write the same way, so that the buffers take its
+  // Decode a served window write the same way, so that the buffers take its
   // address, enable and mask from flops at the acting edge
   logic early_in_write;
   logic early_frame_write;
 
-  assign early_in_write = bus.req && bus.we && early_aligned && (early_page == PAGE_SPY_IN)
-      && !bus.addr[11] && (bus.strb == 4'hF) && !armed_next && !playing_next;
-  assign early_frame_write = bus.req && bus.we && early_aligned
-      && (early_page == PAGE_SPY_FRAME) && (int'(early_frame_row) < FRAME_ROWS)
-      && (int'(early_frame_row[2:0]) < FRAME_WORDS) && (bus.strb == 4'hF) && !armed_next;
+  assign early_in_write = bus.req && bus.we && early_aligned && early_in_page && !bus.addr[11]
+      && (bus.strb == 4'hF) && !armed_next && !playing_next;
+  assign early_frame_write = bus.req && bus.we && early_aligned && early_frame_page
+      && early_frame_hit && (bus.strb == 4'hF) && !armed_next;
 
   // Buffers
   logic in_capture;
@@ -420,8 +530,10 @@ module tcj_spy
       .play_take(play_take),
       .play_row(play_row),
       .play_word(lane.play_word),
+      .play_port_next(playing_next || (early_play_ctrl && set_bits[PLAY_CTRL_START])),
       .early_read(early_in),
       .early_lane(lane_select),
+      .lane_next(lane_select_next),
       .early_row(bus.addr[10:3]),
       .early_half(bus.addr[2]),
       .early_rdata(in_rdata),
@@ -447,7 +559,6 @@ module tcj_spy
       .done_slot(done_slot),
       .done_bunch(done_bunch),
       .done_orbit(done_orbit),
-      .done_flags(done_flags),
       .early_read(early_frame),
       .early_row(FRAME_ROW_W'(early_frame_row)),
       .early_word(bus.addr[4:2]),
@@ -482,9 +593,17 @@ module tcj_spy
     end
   end
 
-  assign bus.ack = ack;
-  assign bus.err = ack && ack_error;
+  assign bus.ack   = ack;
+  assign bus.err   = ack && ack_error;
   assign bus.rdata = !ack ? '0 : from_in ? in_rdata : from_frame ? frame_rdata : ack_rdata;
-  assign bus.tmr_mismatch = |mismatch;
+
+  // Register the copy compares, which the csr counts in place of its own sample
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus.tmr_mismatch <= 1'b0;
+    end else begin
+      bus.tmr_mismatch <= |mismatch;
+    end
+  end
 
 endmodule

@@ -53,10 +53,28 @@ module tcj_spy_chk
     input logic [LANE_BITS-1:0] lane_select,
     input logic [N_LANES-1:0] in_write_hit,
     input logic [SPY_ROW_W-1:0] in_write_row,
-    input logic [N_LANES-1:0] in_write_half,
+    input logic [N_LANES-1:0] in_write_data_select,
+    input logic [N_LANES-1:0] in_mask_high,
+    input logic [N_LANES-1:0] in_mask_low,
+    input logic [N_LANES-1:0] in_lane_hit,
+    input logic [N_LANES-1:0] in_play_port,
+    input logic [2*4*LANE_BITS-1:0] in_read_select,
+    input logic in_read_column,
+    input logic [15:0] request_addr,
     input logic frame_write,
     input logic [FRAME_ROW_W-1:0] frame_write_row,
-    input logic [OUT_W/32-1:0] frame_write_word
+    input logic [OUT_W/32-1:0] frame_write_mask,
+    input logic [(OUT_W+63)/64-1:0] frame_write_data_select,
+    input logic [OUT_W-1:0] frame_stored_data,
+    input logic [BUNCH_W-1:0] cond_bunch,
+    input logic cond_bunch_en,
+    input logic [ORBIT_W-1:0] cond_orbit,
+    input flags_t flag_mask,
+    input logic bunch_sampled_hit,
+    input logic orbit_sampled_hit,
+    input logic flag_sampled_hit,
+    input logic settings_mismatch,
+    input logic tmr_mismatch
 );
 
   default clocking cb @(posedge clk);
@@ -78,15 +96,88 @@ module tcj_spy_chk
   assert property (in_write_hit == ((in_access && access_we) ? N_LANES'(1) << lane_select : '0));
 
   a_in_write_address :
-  assert property (pending |-> in_write_row == access_addr[10:3]
-      && in_write_half == {N_LANES{access_addr[2]}});
+  assert property (pending |-> in_write_row == access_addr[10:3]);
+
+  a_in_write_data_copy :
+  assert property (in_write_data_select == in_write_hit);
+
+  a_in_write_mask_copy :
+  assert property (in_mask_high == ~(in_write_hit & ~{N_LANES{access_addr[2]}})
+      && in_mask_low == ~(in_write_hit & {N_LANES{access_addr[2]}}));
 
   a_frame_write_copy :
   assert property (frame_write == (frame_access && access_we));
 
+  a_frame_write_data_copy :
+  assert property (frame_write_data_select == {((OUT_W + 63) / 64) {frame_write}});
+
   a_frame_write_address :
-  assert property (pending |-> frame_write_row == FRAME_ROW_W'(access_addr[11:5])
-      && frame_write_word == (OUT_W / 32)'(1) << access_addr[4:2]);
+  assert property (pending |-> frame_write_row == FRAME_ROW_W'(access_addr[11:5]));
+
+  a_frame_write_mask :
+  assert property (frame_write_mask == (frame_write ? (OUT_W / 32)'(1) << access_addr[4:2] : '1));
+
+  // Keep every macro's lane and playback port copy equal to its master
+  a_in_lane_copy :
+  assert property (in_lane_hit == N_LANES'(1) << lane_select);
+
+  a_in_play_port_copy :
+  assert property (in_play_port == {N_LANES{playing || play_start}});
+
+  a_play_read_owns_port :
+  assert property (play_read |-> playing || play_start);
+
+  a_capture_not_play_port :
+  assert property (capture |-> !(playing || play_start));
+
+  // Keep every column's read select equal to the lane and half of the last read
+  localparam int ColumnBits = LANE_BITS - 1;
+
+  logic [LANE_BITS-1:0] read_lane;
+  logic read_half;
+  logic read_seen;
+
+  always_ff @(posedge clk) begin
+    if (early_in) begin
+      read_lane <= lane_select;
+      read_half <= request_addr[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_seen <= 1'b0;
+    end else if (early_in) begin
+      read_seen <= 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < 8; c++) begin : g_read_select
+    a_read_select_copy :
+    assert property (read_seen |-> in_read_select[LANE_BITS*c+:LANE_BITS] == {
+      read_half, read_lane[ColumnBits-1:0]
+    });
+  end
+
+  a_read_column_copy :
+  assert property (read_seen |-> in_read_column == read_lane[LANE_BITS-1]);
+
+  // Match the compare taken at the sample with the stored word
+  a_bunch_sampled :
+  assert property (frame_done |-> bunch_sampled_hit == (cond_bunch_en
+      && frame_stored_data[FRAME_BUNCH_LSB+:BUNCH_W] == cond_bunch));
+
+  a_orbit_sampled :
+  assert property (frame_done |-> orbit_sampled_hit == (!orbit_en
+      || frame_stored_data[FRAME_ORBIT_LSB+:ORBIT_W] == cond_orbit));
+
+  a_flag_sampled :
+  assert property (frame_done |-> flag_sampled_hit
+      == |(frame_stored_data[FRAME_FLAGS_LSB+:FLAG_W] & flag_mask));
+
+  // Register the settings mismatch one edge after the copies disagree
+  a_tmr_mismatch_registered :
+  assert property ($past(rst_n) |-> tmr_mismatch == $past(settings_mismatch));
 
   // Capture and freeze states
   a_armed_or_frozen :
@@ -138,8 +229,9 @@ module tcj_spy_chk
   assert property ($onehot0({capture_now, play_now, early_in, in_access && access_we}));
 
   a_frame_port_one_user :
-  assert property ($onehot0({frame_store_now, frame_deferred, early_frame,
-                             frame_access && access_we}));
+  assert property ($onehot0(
+      {frame_store_now, frame_deferred, early_frame, frame_access && access_we}
+  ));
 
   // Read the window one edge before exactly the reads that are served
   a_early_in_served :
@@ -283,9 +375,9 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .frame_done(frame_done),
     .play_done(bus.play_done_event),
     .freeze_request(freeze_request),
-    .bunch_hit(frame_done && bunch_match && orbit_match),
+    .bunch_hit(frame_done && bunch_hit && orbit_hit),
     .orbit_en(cond.orbit_en),
-    .flag_hit(frame_done && |(done_flags & flag_mask)),
+    .flag_hit(frame_done && flag_hit),
     .play_endless(u_play.endless),
     .play_stopping(u_play.stop_req || u_play.stopping),
     .play_pass_end(u_play.pass_end),
@@ -293,8 +385,26 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .lane_select(lane_select),
     .in_write_hit(u_in.write_hit),
     .in_write_row(u_in.write_row),
-    .in_write_half(u_in.write_half),
+    .in_write_data_select(u_in.write_data_select),
+    .in_mask_high(u_in.mask_high),
+    .in_mask_low(u_in.mask_low),
+    .in_lane_hit(u_in.lane_hit),
+    .in_play_port(u_in.play_port),
+    .in_read_select(u_in.read_select),
+    .in_read_column(u_in.read_column),
+    .request_addr(bus.addr),
     .frame_write(u_frame.write),
     .frame_write_row(u_frame.write_row),
-    .frame_write_word(u_frame.write_word)
+    .frame_write_mask(u_frame.write_mask_word),
+    .frame_write_data_select(u_frame.write_data_select),
+    .frame_stored_data(u_frame.sample_data),
+    .cond_bunch(cond.bunch),
+    .cond_bunch_en(cond.bunch_en),
+    .cond_orbit(cond_orbit),
+    .flag_mask(flag_mask),
+    .bunch_sampled_hit(bunch_hit),
+    .orbit_sampled_hit(orbit_hit),
+    .flag_sampled_hit(flag_hit),
+    .settings_mismatch(|mismatch),
+    .tmr_mismatch(bus.tmr_mismatch)
 );

@@ -23,7 +23,6 @@ module tcj_spy_frame
     output logic [SPY_SLOT_W-1:0] done_slot,
     output logic [BUNCH_W-1:0] done_bunch,
     output logic [ORBIT_W-1:0] done_orbit,
-    output flags_t done_flags,
 
     // Window read, issued one edge before the access acts
     input logic early_read,
@@ -80,7 +79,6 @@ module tcj_spy_frame
   assign done_slot = sample_row[FRAME_ROW_W-1:FRAME_STRIDE_W];
   assign done_bunch = sample_data[FRAME_BUNCH_LSB+:BUNCH_W];
   assign done_orbit = sample_data[FRAME_ORBIT_LSB+:ORBIT_W];
-  assign done_flags = sample_data[FRAME_FLAGS_LSB+:FLAG_W];
 
   // Move a store that meets a window read to the next edge
   // A served read can only meet the store of the last word of the frame that
@@ -103,13 +101,19 @@ module tcj_spy_frame
   end
 
   logic [OUT_W-1:0] rdata;
-  logic [OUT_W-1:0] write_mask;
 
-  // Register the window write, with one word select per 32 mask bits, so
-  // that the decoded request reaches the macros from flops only
+  // Register the window write, with one data select per macro column and
+  // one mask enable per 32 bits, so that the decoded request reaches the
+  // macros from flops only. A store never meets a window write, because the
+  // window is refused while armed, so the mask is all ones but for a write.
+  localparam int DataCopies = (OUT_W + 63) / 64;
+
   logic write;
   logic [FRAME_ROW_W-1:0] write_row;
-  logic [Words-1:0] write_word;
+  logic [DataCopies-1:0] write_data_select;
+  logic [Words-1:0] write_mask_word;
+  logic [OUT_W-1:0] wdata;
+  logic [OUT_W-1:0] wmask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,11 +125,25 @@ module tcj_spy_frame
 
   always_ff @(posedge clk) begin
     write_row <= early_write_row;
-    for (int w = 0; w < Words; w++) write_word[w] <= early_write_word == FRAME_WORD_W'(w);
+    for (int w = 0; w < Words; w++) begin
+      write_mask_word[w] <= !early_write || (early_write_word == FRAME_WORD_W'(w));
+    end
   end
 
-  for (genvar w = 0; w < Words; w++) begin : g_mask
-    assign write_mask[32*w+:32] = {32{write_word[w]}};
+  tcj_copies #(
+      .WIDTH (1),
+      .COPIES(DataCopies),
+      .CLEAR (1'b1)
+  ) u_write_data_select (
+      .clk  (clk),
+      .clear(!rst_n),
+      .d    (early_write),
+      .q    (write_data_select)
+  );
+
+  for (genvar w = 0; w < Words; w++) begin : g_word
+    assign wdata[32*w+:32] = write_data_select[w/2] ? write_data : sample_data[32*w+:32];
+    assign wmask[32*w+:32] = {32{write_mask_word[w]}};
   end
 
   tcj_ram_sp #(
@@ -135,9 +153,9 @@ module tcj_spy_frame
       .clk(clk),
       .en(early_read || write_row_now || write),
       .we(write_row_now || write),
-      .addr(early_read ? early_row : write_row_now ? sample_row : write_row),
-      .wdata(write_row_now ? sample_data : {Words{write_data}}),
-      .wmask(write_row_now ? '1 : write_mask),
+      .addr(early_read ? early_row : write ? write_row : sample_row),
+      .wdata(wdata),
+      .wmask(wmask),
       .rdata(rdata)
   );
 

@@ -19,9 +19,13 @@ module tcj_spy_in
     input logic [SPY_ROW_W-1:0] play_row,
     output lane_word_t [N_LANES-1:0] play_word,
 
+    // Playback owns the port in the next cycle
+    input logic play_port_next,
+
     // Window read of one lane, issued one edge before the access acts
     input logic early_read,
     input logic [LANE_BITS-1:0] early_lane,
+    input logic [LANE_BITS-1:0] lane_next,
     input logic [SPY_ROW_W-1:0] early_row,
     input logic early_half,
     output logic [31:0] early_rdata,
@@ -37,56 +41,68 @@ module tcj_spy_in
 
   lane_word_t [N_LANES-1:0] rdata;
 
-  // Register the window write for each lane's macro, so that the decoded
-  // request reaches the address, enable and mask pins from flops only
+  // Register each macro's port selects
+  // Every macro has its own copies, decided one edge ahead from the next
+  // lane select, the window write and the playback state, so that its
+  // address, enable, data and mask pins are selected by flops with few loads.
+  logic [N_LANES-1:0] lane_hit;
   logic [N_LANES-1:0] write_hit;
+  logic [N_LANES-1:0] play_port;
+  logic [N_LANES-1:0] write_data_select;
+  logic [N_LANES-1:0] mask_high;
+  logic [N_LANES-1:0] mask_low;
   logic [SPY_ROW_W-1:0] write_row;
-  logic [N_LANES-1:0] write_half;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_hit <= '0;
-    end else begin
-      for (int l = 0; l < N_LANES; l++) begin
-        write_hit[l] <= early_write && (early_lane == LANE_BITS'(l));
-      end
-    end
+  for (genvar l = 0; l < N_LANES; l++) begin : g_port
+    logic write_next;
+
+    assign write_next = early_write && lane_hit[l];
+
+    tcj_copy #(
+        .WIDTH(2),
+        .CLEAR(1'b1)
+    ) u_control (
+        .clk(clk),
+        .clear(!rst_n),
+        .d({write_next, play_port_next}),
+        .q({write_hit[l], play_port[l]})
+    );
+
+    // Keep a half word of the mask enabled unless the window writes the other half
+    tcj_copy #(
+        .WIDTH(4)
+    ) u_select (
+        .clk(clk),
+        .clear(1'b0),
+        .d({
+          lane_next == LANE_BITS'(l),
+          write_next,
+          !(write_next && !early_write_half),
+          !(write_next && early_write_half)
+        }),
+        .q({lane_hit[l], write_data_select[l], mask_high[l], mask_low[l]})
+    );
   end
 
   always_ff @(posedge clk) begin
     write_row <= early_write_row;
   end
 
-  // Keep one half select per macro, because each drives its whole mask
-  for (genvar l = 0; l < N_LANES; l++) begin : g_half
-    tcj_copy #(
-        .WIDTH(1)
-    ) u_half (
-        .clk(clk),
-        .clear(1'b0),
-        .d(early_write_half),
-        .q(write_half[l])
-    );
-  end
-
   // Give the window read the port. It only meets a capture at a freeze edge,
   // which writes a row of a slot that keeps an invalid record, and a playback
-  // read at the edge where playback ends, so both are dropped.
+  // read at the edge where playback ends, so both are dropped. Capture and
+  // playback never share the port, so the playback port flag selects between
+  // their rows.
   logic capture_now;
   logic play_now;
-  logic [SPY_ROW_W-1:0] addr;
 
   assign capture_now = capture && !early_read;
   assign play_now = play_read && !early_read;
-  assign addr = early_read ? early_row : capture ? capture_row : play_row;
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
     logic read_hit;
-    lane_word_t write_mask;
 
-    assign read_hit = early_read && (early_lane == LANE_BITS'(l));
-    assign write_mask = write_half[l] ? {{HalfW{1'b1}}, {HalfW{1'b0}}} :
-        {{HalfW{1'b0}}, {HalfW{1'b1}}};
+    assign read_hit = early_read && lane_hit[l];
 
     tcj_ram_sp #(
         .DEPTH(SPY_ROWS),
@@ -95,9 +111,9 @@ module tcj_spy_in
         .clk(clk),
         .en(capture_now || play_now || read_hit || write_hit[l]),
         .we(capture_now || write_hit[l]),
-        .addr(write_hit[l] ? write_row : addr),
-        .wdata(capture_now ? capture_word[l] : {write_data, write_data}),
-        .wmask(capture_now ? '1 : write_mask),
+        .addr(write_hit[l] ? write_row : read_hit ? early_row : play_port[l] ? play_row : capture_row),
+        .wdata(write_data_select[l] ? {write_data, write_data} : capture_word[l]),
+        .wmask({{HalfW{mask_high[l]}}, {HalfW{mask_low[l]}}}),
         .rdata(rdata[l])
     );
   end
@@ -121,17 +137,50 @@ module tcj_spy_in
   end
 
   // Select the half word of the lane read last
-  logic [LANE_BITS-1:0] read_lane;
-  logic read_half;
+  // Each macro column has its own registered lane and half select, one copy
+  // per byte of the answer, so that the read is one short select per column
+  // and one final select between the columns.
+  localparam int Columns = 2;
+  localparam int ColumnLanes = N_LANES / Columns;
+  localparam int ColumnBits = LANE_BITS - 1;
+  localparam int Bytes = 4;
+
+  typedef struct packed {
+    logic half;
+    logic [ColumnBits-1:0] lane;
+  } read_select_t;
+
+  logic read_column;
+  read_select_t [Columns-1:0][Bytes-1:0] read_select;
+  logic [Columns-1:0][31:0] column_rdata;
 
   always_ff @(posedge clk) begin
-    if (early_read) begin
-      read_lane <= early_lane;
-      read_half <= early_half;
+    if (early_read) read_column <= early_lane[LANE_BITS-1];
+  end
+
+  for (genvar c = 0; c < Columns; c++) begin : g_column
+    for (genvar b = 0; b < Bytes; b++) begin : g_byte
+      logic [ColumnLanes-1:0][1:0][7:0] lane_bytes;
+
+      tcj_copy #(
+          .WIDTH($bits(read_select_t))
+      ) u_read_select (
+          .clk(clk),
+          .clear(1'b0),
+          .d(early_read ? {early_half, early_lane[ColumnBits-1:0]} : read_select[c][b]),
+          .q(read_select[c][b])
+      );
+
+      for (genvar i = 0; i < ColumnLanes; i++) begin : g_lane
+        assign lane_bytes[i] = {
+          play_word[c*ColumnLanes+i][HalfW+8*b+:8], play_word[c*ColumnLanes+i][8*b+:8]
+        };
+      end
+
+      assign column_rdata[c][8*b+:8] = lane_bytes[read_select[c][b].lane][read_select[c][b].half];
     end
   end
 
-  assign early_rdata = read_half ? play_word[read_lane][LANE_W-1:HalfW]
-      : play_word[read_lane][HalfW-1:0];
+  assign early_rdata = column_rdata[read_column];
 
 endmodule

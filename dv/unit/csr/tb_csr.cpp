@@ -372,7 +372,8 @@ void model_edge(uint64_t edge) {
     model.jet_seen = model.jet_seen || jet_done;
   }
 
-  // Unit events reach the counters and sticky bits one edge later
+  // Unit events reach the counters and sticky bits one edge later, but for
+  // the spy mismatch, which the spy has already registered
   counted.push_back(pulse);
   Pulses seen = counted.front();
   counted.pop_front();
@@ -388,7 +389,7 @@ void model_edge(uint64_t edge) {
     model.counter[4] = saturate(model.counter[4] + seen.marker_err, max32);
     model.counter[5] = saturate(model.counter[5] + seen.slot_drop, max32);
     model.counter[6] = saturate(model.counter[6] + seen.frame_sent, max32);
-    model.counter[7] = saturate(model.counter[7] + (seen.tmr_mismatch || seen.copy_upset), max32);
+    model.counter[7] = saturate(model.counter[7] + (pulse.tmr_mismatch || seen.copy_upset), max32);
     for (int l = 0; l < n_lanes; l++) {
       uint32_t& cnt = model.lane_cnt[l];
       uint32_t fails = (cnt & 0xFFFFu) + ((seen.lane_fail >> l) & 1u);
@@ -400,7 +401,7 @@ void model_edge(uint64_t edge) {
              (seen.cal_parity ? TCJ_IRQ_CAL_PARITY : 0u) |
              (seen.jet_parity ? TCJ_IRQ_JET_PARITY : 0u) |
              (seen.marker_err ? TCJ_IRQ_MARKER : 0u) | (seen.slot_drop ? TCJ_IRQ_SLOT_DROP : 0u) |
-             (seen.tmr_mismatch || seen.copy_upset ? TCJ_IRQ_TMR : 0u) |
+             (pulse.tmr_mismatch || seen.copy_upset ? TCJ_IRQ_TMR : 0u) |
              (seen.spy_frozen ? TCJ_IRQ_SPY_FROZEN : 0u) |
              (seen.play_done ? TCJ_IRQ_PLAY_DONE : 0u);
   model.irq_status = (model.irq_status & ~irq_clear) | irq_set;
@@ -1339,10 +1340,11 @@ int main(int argc, char** argv) {
   }
   uint64_t count_before = model.counter[7];
   for (Copies& r : tmr_regs) flip_bit(r, rand_below(3), rand_below(r.width));
-  pulse.tmr_mismatch = true;
   upset_now(tmr_regs[0], 0, {});
   tick();
   for (Copies& r : tmr_regs) check("every register corrected", 1, copies_agree(r));
+  // The spy registers its compare, so its upset in the same cycle shows one edge later
+  pulse.tmr_mismatch = true;
   idle(2);
   check("one count for the cycle", count_before + 1, read_reg(TCJ_CNT_TMR));
   for (int i = 0; i < 4; i++) {
