@@ -374,6 +374,19 @@ later, so at most one request is outstanding. The spy bus also brings the spy un
 interrupt events and the registered mismatch of its triplicated settings.
 The spy request is decoded from paddr at the setup edge into a flop.
 
+The configuration writes do not go through the register lookup. At the setup
+edge the csr also decodes each configuration write select (CTRL,
+ORBIT_LENGTH, SLOT, IRQ_ENABLE and ARM, and the idle threshold word per bank)
+and loads one ``tcj_copy`` of pwdata and pstrb for each group of loads (the
+plain settings, the spy and each threshold bank). In the first access cycle
+each setting merges the bytes of its own copy into its voted value, and its
+load needs only ``first_cycle``, its select and its own checks (the ORBIT_LENGTH
+and SLOT limits, the ARM lock and orbit check, the threshold lock). No strobe
+or data flop then drives more than about 64 loads, and the write takes effect
+at the same edge as before. The checker asserts that the copies and selects
+equal the request registers and that every load equals the one decoded from
+the register lookup.
+
 Configuration lives in ``tcj_csr_cfg``. Each setting is a ``tcj_tmr``: three
 ``tcj_tmr_copy`` instances and a bit-by-bit majority voter. The voted value
 drives the block and is loaded back into every copy at every edge, unless a

@@ -82,6 +82,80 @@ module tcj_csr
     end
   end
 
+  // Copy the write data and strobes for each group of loads
+  // The copies load at the setup edge with the request registers, so that
+  // the configuration and the spy each take them from a flop of their own
+  // rather than one strobe flop driving every configuration copy input.
+  localparam int CopyPlain = 0;
+  localparam int CopySpy = 1;
+  localparam int CopyThr = 2;
+  localparam int WriteCopies = CopyThr + N_BANKS;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } write_copy_t;
+
+  write_copy_t [WriteCopies-1:0] write_copy;
+
+  for (genvar c = 0; c < WriteCopies; c++) begin : g_write_copy
+    tcj_copy #(
+        .WIDTH($bits(write_copy_t))
+    ) u_copy (
+        .clk(clk),
+        .clear(1'b0),
+        .d(setup ? {pwdata, pstrb} : write_copy[c]),
+        .q(write_copy[c])
+    );
+  end
+
+  // Decode the register writes at the setup edge
+  // The loads of the first access cycle then need only first_cycle and the
+  // write's own checks, not the whole register lookup.
+  logic [9:0] setup_word;
+  logic setup_reg_write;
+  logic setup_thr_hit;
+  logic sel_ctrl;
+  logic sel_orbit_length;
+  logic sel_slot;
+  logic sel_irq_enable;
+  logic sel_arm;
+
+  assign setup_word = paddr[PAGE_LSB-1:2];
+  assign setup_reg_write = pwrite && (paddr[APB_ADDR_W-1:PAGE_LSB] == PAGE_REGS)
+      && (paddr[1:0] == 2'b00);
+  assign setup_thr_hit = setup_reg_write && (setup_word >= 10'(WORD_THR_IDLE0))
+      && (setup_word < 10'(WORD_THR_IDLE0 + THR_WORDS));
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      sel_ctrl <= setup_reg_write && (setup_word == 10'(WORD_CTRL));
+      sel_orbit_length <= setup_reg_write && (setup_word == 10'(WORD_ORBIT_LENGTH));
+      sel_slot <= setup_reg_write && (setup_word == 10'(WORD_SLOT));
+      sel_irq_enable <= setup_reg_write && (setup_word == 10'(WORD_IRQ_ENABLE));
+      sel_arm <= setup_reg_write && (setup_word == 10'(WORD_ARM));
+    end
+  end
+
+  // Keep one threshold write select per bank
+  typedef struct packed {
+    logic hit;
+    logic [THR_INDEX_W-1:0] index;
+  } thr_select_t;
+
+  thr_select_t [N_BANKS-1:0] thr_select;
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_thr_select
+    tcj_copy #(
+        .WIDTH($bits(thr_select_t))
+    ) u_copy (
+        .clk(clk),
+        .clear(1'b0),
+        .d(setup ? {setup_thr_hit, setup_word[THR_INDEX_W-1:0]} : thr_select[b]),
+        .q(thr_select[b])
+    );
+  end
+
   // Register the status the reads return, so no APB output depends on another unit
   logic [BUNCH_W-1:0] bunch_q;
   logic [ORBIT_W-1:0] orbit_q;
@@ -223,8 +297,7 @@ module tcj_csr
       reg_rdata = lane_counter[lane_index];
     end else if (is_thr_idle) begin
       reg_rdata = thr_read(thr[!live_bank], thr_index);
-      merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
-      writable = 1'b1;
+      writable  = 1'b1;
       reg_error = req_write && idle_locked;
     end else if (is_thr_live) begin
       reg_rdata = thr_read(thr[live_bank], thr_index);
@@ -236,7 +309,6 @@ module tcj_csr
         10'(WORD_BUILD): reg_rdata = BuildValue;
         10'(WORD_CTRL): begin
           reg_rdata[CTRL_PARITY_TEST] = parity_test;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_STATUS): begin
@@ -261,8 +333,7 @@ module tcj_csr
         10'(WORD_ORBIT): reg_rdata = orbit_q;
         10'(WORD_ARM): begin
           reg_rdata = arm_orbit;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
-          writable = 1'b1;
+          writable  = 1'b1;
           reg_error = req_write && (idle_locked || !arm_in_future);
         end
         10'(WORD_ARM_CANCEL): writable = 1'b1;
@@ -272,7 +343,6 @@ module tcj_csr
         end
         10'(WORD_IRQ_ENABLE): begin
           reg_rdata[IRQ_W-1:0] = irq_enable;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
           writable = 1'b1;
         end
         10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = lane_locked_q;
@@ -315,6 +385,39 @@ module tcj_csr
       .mismatch(soft_rst_mismatch)
   );
 
+  // Load the configuration in the first access cycle
+  logic [31:0] plain_mask;
+  logic [BUNCH_W-1:0] orbit_length_merged;
+  logic [31:0] slot_merged;
+  logic wr_ctrl;
+  logic wr_orbit_length;
+  logic wr_slot;
+  logic wr_irq_enable;
+  logic wr_arm;
+  logic [N_BANKS-1:0] wr_thr;
+  logic [N_BANKS-1:0][THR_INDEX_W-1:0] wr_thr_index;
+  logic [N_BANKS-1:0][31:0] wr_thr_data;
+  logic [N_BANKS-1:0][3:0] wr_thr_strb;
+
+  assign plain_mask = strobe_mask(write_copy[CopyPlain].strb);
+  assign orbit_length_merged = BUNCH_W'(merge_bytes(
+      32'(orbit_length), plain_mask, write_copy[CopyPlain].data
+  ));
+  assign slot_merged = merge_bytes(32'(slot), plain_mask, write_copy[CopyPlain].data);
+  assign wr_ctrl = first_cycle && sel_ctrl;
+  assign wr_orbit_length = first_cycle && sel_orbit_length
+      && (orbit_length_merged >= BUNCH_W'(ORBIT_LENGTH_MIN));
+  assign wr_slot = first_cycle && sel_slot && (slot_merged < 32'(N_ROT));
+  assign wr_irq_enable = first_cycle && sel_irq_enable;
+  assign wr_arm = first_cycle && sel_arm && !idle_locked && arm_in_future;
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_thr_write
+    assign wr_thr[b] = first_cycle && thr_select[b].hit && !idle_locked;
+    assign wr_thr_index[b] = thr_select[b].index;
+    assign wr_thr_data[b] = write_copy[CopyThr+b].data;
+    assign wr_thr_strb[b] = write_copy[CopyThr+b].strb;
+  end
+
   // Configuration state
   logic cfg_mismatch;
 
@@ -322,15 +425,18 @@ module tcj_csr
       .clk(clk),
       .rst_n(rst_n),
       .soft_rst(cfg.soft_rst),
-      .wr_ctrl(wr_reg_page && word == 10'(WORD_CTRL)),
-      .wr_orbit_length(wr_reg_page && word == 10'(WORD_ORBIT_LENGTH)),
-      .wr_slot(wr_reg_page && word == 10'(WORD_SLOT)),
-      .wr_irq_enable(wr_reg_page && word == 10'(WORD_IRQ_ENABLE)),
-      .wr_thr(wr_reg_page && is_thr_idle),
-      .wr_thr_index(thr_index),
-      .wr_arm(wr_reg_page && word == 10'(WORD_ARM)),
+      .wr_ctrl(wr_ctrl),
+      .wr_orbit_length(wr_orbit_length),
+      .wr_slot(wr_slot),
+      .wr_irq_enable(wr_irq_enable),
+      .wr_arm(wr_arm),
       .wr_cancel(wr_reg_page && word == 10'(WORD_ARM_CANCEL) && set_bits[0]),
-      .wr_data(merged),
+      .wr_data(write_copy[CopyPlain].data),
+      .wr_strb(write_copy[CopyPlain].strb),
+      .wr_thr(wr_thr),
+      .wr_thr_index(wr_thr_index),
+      .wr_thr_data(wr_thr_data),
+      .wr_thr_strb(wr_thr_strb),
       .orbit(status.orbit),
       .orbit_advance(status.orbit_advance),
       .frame_done(cfg.frame_done),
@@ -451,8 +557,8 @@ module tcj_csr
   assign spy.req = rst_n && spy_request;
   assign spy.we = req_write;
   assign spy.addr = req_addr;
-  assign spy.wdata = req_wdata;
-  assign spy.strb = req_strb;
+  assign spy.wdata = write_copy[CopySpy].data;
+  assign spy.strb = write_copy[CopySpy].strb;
 
   // Register the RAM and spy answers, which then end the access one edge later
   logic ram_ack;

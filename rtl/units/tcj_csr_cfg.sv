@@ -8,16 +8,21 @@ module tcj_csr_cfg
     input logic rst_n,
     input logic soft_rst,
 
-    // Register writes, data already merged with the byte strobes
+    // Register writes, each merged here with the byte strobes
     input logic wr_ctrl,
     input logic wr_orbit_length,
     input logic wr_slot,
     input logic wr_irq_enable,
-    input logic wr_thr,
-    input logic [THR_INDEX_W-1:0] wr_thr_index,
     input logic wr_arm,
     input logic wr_cancel,
     input logic [31:0] wr_data,
+    input logic [3:0] wr_strb,
+
+    // Threshold writes to the idle bank, with a copy of the data per bank
+    input logic [N_BANKS-1:0] wr_thr,
+    input logic [N_BANKS-1:0][THR_INDEX_W-1:0] wr_thr_index,
+    input logic [N_BANKS-1:0][31:0] wr_thr_data,
+    input logic [N_BANKS-1:0][3:0] wr_thr_strb,
 
     // Orbit and bank events
     input logic [ORBIT_W-1:0] orbit,
@@ -117,6 +122,21 @@ module tcj_csr_cfg
     end
   end
 
+  // Merge each write with the register's own voted value
+  logic [31:0] wr_mask;
+  logic parity_test_merged;
+  logic [BUNCH_W-1:0] orbit_length_merged;
+  logic [ROT_BITS-1:0] slot_merged;
+  logic [IRQ_W-1:0] irq_enable_merged;
+  logic [ORBIT_W-1:0] arm_orbit_merged;
+
+  assign wr_mask = strobe_mask(wr_strb);
+  assign parity_test_merged = wr_mask[CTRL_PARITY_TEST] ? wr_data[CTRL_PARITY_TEST] : parity_test;
+  assign orbit_length_merged = BUNCH_W'(merge_bytes(32'(orbit_length), wr_mask, wr_data));
+  assign slot_merged = ROT_BITS'(merge_bytes(32'(slot), wr_mask, wr_data));
+  assign irq_enable_merged = IRQ_W'(merge_bytes(32'(irq_enable), wr_mask, wr_data));
+  assign arm_orbit_merged = merge_bytes(arm_orbit, wr_mask, wr_data);
+
   // Hold every setting in three voted copies
   logic [PlainRegs+N_BANKS-1:0] copy_mismatch;
 
@@ -127,7 +147,7 @@ module tcj_csr_cfg
       .clk(clk),
       .rst_n(rst_n),
       .load(wr_ctrl),
-      .load_value(wr_data[CTRL_PARITY_TEST]),
+      .load_value(parity_test_merged),
       .value(parity_test),
       .mismatch(copy_mismatch[0])
   );
@@ -139,7 +159,7 @@ module tcj_csr_cfg
       .clk(clk),
       .rst_n(rst_n),
       .load(wr_orbit_length),
-      .load_value(wr_data[BUNCH_W-1:0]),
+      .load_value(orbit_length_merged),
       .value(orbit_length),
       .mismatch(copy_mismatch[1])
   );
@@ -151,7 +171,7 @@ module tcj_csr_cfg
       .clk(clk),
       .rst_n(rst_n),
       .load(wr_slot),
-      .load_value(wr_data[ROT_BITS-1:0]),
+      .load_value(slot_merged),
       .value(slot),
       .mismatch(copy_mismatch[2])
   );
@@ -163,7 +183,7 @@ module tcj_csr_cfg
       .clk(clk),
       .rst_n(rst_n),
       .load(wr_irq_enable),
-      .load_value(wr_data[IRQ_W-1:0]),
+      .load_value(irq_enable_merged),
       .value(irq_enable),
       .mismatch(copy_mismatch[3])
   );
@@ -199,7 +219,7 @@ module tcj_csr_cfg
       .clk(clk),
       .rst_n(rst_n),
       .load(wr_arm),
-      .load_value(wr_data),
+      .load_value(arm_orbit_merged),
       .value(arm_orbit),
       .mismatch(copy_mismatch[6])
   );
@@ -220,11 +240,15 @@ module tcj_csr_cfg
   for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
     logic idle;
     logic load;
+    logic [31:0] merged;
     thr_t load_value;
 
     assign idle = live_bank != 1'(b);
-    assign load = idle && (unlock || wr_thr);
-    assign load_value = unlock ? thr[live_bank] : thr_write(thr[b], wr_thr_index, wr_data);
+    assign load = idle && (unlock || wr_thr[b]);
+    assign merged = merge_bytes(
+        thr_read(thr[b], wr_thr_index[b]), strobe_mask(wr_thr_strb[b]), wr_thr_data[b]
+    );
+    assign load_value = unlock ? thr[live_bank] : thr_write(thr[b], wr_thr_index[b], merged);
 
     tcj_tmr #(
         .WIDTH(ThrW),

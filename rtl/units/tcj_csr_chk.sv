@@ -37,7 +37,12 @@ module tcj_csr_chk (
     input logic cnt_clear,
     input logic irq_tmr,
     input logic [31:0] cnt_tmr,
-    input logic spy_request_decoded
+    input logic access,
+    input logic spy_request_decoded,
+    input logic write_copies_equal,
+    input logic selects_equal,
+    input logic [7:0] loads,
+    input logic [7:0] loads_decoded
 );
 
   // APB master rules the slave relies on
@@ -103,6 +108,16 @@ module tcj_csr_chk (
 
   a_spy_req_registered :
   assert property (@(posedge clk) disable iff (!rst_n) spy_req == spy_request_decoded);
+
+  // Keep every write copy and select equal to the request it was loaded with
+  a_write_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> write_copies_equal);
+
+  a_write_selects :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> selects_equal);
+
+  a_loads_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) loads == loads_decoded);
 
   a_spy_waits_for_ack :
   assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> !pready);
@@ -208,5 +223,27 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .cnt_clear(u_status.clear_copy[tcj_csr_pkg::CNT_TMR]),
     .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),
     .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR]),
-    .spy_request_decoded(spy_start)
+    .access(access),
+    .spy_request_decoded(spy_start),
+    .write_copies_equal(write_copy == {WriteCopies{req_wdata, req_strb}}),
+    .selects_equal(
+        sel_ctrl == (req_write && is_reg_page && aligned && word == 10'(tcj_csr_pkg::WORD_CTRL))
+        && sel_orbit_length == (req_write && is_reg_page && aligned
+        && word == 10'(tcj_csr_pkg::WORD_ORBIT_LENGTH))
+        && sel_slot == (req_write && is_reg_page && aligned
+        && word == 10'(tcj_csr_pkg::WORD_SLOT))
+        && sel_irq_enable == (req_write && is_reg_page && aligned
+        && word == 10'(tcj_csr_pkg::WORD_IRQ_ENABLE))
+        && sel_arm == (req_write && is_reg_page && aligned && word == 10'(tcj_csr_pkg::WORD_ARM))
+        && thr_select == {tcj_pkg::N_BANKS{req_write && is_reg_page && aligned && is_thr_idle,
+        thr_index}}),
+    .loads(8'({wr_ctrl, wr_orbit_length, wr_slot, wr_irq_enable, wr_arm, wr_thr})),
+    .loads_decoded(8'({
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_CTRL),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_ORBIT_LENGTH),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_SLOT),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_IRQ_ENABLE),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_ARM),
+      {tcj_pkg::N_BANKS{wr_reg_page && is_thr_idle}}
+    }))
 );
