@@ -36,7 +36,13 @@ module tcj_csr_chk (
     input logic tmr_seen,
     input logic cnt_clear,
     input logic irq_tmr,
-    input logic [31:0] cnt_tmr
+    input logic [31:0] cnt_tmr,
+    input logic access,
+    input logic spy_request_decoded,
+    input logic write_copies_equal,
+    input logic selects_equal,
+    input logic [7:0] loads,
+    input logic [7:0] loads_decoded
 );
 
   // APB master rules the slave relies on
@@ -99,6 +105,19 @@ module tcj_csr_chk (
   a_spy_req_in_first_access :
   assert property (@(posedge clk) spy_req |-> rst_n && psel && penable && !spy_busy && !ram_busy
       && paddr >= 16'h3000);
+
+  a_spy_req_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req == spy_request_decoded);
+
+  // Keep every write copy and select equal to the request it was loaded with
+  a_write_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> write_copies_equal);
+
+  a_write_selects :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> selects_equal);
+
+  a_loads_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) loads == loads_decoded);
 
   a_spy_waits_for_ack :
   assert property (@(posedge clk) disable iff (!rst_n) spy_busy |-> !pready);
@@ -200,8 +219,31 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .unlock(unlock),
     .own_mismatch(cfg_mismatch || soft_rst_mismatch),
     .copy_mismatch(tmr_mismatch),
-    .tmr_seen(u_status.tmr_mismatch_q),
+    .tmr_seen(u_status.tmr_seen),
     .cnt_clear(u_status.clear_copy[tcj_csr_pkg::CNT_TMR]),
     .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),
-    .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR])
+    .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR]),
+    .access(access),
+    .spy_request_decoded(spy_start),
+    .write_copies_equal(write_copy == {WriteCopies{req_wdata, req_strb}}),
+    .selects_equal(
+        sel_ctrl == (req_write && is_reg_page && aligned && word == 10'(tcj_csr_pkg::WORD_CTRL))
+        && sel_orbit_length == (req_write && is_reg_page && aligned
+        && word == 10'(tcj_csr_pkg::WORD_ORBIT_LENGTH))
+        && sel_slot == (req_write && is_reg_page && aligned
+        && word == 10'(tcj_csr_pkg::WORD_SLOT))
+        && sel_irq_enable == (req_write && is_reg_page && aligned
+        && word == 10'(tcj_csr_pkg::WORD_IRQ_ENABLE))
+        && sel_arm == (req_write && is_reg_page && aligned && word == 10'(tcj_csr_pkg::WORD_ARM))
+        && thr_select == {tcj_pkg::N_BANKS{req_write && is_reg_page && aligned && is_thr_idle,
+        thr_index}}),
+    .loads(8'({wr_ctrl, wr_orbit_length, wr_slot, wr_irq_enable, wr_arm, wr_thr})),
+    .loads_decoded(8'({
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_CTRL),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_ORBIT_LENGTH),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_SLOT),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_IRQ_ENABLE),
+      wr_reg_page && word == 10'(tcj_csr_pkg::WORD_ARM),
+      {tcj_pkg::N_BANKS{wr_reg_page && is_thr_idle}}
+    }))
 );
