@@ -11,8 +11,8 @@ export TMPDIR ?= /tmp
 BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all ci lint elab test unit-tests top-tests coverage formal mutants clean
-all: lint elab test
+.PHONY: all ci lint elab check-ports test unit-tests top-tests coverage formal mutants clean
+all: lint elab check-ports test
 
 # Unit and top-level tests add themselves to these lists
 UNIT_TESTS :=
@@ -44,6 +44,25 @@ elab:
 	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: clean"
 
+# Check every unit output and top output for paths from inputs and for logic
+# after the flops, with the units kept and everything below them flattened
+PORTS_BUILD ?= default
+PORTS_DIR := $(BUILD)/ports
+PORTS_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(PORTS_BUILD).f)))
+PORTS_READ = read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions $(PORTS_DEFINES) -f rtl/tcj_rtl.f --top tcj_top
+check-ports:
+	@[ -f rtl/tcj_$(PORTS_BUILD).f ] || { echo "check-ports: no file list rtl/tcj_$(PORTS_BUILD).f"; exit 1; }
+	@rm -rf $(PORTS_DIR) && mkdir -p $(PORTS_DIR)
+	@echo "check-ports: yosys read_slang on the $(PORTS_BUILD) build, units kept (log in $(PORTS_DIR))"
+	@$(YOSYS) -q -l $(PORTS_DIR)/yosys.log \
+	  -p '$(PORTS_READ); script syn/ports.ys; write_json $(PORTS_DIR)/netlist.json' || \
+	  { tail -n 20 $(PORTS_DIR)/yosys.log; echo "check-ports: the netlist could not be written"; exit 1; }
+	@$(PYTHON) scripts/port_rules.py $(PORTS_DIR)/netlist.json --rules scripts/port_rules.tsv \
+	  --report $(PORTS_DIR)/report.txt
+
+# The check fails on cases that are not yet fixed in the RTL, so CI lists it as a known issue
+KNOWN_ISSUES += check-ports
+
 unit-tests: $(UNIT_TESTS)
 top-tests: $(TOP_TESTS)
 test: unit-tests top-tests
@@ -56,7 +75,7 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step in parallel, keep going, and print the totals
-CI_STEPS = lint elab $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
+CI_STEPS = lint elab check-ports $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 

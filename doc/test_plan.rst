@@ -216,6 +216,58 @@ instance of a module into one. The other points watch the APB and timing pins:
        access set up at that edge, resync one pin edge before, with and after
        the strobe, and a marker off the strobe
 
+Unit boundaries
+---------------
+
+Each unit is laid out alone against its own port budgets, so ``make
+check-ports`` checks what leaves every unit and the top. It reads the default
+build with the front end of ``make synth`` (``read_slang`` with ``SYNTHESIS``
+defined), keeps the units that ``tcj_top`` instantiates, flattens everything
+inside them and writes a word-level netlist. RAMs stay behavioural models,
+not macros. ``scripts/port_rules.py`` then follows every output bit of each
+unit and of the top back to flops and input bits, and gives it one class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Output bit driven by
+   * - flop
+     - a flop, directly or through wiring
+   * - select
+     - a mux tree whose data are flops, constants or such trees, and whose
+       selects are flops or a compare of flops (the form the front end gives
+       a case statement)
+   * - gate
+     - an AND or OR of a flop with a flop, a constant or a select, which is a
+       select with a constant data input
+   * - constant
+     - a constant
+   * - input
+     - logic that an input bit of the same unit reaches
+   * - logic
+     - any other logic
+
+The check fails on every combinational path from an input bit to an output
+bit and on every output bit of class logic, unless ``scripts/port_rules.tsv``
+allows it. That table holds the unit, the input and output ports, the kind
+and the reason. Kind ``select`` is the one cross-unit path of the rules, the
+tower data through ``tcj_perm``, and each of its paths must pass only selects
+whose selects come from flops. The check prints the number of select levels
+on them, which must be one per exchange stage. Kind ``known`` is a listed
+known issue. A row that matches nothing is printed, so that you can remove
+it once the RTL is fixed. For every failure the report
+(``build/ports/report.txt``) gives the unit, the ports, one bit pair and the
+cells of one path, each with its source line.
+
+Paths are followed bit by bit through bitwise cells, selects and adders, where
+a sum bit depends only on the operand bits at and below it. Every other cell
+passes all of its inputs to every output bit, so a path reported through a
+shift or a compare can be false, but no path is missed. An asynchronous RAM
+read is a select of the stored words by its address. The check takes about 90
+seconds and 0.9 GB on the default build. ``PORTS_BUILD=<build>`` checks another
+shipped build.
+
 Formal proofs and planted faults
 --------------------------------
 
