@@ -23,9 +23,14 @@ NETLIST_TIE_LOW ?= 1
 # Compile the netlist's C++ without optimization, because gcc takes long over it and the test runs few cycles
 NETLIST_OPT ?= -O0
 
-.PHONY: netlist-test
+.PHONY: netlist-test netlist-rtl-case netlist-fresh
 
-netlist-test: synth-check-env
+# The bench is compiled with the netlist from the testbench sources of this tree. Pass the same case on the
+# RTL first, with the top that tb.mk rebuilds whenever a design or testbench source changes, so that a bench
+# out of step with the design fails in minutes on the RTL and not after an hour on every frame of the netlist
+NETLIST_CHECKS := $(if $(filter verilator,$(NETLIST_STEPS)),netlist-rtl-case netlist-fresh)
+
+netlist-test: synth-check-env $(NETLIST_CHECKS)
 	@NETLIST=$(abspath $(NETLIST)) NETLIST_ICARUS=$(abspath $(NETLIST_ICARUS)) \
 	  NETLIST_DIR=$(abspath $(BUILD))/netlist NETLIST_MEMORY=$(NETLIST_MEMORY) \
 	  NETLIST_LIB=$(SYNTH_LIB_DIR)/sg13g2_stdcell_typ_1p20V_25C.lib \
@@ -42,3 +47,19 @@ netlist-test: synth-check-env
 .PHONY: netlist-synth-corner
 netlist-synth-corner:
 	@$(MAKE) --no-print-directory synth-build SYNTH_BUILD=$(NETLIST_CORNER)
+
+netlist-rtl-case: $(BUILD)/top-default/Vtcj_tb
+	@echo "netlist: case $(NETLIST_CASE) on the RTL with the bench of this tree"
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/netlist/rtl-case 1 $(NETLIST_CASE) || \
+	  { echo "netlist: the bench fails on the RTL, so the netlist is not run"; exit 1; }
+
+# Refuse a netlist older than a design source, because the bench follows the sources of this tree
+NETLIST_RTL_SRCS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv)
+netlist-fresh:
+	@if [ -f "$(NETLIST)" ]; then \
+	  newer=$$(for source in $(NETLIST_RTL_SRCS); do [ $$source -nt "$(NETLIST)" ] && echo $$source; done); \
+	  if [ -n "$$newer" ]; then \
+	    echo "netlist: $(NETLIST) is older than" $$newer; \
+	    echo "netlist: run make synth again"; exit 1; \
+	  fi; \
+	fi
