@@ -236,8 +236,9 @@ unit and of the top back to flops and input bits, and gives it one class:
      - a flop, directly or through wiring
    * - select
      - a mux tree whose data are flops, constants or such trees, and whose
-       selects are flops or a compare of flops (the form the front end gives
-       a case statement)
+       selects are flops or up to two levels of compares, ANDs and ORs of
+       flops (the front end writes a case statement as compares of its
+       selector, and a select on an AND of two flops is two selects)
    * - gate
      - an AND or OR of a flop with a flop, a constant or a select, which is a
        select with a constant data input

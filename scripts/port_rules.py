@@ -22,6 +22,10 @@ CLASSES = ("flop", "select", "gate", "constant", "input", "logic")
 PASSING = ("flop", "select", "gate", "constant")
 
 
+def plural(count, noun):
+    return f"{count} {noun}{'' if count == 1 else 's'}"
+
+
 def is_flop(cell_type):
     return cell_type.startswith(FLOP_PREFIXES)
 
@@ -424,10 +428,11 @@ def check_module(label, unit_names, module, rules, report):
     for (output_port, _), (rule, names) in sorted(logic_groups.items(), key=lambda item: item[0][0]):
         if rule:
             rule["hits"] += 1
-            line = f"{label}: {output_port}: {len(names)} bits leave through logic, allowed by rule line {rule['line']}"
+            line = f"{label}: {output_port} leaves through logic ({plural(len(names), 'bit')}), " \
+                   f"allowed by rule line {rule['line']}"
         else:
             failures += 1
-            line = f"{label}: FAIL {output_port}: {len(names)} bits leave through logic ({', '.join(names[:4])}" \
+            line = f"{label}: FAIL {output_port} leaves through logic ({plural(len(names), 'bit')}: {', '.join(names[:4])}" \
                    f"{', ...' if len(names) > 4 else ''})"
         print(f"check-ports: {line}")
         report.append(line)
@@ -438,7 +443,7 @@ def check_module(label, unit_names, module, rules, report):
     for (input_port, output_port), group in sorted(groups.items()):
         rule = group["rule"]
         input_name, output_name, bit, input_position = group["example"]
-        text = f"{input_port} -> {output_port}: {group['pairs']} bit pairs, e.g. {input_name} -> {output_name}"
+        text = f"{input_port} -> {output_port}: {plural(group['pairs'], 'bit pair')}, e.g. {input_name} -> {output_name}"
         if rule:
             rule["hits"] += 1
             check = select_checks.get((input_port, output_port))
@@ -515,7 +520,7 @@ def run(arguments):
         with open(arguments.report, "w") as output:
             output.write("\n".join(report) + "\n")
     known = sum(1 for rule in rules if rule["hits"] and rule["kind"] == "known")
-    print(f"check-ports: {failures} failures, {known} listed known issues found, "
+    print(f"check-ports: {plural(failures, 'failure')}, {plural(known, 'listed known issue')} found, "
           f"report in {arguments.report or 'no file'}")
     print("PASS check-ports" if failures == 0 else "FAIL check-ports")
     return 1 if failures else 0
