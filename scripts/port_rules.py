@@ -432,8 +432,8 @@ def check_module(label, unit_names, module, rules, report):
                    f"allowed by rule line {rule['line']}"
         else:
             failures += 1
-            line = f"{label}: FAIL {output_port} leaves through logic ({plural(len(names), 'bit')}: {', '.join(names[:4])}" \
-                   f"{', ...' if len(names) > 4 else ''})"
+            shown = ", ".join(names[:4]) + (", ..." if len(names) > 4 else "")
+            line = f"{label}: FAIL {output_port} leaves through logic ({plural(len(names), 'bit')}: {shown})"
         print(f"check-ports: {line}")
         report.append(line)
         position = module.output_names.index((output_port, names[0]))
@@ -443,7 +443,8 @@ def check_module(label, unit_names, module, rules, report):
     for (input_port, output_port), group in sorted(groups.items()):
         rule = group["rule"]
         input_name, output_name, bit, input_position = group["example"]
-        text = f"{input_port} -> {output_port}: {plural(group['pairs'], 'bit pair')}, e.g. {input_name} -> {output_name}"
+        text = f"{input_port} -> {output_port}: {plural(group['pairs'], 'bit pair')}, " \
+               f"e.g. {input_name} -> {output_name}"
         if rule:
             rule["hits"] += 1
             check = select_checks.get((input_port, output_port))
