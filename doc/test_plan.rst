@@ -257,9 +257,9 @@ tower data through ``tcj_perm``, and each of its paths must pass only selects
 whose selects come from flops. The check prints the number of select levels
 on them, which must be one per exchange stage. Kind ``known`` is a listed
 known issue. A row that matches nothing is printed, so that you can remove
-it once the RTL is fixed. For every failure the report
-(``build/ports/report.txt``) gives the unit, the ports, one bit pair and the
-cells of one path, each with its source line.
+it once the RTL is fixed. The report (``build/ports/report.txt``) lists every
+input and output bit pair with a path and every output bit through logic. For
+each failure it also gives the cells of one path, each with its source line.
 
 Paths are followed bit by bit through bitwise cells, selects and adders, where
 a sum bit depends only on the operand bits at and below it. Every other cell

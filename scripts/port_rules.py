@@ -405,8 +405,9 @@ def check_module(label, unit_names, module, rules, report):
                 input_port, input_name = module.input_names[input_position]
                 rule = rule_for(rules, unit_names, input_port, output_port)
                 key = (input_port, output_port)
-                group = groups.setdefault(key, {"rule": rule, "pairs": 0, "example": None})
+                group = groups.setdefault(key, {"rule": rule, "pairs": 0, "example": None, "names": []})
                 group["pairs"] += 1
+                group["names"].append(f"{input_name} -> {output_name}")
                 if group["example"] is None:
                     group["example"] = (input_name, output_name, bit, input_position)
                 if rule and rule["kind"] == "select":
@@ -438,6 +439,7 @@ def check_module(label, unit_names, module, rules, report):
         report.append(line)
         position = module.output_names.index((output_port, names[0]))
         report.append(f"    {names[0]} from {module.culprit(module.output_bits[position])}")
+        report.append(f"    bits {', '.join(names)}")
 
     # Report every combinational path from an input port to an output port
     for (input_port, output_port), group in sorted(groups.items()):
@@ -459,6 +461,7 @@ def check_module(label, unit_names, module, rules, report):
                 line = f"{label}: {text}{depth}, allowed by rule line {rule['line']}"
                 print(f"check-ports: {line}")
                 report.append(line)
+                report += [f"    pair {pair}" for pair in group["names"]]
                 continue
         else:
             failures += 1
@@ -467,6 +470,7 @@ def check_module(label, unit_names, module, rules, report):
         report.append(line)
         for cell in module.path(bit, input_position):
             report.append(f"    through {cell}")
+        report += [f"    pair {pair}" for pair in group["names"]]
     return failures, unit
 
 
