@@ -303,7 +303,11 @@ after the edge. On the short side an output must not change before 0.5 ns,
 and an input must be accepted 0.5 ns after the edge with no wire. The tower
 data passes the reorderer between the rx output flops and the calibration's
 first flops in one cycle, so the three units, which sit in a row, get 1.0 ns
-of wire per crossing and budgets of their own.
+of wire per crossing and budgets of their own. Every unit forms its clear
+from `rst_n` and the soft reset in one gate and sends it to its sub-modules.
+A remainder block must have the clear at its cut ports 7.0 ns after the edge
+(the pin budget and one gate), and a sub-module laid out alone receives it
+1.5 ns later, at 8.5 ns.
 
 | Ports | Maximum delay (ns) | Minimum delay (ns) |
 | --- | --- | --- |
@@ -314,6 +318,8 @@ of wire per crossing and budgets of their own.
 | `tcj_perm` input `arrival.tower` | 4.5 | 0.5 |
 | `tcj_perm` output `strip.tower` | 4.5 (at the port by 8.0) | −0.5 |
 | `tcj_cal` input `raw.tower` | 9.0 | 0.5 |
+| remainder block output `u_*_clear` | 5.5 (at the port by 7.0) | −0.5 |
+| sub-module input `clear` | 8.5 | 0.5 |
 
 ### Blocks
 
