@@ -570,7 +570,16 @@ only its 5 × 7 window adds. The 5 × 5 windows of both candidates hold the
 column pairs at 2j − 1 and 2j + 1, and both 5 × 7 windows hold the pairs at
 2j − 2, 2j and 2j + 2. Two more stages complete the 5 × 5 sum B5 and the 5 × 7
 sum B7 around the seed, two carry-save rows each, in step with the cluster
-sums. A slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ
+sums.
+
+The window sums are built from identical slices of four slots
+(``tcj_egc_box_slice``, eight phi columns each), so that a layout handles one
+slice and repeats it, and N_PHI must be a multiple of 8. A slice takes from
+its neighbours the registered column sums of the three columns on each side
+and the pair sums of the two columns below it and the one above it. The wrap
+in phi is made only in the wiring between slices, and the split adds no stage.
+
+A slot (``tcj_egc_slot``) holds only its cluster trees, 11 rows for e/γ
 (the 3 × 3 and two growth towers) and 15 rows for tau (3 × 5). It registers
 its own copy of the seed candidates, then registers the member bits of the
 seed's clusters, and in the next stage selects and gates each tower in one

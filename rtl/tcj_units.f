@@ -33,6 +33,7 @@ rtl/units/tcj_jet_pu.sv
 rtl/units/tcj_jet_cal.sv
 rtl/units/tcj_jet.sv
 rtl/units/tcj_egc_margin.sv
+rtl/units/tcj_egc_box_slice.sv
 rtl/units/tcj_egc_box.sv
 rtl/units/tcj_egc_slot.sv
 rtl/units/tcj_egc.sv

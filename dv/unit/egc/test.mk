@@ -10,6 +10,7 @@ EGC_SOURCES := \
 	rtl/if/tcj_cand_if.sv \
 	rtl/units/tcj_csa.sv \
 	rtl/units/tcj_egc_margin.sv \
+	rtl/units/tcj_egc_box_slice.sv \
 	rtl/units/tcj_egc_box.sv \
 	rtl/units/tcj_egc_slot.sv \
 	rtl/units/tcj_egc.sv \
