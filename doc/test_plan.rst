@@ -242,6 +242,9 @@ unit and of the top back to flops and input bits, and gives it one class:
    * - gate
      - an AND or OR of a flop with a flop, a constant or a select, which is a
        select with a constant data input
+   * - vote
+     - the 2-of-3 majority of exactly three flop bits, in any form of ANDs,
+       ORs, inversions, compares and muxes
    * - constant
      - a constant
    * - input
@@ -260,6 +263,16 @@ known issue. A row that matches nothing is printed, so that you can remove
 it once the RTL is fixed. The report (``build/ports/report.txt``) lists every
 input and output bit pair with a path and every output bit through logic. For
 each failure it also gives the cells of one path, each with its source line.
+
+A vote is recognised by its function, not by its names. The cone of the
+output bit is followed through small bitwise cells, muxes and compares until
+it reaches flops, and its truth table over those flops must be the majority
+of three. A cone that reaches a fourth flop, an input, any other cell or more
+than 32 cells is not a vote. This is the form in which the triplicated
+configuration of ``tcj_csr`` must reach its consumers, because a register
+after the vote would make a single flop decide the setting again. A decode of
+a voted value (a compare of a voted state with a constant, for example) is
+class logic, and so is a vote of inverted copies or of selects.
 
 Paths are followed bit by bit through bitwise cells, selects and adders, where
 a sum bit depends only on the operand bits at and below it. Every other cell

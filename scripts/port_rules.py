@@ -17,13 +17,27 @@ SELECTS = {"$mux", "$pmux", "$bmux", "$shiftx", "$demux", "$_MUX_"}
 DECODES = {"$eq", "$ne", "$eqx", "$nex", "$not", "$logic_not", "$reduce_and", "$reduce_or", "$reduce_bool", "$or",
            "$logic_or", "$and", "$logic_and", "$_NOT_", "$_OR_", "$_AND_"}
 GATES = {"$and", "$logic_and", "$or", "$logic_or", "$_AND_", "$_OR_"}
+REDUCES = {"$logic_not", "$logic_and", "$logic_or", "$reduce_and", "$reduce_or", "$reduce_bool", "$reduce_xor",
+           "$reduce_xnor"}
+VOTE_CELLS = BITWISE | REDUCES | {"$_NAND_", "$_NOR_", "$_ANDNOT_", "$_ORNOT_", "$mux", "$_MUX_", "$eq", "$ne"}
+# Truth tables over three leaves, one bit per assignment of the leaves
+LEAF_TABLES = (0xAA, 0xCC, 0xF0)
+MAJORITY = 0xE8
+ALL_ONES = 0xFF
+VOTE_CELL_LIMIT = 32
 # Output classes, in the order of the summary
-CLASSES = ("flop", "select", "gate", "constant", "input", "logic")
-PASSING = ("flop", "select", "gate", "constant")
+CLASSES = ("flop", "select", "gate", "vote", "constant", "input", "logic")
+PASSING = ("flop", "select", "gate", "vote", "constant")
+
+
+class NotVote(Exception):
+    pass
 
 
 def plural(count, noun):
-    return f"{count} {noun}{'' if count == 1 else 's'}"
+    if count == 1:
+        return f"{count} {noun}"
+    return f"{count} {noun}{'es' if noun.endswith(('s', 'sh', 'ch', 'x')) else 's'}"
 
 
 def is_flop(cell_type):
@@ -182,6 +196,8 @@ class Module:
                 value = "logic"
         elif cell_type in WIRING:
             value = self.kind(pins["A"][index]) if index < len(pins["A"]) else "constant"
+        elif cell_type in VOTE_CELLS and self.is_vote(bit):
+            value = "vote"
         elif cell_type in SELECTS or cell_type == "$mem_v2":
             value = self.select_kind(cell, cell_type, pins, index)
         elif cell_type in GATES:
@@ -190,6 +206,108 @@ class Module:
             value = "logic"
         self.kind_memo[bit] = value
         return value
+
+    # A vote is the 2-of-3 majority of three flop bits, in whatever gates and muxes the front end wrote it
+    def is_vote(self, bit):
+        leaves = {}
+        try:
+            table = self.vote_table(bit, leaves, {}, [0])
+        except NotVote:
+            return False
+        return table == MAJORITY
+
+    # Give the truth table of a bit over at most three flop leaves
+    def vote_table(self, bit, leaves, memo, visited):
+        if isinstance(bit, str):
+            if bit not in ("0", "1"):
+                raise NotVote
+            return ALL_ONES if bit == "1" else 0
+        if bit in memo:
+            return memo[bit]
+        if bit in self.input_index or bit not in self.driver:
+            raise NotVote
+        cell_name, port, index = self.driver[bit]
+        cell = self.cells[cell_name]
+        cell_type = cell["type"]
+        pins = cell["connections"]
+
+        # Take a flop bit, or a unit output of class flop, as a leaf
+        leaf = is_flop(cell_type)
+        if cell_type in self.units:
+            unit = self.units[cell_type]
+            leaf = unit.output_class[unit.output_position[(port, index)]] == "flop"
+            if not leaf:
+                raise NotVote
+        if leaf:
+            if bit not in leaves:
+                if len(leaves) == len(LEAF_TABLES):
+                    raise NotVote
+                leaves[bit] = LEAF_TABLES[len(leaves)]
+            memo[bit] = leaves[bit]
+            return memo[bit]
+        if cell_type not in VOTE_CELLS:
+            raise NotVote
+        visited[0] += 1
+        if visited[0] > VOTE_CELL_LIMIT:
+            raise NotVote
+        table = self.cell_table(cell, cell_type, pins, index, leaves, memo, visited)
+        memo[bit] = table
+        return table
+
+    # Evaluate one output bit of a small cell on truth tables
+    def cell_table(self, cell, cell_type, pins, index, leaves, memo, visited):
+        def operand(pin, position):
+            bits = pins[pin]
+            if position < len(bits):
+                return self.vote_table(bits[position], leaves, memo, visited)
+            if parameter(cell, pin + "_SIGNED") and bits:
+                return self.vote_table(bits[-1], leaves, memo, visited)
+            return 0
+
+        def any_bit(pin):
+            table = 0
+            for source in pins[pin]:
+                table |= self.vote_table(source, leaves, memo, visited)
+            return table
+
+        if cell_type in REDUCES:
+            if index > 0:
+                return 0
+            if cell_type == "$logic_not":
+                return ALL_ONES ^ any_bit("A")
+            if cell_type == "$logic_and":
+                return any_bit("A") & any_bit("B")
+            if cell_type in ("$logic_or", "$reduce_or", "$reduce_bool"):
+                return any_bit("A") | (any_bit("B") if "B" in pins else 0)
+            table = ALL_ONES if cell_type in ("$reduce_and", "$reduce_xnor") else 0
+            for source in pins["A"]:
+                value = self.vote_table(source, leaves, memo, visited)
+                table = table & value if cell_type == "$reduce_and" else table ^ value
+            return table
+        if cell_type in ("$eq", "$ne"):
+            if index > 0:
+                return 0
+            differ = 0
+            for position in range(max(len(pins["A"]), len(pins["B"]))):
+                differ |= operand("A", position) ^ operand("B", position)
+            return differ if cell_type == "$ne" else ALL_ONES ^ differ
+        if cell_type in ("$mux", "$_MUX_"):
+            select = self.vote_table(pins["S"][0], leaves, memo, visited)
+            return (select & operand("B", index)) | (~select & ALL_ONES & operand("A", index))
+        first = operand("A", index)
+        if cell_type in WIRING:
+            return first
+        if cell_type in ("$not", "$_NOT_"):
+            return ALL_ONES ^ first
+        second = operand("B", index)
+        operations = {
+            "$and": first & second, "$_AND_": first & second, "$or": first | second, "$_OR_": first | second,
+            "$xor": first ^ second, "$_XOR_": first ^ second, "$xnor": ALL_ONES ^ first ^ second,
+            "$_XNOR_": ALL_ONES ^ first ^ second, "$_NAND_": ALL_ONES ^ (first & second),
+            "$_NOR_": ALL_ONES ^ (first | second), "$_ANDNOT_": first & (ALL_ONES ^ second),
+            "$_ORNOT_": first | (ALL_ONES ^ second),
+        }
+        return operations[cell_type]
 
     # An AND or OR of a flop with a flop, a constant or a select is a select with a constant data input
     def gate_kind(self, cell_type, pins, index):
@@ -474,11 +592,48 @@ def check_module(label, unit_names, module, rules, report):
     return failures, unit
 
 
+def read_expected(path):
+    expected = {}
+    with open(path) as table:
+        for number, line in enumerate(table, 1):
+            fields = line.rstrip("\n").split("\t")
+            if not line.strip() or line.startswith("#") or fields[0] == "module":
+                continue
+            if len(fields) != 3 or fields[2] not in CLASSES:
+                raise ValueError(f"{path}:{number}: want module, output port and one of {', '.join(CLASSES)}")
+            expected[(fields[0], fields[1])] = fields[2]
+    return expected
+
+
+# Compare the class of every output bit of the case modules with the expected one
+def compare_classes(expected, classified):
+    mismatches = 0
+    seen = set()
+    for (source, output_name, port), kind in sorted(classified.items()):
+        want = expected.get((source, port))
+        if want is None:
+            print(f"check-ports-selftest: FAIL {source} {output_name} is {kind} but has no expected class")
+            mismatches += 1
+            continue
+        seen.add((source, port))
+        verdict = "ok  " if kind == want else "FAIL"
+        print(f"check-ports-selftest: {verdict} {source} {output_name} is {kind}, expected {want}")
+        mismatches += kind != want
+    for source, port in sorted(set(expected) - seen):
+        print(f"check-ports-selftest: FAIL {source} {port} is expected but not in the netlist")
+        mismatches += 1
+    print(f"check-ports-selftest: {plural(len(classified), 'output bit')} classified, "
+          f"{plural(mismatches, 'mismatch')}")
+    print("PASS check-ports-selftest" if mismatches == 0 else "FAIL check-ports-selftest")
+    return 1 if mismatches else 0
+
+
 def run(arguments):
     try:
         with open(arguments.netlist) as netlist:
             design = json.load(netlist)
-        rules = read_rules(arguments.rules)
+        rules = read_rules(arguments.rules) if arguments.rules else []
+        expected = read_expected(arguments.expect) if arguments.expect else None
     except (OSError, ValueError) as error:
         print(f"check-ports: cannot read the inputs: {error}")
         return 1
@@ -499,9 +654,14 @@ def run(arguments):
                     print(f"check-ports: unit {name} still holds an instance of {cell['type']}")
                     return 1
 
+    if expected is None and not arguments.rules:
+        print("check-ports: a rule table is needed unless the run compares with expected classes")
+        return 1
+
     failures = 0
     report = []
     units = {}
+    classified = {}
     print(f"check-ports: {len(unit_types)} units below {arguments.top}")
     for module_type in sorted(unit_types, key=lambda name: instances[name]):
         source = module_type.split("$")[0]
@@ -509,10 +669,21 @@ def run(arguments):
         module = Module(module_type, modules[module_type], {})
         found, units[module_type] = check_module(label, [instances[module_type], source], module, rules, report)
         failures += found
+        for (port, name), kind in zip(module.output_names, units[module_type].output_class):
+            classified[(source, name, port)] = kind
 
     module = Module(arguments.top, top, units)
-    found, _ = check_module(arguments.top, [arguments.top], module, rules, report)
+    found, top_unit = check_module(arguments.top, [arguments.top], module, rules, report)
     failures += found
+    for (port, name), kind in zip(module.output_names, top_unit.output_class):
+        classified[(arguments.top, name, port)] = kind
+
+    # Judge a run on the case netlist by its classes alone, since its paths are there on purpose
+    if expected is not None:
+        if arguments.report:
+            with open(arguments.report, "w") as output:
+                output.write("\n".join(report) + "\n")
+        return compare_classes(expected, classified)
 
     # Name the allowed cases that were not found
     for rule in rules:
@@ -534,7 +705,8 @@ def run(arguments):
 def main():
     parser = argparse.ArgumentParser(description="Check unit and top outputs for paths from inputs and for logic")
     parser.add_argument("netlist", help="Yosys JSON netlist with every unit kept as a module")
-    parser.add_argument("--rules", required=True, help="allowed paths and outputs, tab separated")
+    parser.add_argument("--rules", help="allowed paths and outputs, tab separated")
+    parser.add_argument("--expect", help="expected class of each module output port, tab separated")
     parser.add_argument("--top", default="tcj_top")
     parser.add_argument("--report", help="file for the full report")
     arguments = parser.parse_args()
