@@ -11,7 +11,7 @@ export TMPDIR ?= /tmp
 BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all ci lint elab check-ports test unit-tests top-tests coverage formal mutants clean
+.PHONY: all ci lint elab check-ports check-ports-selftest test unit-tests top-tests coverage formal mutants clean
 all: lint elab check-ports test
 
 # Unit and top-level tests add themselves to these lists
@@ -50,7 +50,7 @@ PORTS_BUILD ?= default
 PORTS_DIR := $(BUILD)/ports
 PORTS_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(PORTS_BUILD).f)))
 PORTS_READ = read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions $(PORTS_DEFINES) -f rtl/tcj_rtl.f --top tcj_top
-check-ports:
+check-ports: check-ports-selftest
 	@[ -f rtl/tcj_$(PORTS_BUILD).f ] || { echo "check-ports: no file list rtl/tcj_$(PORTS_BUILD).f"; exit 1; }
 	@rm -rf $(PORTS_DIR) && mkdir -p $(PORTS_DIR)
 	@echo "check-ports: yosys read_slang on the $(PORTS_BUILD) build, units kept (log in $(PORTS_DIR))"
@@ -59,6 +59,19 @@ check-ports:
 	  { tail -n 20 $(PORTS_DIR)/yosys.log; echo "check-ports: the netlist could not be written"; exit 1; }
 	@$(PYTHON) scripts/port_rules.py $(PORTS_DIR)/netlist.json --rules scripts/port_rules.tsv \
 	  --report $(PORTS_DIR)/report.txt
+
+# Classify the hand-written case netlist and compare every output bit with its expected class
+PORTS_CASES := dv/tests/cases/port_classes
+PORTS_SELFTEST_DIR := $(BUILD)/ports-selftest
+PORTS_CASES_READ = read_slang -D SYNTHESIS --keep-hierarchy $(PORTS_CASES).sv --top port_case_top
+check-ports-selftest:
+	@rm -rf $(PORTS_SELFTEST_DIR) && mkdir -p $(PORTS_SELFTEST_DIR)
+	@echo "check-ports-selftest: yosys read_slang on $(PORTS_CASES).sv"
+	@$(YOSYS) -q -l $(PORTS_SELFTEST_DIR)/yosys.log \
+	  -p '$(PORTS_CASES_READ); script syn/ports.ys; write_json $(PORTS_SELFTEST_DIR)/netlist.json' || \
+	  { tail -n 20 $(PORTS_SELFTEST_DIR)/yosys.log; echo "check-ports-selftest: no netlist"; exit 1; }
+	@$(PYTHON) scripts/port_rules.py $(PORTS_SELFTEST_DIR)/netlist.json --top port_case_top \
+	  --expect $(PORTS_CASES).tsv --report $(PORTS_SELFTEST_DIR)/report.txt
 
 # The check fails on cases that are not yet fixed in the RTL, so CI lists it as a known issue
 KNOWN_ISSUES += check-ports
@@ -75,7 +88,7 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step in parallel, keep going, and print the totals
-CI_STEPS = lint elab check-ports $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
+CI_STEPS = lint elab check-ports-selftest check-ports $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 

@@ -282,6 +282,48 @@ read is a select of the stored words by its address. The check takes about 90
 seconds and 0.9 GB on the default build. ``PORTS_BUILD=<build>`` checks another
 shipped build.
 
+The classifier is checked first by ``make check-ports-selftest``, which also
+runs alone in CI, so that a fault in it is not hidden behind the known issues
+of ``check-ports``. It reads the case netlist ``dv/tests/cases/port_classes.sv``
+through the same Yosys script and compares the class of every output bit with
+``dv/tests/cases/port_classes.tsv``. The cases are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Outputs
+     - Expected class
+   * - ``port_case_flop``
+     - a flop
+     - flop
+   * - ``port_case_select``
+     - a mux of flops on a flop select
+     - select
+   * - ``port_case_gate``
+     - an AND of two flops
+     - gate
+   * - ``port_case_vote``
+     - a majority of three flop vectors as a sum of products, factored, as a
+       mux on one copy and as a mux on a compare of two copies
+     - vote
+   * - ``port_case_not_vote``
+     - ``(a & b) | c``, a majority ANDed with a fourth flop, a majority of
+       inverted flops and a majority of selects
+     - logic
+   * - ``port_case_input``
+     - an AND of a flop with an input
+     - input
+   * - ``port_case_logic``
+     - a sum of two flop pairs
+     - logic
+   * - ``port_case_top``
+     - the outputs above through the top
+     - as the unit output
+
+Any mismatch, an output without an expected class or an expected port that is
+missing fails the run.
+
 Formal proofs and planted faults
 --------------------------------
 

@@ -1,10 +1,10 @@
 # Unit boundary netlist
-hierarchy -check -top tcj_top
+hierarchy -check
 proc
 
 # Keep the units, flatten everything below them
 setattr -mod -unset keep_hierarchy
-setattr -mod -set keep_hierarchy 1 tcj_top/c:* %M
+setattr -mod -set keep_hierarchy 1 A:top/c:* %M
 flatten
 memory_collect
 
