@@ -2,7 +2,9 @@
 # Unit boundary check
 
 import argparse
+import contextlib
 import fnmatch
+import io
 import json
 import sys
 import threading
@@ -662,23 +664,27 @@ def run(arguments):
     report = []
     units = {}
     classified = {}
-    print(f"check-ports: {len(unit_types)} units below {arguments.top}")
-    for module_type in sorted(unit_types, key=lambda name: instances[name]):
-        source = module_type.split("$")[0]
-        label = f"{instances[module_type]} ({source})"
-        module = Module(module_type, modules[module_type], {})
-        found, units[module_type] = check_module(label, [instances[module_type], source], module, rules, report)
+
+    # Keep the check's own lines out of a case run, whose failing paths are there on purpose
+    lines = contextlib.redirect_stdout(io.StringIO()) if expected is not None else contextlib.nullcontext()
+    with lines:
+        print(f"check-ports: {len(unit_types)} units below {arguments.top}")
+        for module_type in sorted(unit_types, key=lambda name: instances[name]):
+            source = module_type.split("$")[0]
+            label = f"{instances[module_type]} ({source})"
+            module = Module(module_type, modules[module_type], {})
+            found, units[module_type] = check_module(label, [instances[module_type], source], module, rules, report)
+            failures += found
+            for (port, name), kind in zip(module.output_names, units[module_type].output_class):
+                classified[(source, name, port)] = kind
+
+        module = Module(arguments.top, top, units)
+        found, top_unit = check_module(arguments.top, [arguments.top], module, rules, report)
         failures += found
-        for (port, name), kind in zip(module.output_names, units[module_type].output_class):
-            classified[(source, name, port)] = kind
+        for (port, name), kind in zip(module.output_names, top_unit.output_class):
+            classified[(arguments.top, name, port)] = kind
 
-    module = Module(arguments.top, top, units)
-    found, top_unit = check_module(arguments.top, [arguments.top], module, rules, report)
-    failures += found
-    for (port, name), kind in zip(module.output_names, top_unit.output_class):
-        classified[(arguments.top, name, port)] = kind
-
-    # Judge a run on the case netlist by its classes alone, since its paths are there on purpose
+    # Judge a run on the case netlist by its classes alone
     if expected is not None:
         if arguments.report:
             with open(arguments.report, "w") as output:
