@@ -242,6 +242,9 @@ unit and of the top back to flops and input bits, and gives it one class:
    * - gate
      - an AND or OR of a flop with a flop, a constant or a select, which is a
        select with a constant data input
+   * - vote
+     - the 2-of-3 majority of exactly three flop bits, in any form of ANDs,
+       ORs, inversions, compares and muxes
    * - constant
      - a constant
    * - input
@@ -261,6 +264,16 @@ it once the RTL is fixed. The report (``build/ports/report.txt``) lists every
 input and output bit pair with a path and every output bit through logic. For
 each failure it also gives the cells of one path, each with its source line.
 
+A vote is recognised by its function, not by its names. The cone of the
+output bit is followed through small bitwise cells, muxes and compares until
+it reaches flops, and its truth table over those flops must be the majority
+of three. A cone that reaches a fourth flop, an input, any other cell or more
+than 32 cells is not a vote. This is the form in which the triplicated
+configuration of ``tcj_csr`` must reach its consumers, because a register
+after the vote would make a single flop decide the setting again. A decode of
+a voted value (a compare of a voted state with a constant, for example) is
+class logic, and so is a vote of inverted copies or of selects.
+
 Paths are followed bit by bit through bitwise cells, selects and adders, where
 a sum bit depends only on the operand bits at and below it. Every other cell
 passes all of its inputs to every output bit, so a path reported through a
@@ -268,6 +281,48 @@ shift or a compare can be false, but no path is missed. An asynchronous RAM
 read is a select of the stored words by its address. The check takes about 90
 seconds and 0.9 GB on the default build. ``PORTS_BUILD=<build>`` checks another
 shipped build.
+
+The classifier is checked first by ``make check-ports-selftest``, which also
+runs alone in CI, so that a fault in it is not hidden behind the known issues
+of ``check-ports``. It reads the case netlist ``dv/tests/cases/port_classes.sv``
+through the same Yosys script and compares the class of every output bit with
+``dv/tests/cases/port_classes.tsv``. The cases are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Outputs
+     - Expected class
+   * - ``port_case_flop``
+     - a flop
+     - flop
+   * - ``port_case_select``
+     - a mux of flops on a flop select
+     - select
+   * - ``port_case_gate``
+     - an AND of two flops
+     - gate
+   * - ``port_case_vote``
+     - a majority of three flop vectors as a sum of products, factored, as a
+       mux on one copy and as a mux on a compare of two copies
+     - vote
+   * - ``port_case_not_vote``
+     - ``(a & b) | c``, a majority ANDed with a fourth flop, a majority of
+       inverted flops and a majority of selects
+     - logic
+   * - ``port_case_input``
+     - an AND of a flop with an input
+     - input
+   * - ``port_case_logic``
+     - a sum of two flop pairs
+     - logic
+   * - ``port_case_top``
+     - the outputs above through the top
+     - as the unit output
+
+Any mismatch, an output without an expected class or an expected port that is
+missing fails the run.
 
 Formal proofs and planted faults
 --------------------------------
