@@ -96,14 +96,18 @@ the tower register (for the reorderer) at the edge where it is read.
 
 The window position of that word is registered one edge earlier still, as a
 one-hot select with one kept copy for each group of loads: the 64 word bits,
-the 52 tower bits and the 16 sideband bits. Words 1 onwards come from the
-lane's position. Word 0 comes from the only first-word flag in the window
-when there is one, and otherwise from the lane's position, because a lane
-that locks, and a lane that stays LOCKED, delivers exactly these words. The
-flags at positions 1 and 2 are known a cycle early, but the pins are not. A
-lane whose position is 0 and which sees exactly one flag at position 1 or 2
-is therefore given a guard bit, and its pins win over the older flag when
-they carry a flag too. This is the only select that waits on a pin.
+the 52 tower bits and the 32 CRC bits (the sideband and the word's share of
+the CRC update). Words 1 onwards come from the lane's position. Word 0 comes
+from the only first-word flag in the window when there is one, and otherwise
+from the lane's position, because a lane that locks, and a lane that stays
+LOCKED, delivers exactly these words. The flags at positions 1 and 2 are
+known a cycle early, but the pins are not. A lane whose position is 0 and
+which sees exactly one flag at position 1 or 2 is therefore given a guard
+bit, and its pins win over the older flag when they carry a flag too. This
+is the only select that waits on a pin. The select is formed for both
+outcomes of the lock decision, and the decision chooses between them last,
+because it waits on the event start, the marker and the flags of the whole
+window.
 
 The playback choice of word 0 is the spy's ``play_ready`` flop. From word 1
 on, the choice registered at the word before is used, because playback
@@ -121,6 +125,15 @@ running CRC of the event's earlier words, and the mismatch of word N_ETA − 1
 is registered with that word. A CRC failure is then a flop in the cycle that
 decides word 0 of the next event. The running CRC covers undelivered words
 as well, but only an event whose every word was delivered is checked.
+
+The update is linear in the CRC and the word, so it splits into the word's
+share (the update of a zero CRC by the word) and the update of the CRC by a
+zero word. The share is formed from the pins and buffered with the word in
+the window. The running CRC is registered already advanced over one zero
+word, and word 0 starts from the advanced initial value. Behind the select
+flops the check is then a select, a 16-bit XOR and a compare. The share of
+the pins themselves is formed in the decide cycle, so the path from
+``rx_data`` still holds the 64-bit XOR network ahead of the select.
 
 The lane checker ``tcj_rx_lane_chk`` asserts that every select copy equals
 its master, that the select equals the position the lane state machine

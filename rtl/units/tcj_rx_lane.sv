@@ -52,22 +52,30 @@ module tcj_rx_lane
 
   // Capture the pins every cycle. The word of the next read cycle is taken
   // one edge ahead, so position 0 is the pins (a lead of +1) and position 2
-  // the older buffer word (a lead of -1).
+  // the older buffer word (a lead of -1). Each word's own share of the CRC
+  // update is formed from the pins and buffered with it, so that the check
+  // of a selected word is a 16-bit XOR and a compare.
   lane_word_t buf_data[Depth-1];
   logic [Depth-2:0] buf_valid;
   logic [Depth-2:0] buf_first;
   logic [CRC_W-1:0] buf_crc[Depth-1];
+  logic [CRC_W-1:0] buf_term[Depth-1];
+  logic [CRC_W-1:0] pin_term;
+
+  assign pin_term = tcj_crc_pkg::crc16_update64('0, pin_data);
 
   always_ff @(posedge clk) begin
     buf_data[0]  <= pin_data;
     buf_valid[0] <= pin_valid;
     buf_first[0] <= pin_first;
     buf_crc[0]   <= pin_crc;
+    buf_term[0]  <= pin_term;
     for (int p = 1; p < Depth - 1; p++) begin
       buf_data[p]  <= buf_data[p-1];
       buf_valid[p] <= buf_valid[p-1];
       buf_first[p] <= buf_first[p-1];
       buf_crc[p]   <= buf_crc[p-1];
+      buf_term[p]  <= buf_term[p-1];
     end
   end
 
@@ -75,17 +83,20 @@ module tcj_rx_lane
   logic [Depth-1:0] window_valid;
   logic [Depth-1:0] window_first;
   logic [CRC_W-1:0] window_crc[Depth];
+  logic [CRC_W-1:0] window_term[Depth];
 
   always_comb begin
     window_data[0]  = pin_data;
     window_valid[0] = pin_valid;
     window_first[0] = pin_first;
     window_crc[0]   = pin_crc;
+    window_term[0]  = pin_term;
     for (int p = 1; p < Depth; p++) begin
       window_data[p]  = buf_data[p-1];
       window_valid[p] = buf_valid[p-1];
       window_first[p] = buf_first[p-1];
       window_crc[p]   = buf_crc[p-1];
+      window_term[p]  = buf_term[p-1];
     end
   end
 
@@ -237,27 +248,40 @@ module tcj_rx_lane
 
   logic later_next;
   logic [Depth-1:1] starts_next;
+  logic [PosW-1:0] position_kept;
+  pick_t pick_locked;
+  pick_t pick_kept;
   pick_t pick_next;
 
   assign later_next = reading_next && !last_next;
   assign starts_next = starts[Depth-2:0];
 
-  always_comb begin
-    pick_next = '0;
-    if (later_next || (starts_next[1] && starts_next[2])) begin
-      pick_next.hot = Depth'(1) << position_next;
-    end else if (starts_next[2]) begin
-      pick_next.hot[2] = 1'b1;
-      pick_next.guard = position_next == '0;
-    end else if (starts_next[1]) begin
-      pick_next.hot[1] = 1'b1;
-      pick_next.guard = position_next == '0;
+  function automatic pick_t pick_for(input logic later, input logic [Depth-1:1] older_starts,
+                                     input logic [PosW-1:0] lane_position);
+    pick_t choice;
+    choice = '0;
+    if (later || (older_starts[1] && older_starts[2])) begin
+      choice.hot = Depth'(1) << lane_position;
+    end else if (older_starts[2]) begin
+      choice.hot[2] = 1'b1;
+      choice.guard = lane_position == '0;
+    end else if (older_starts[1]) begin
+      choice.hot[1] = 1'b1;
+      choice.guard = lane_position == '0;
     end else begin
-      pick_next.hot[0] = 1'b1;
+      choice.hot[0] = 1'b1;
     end
-  end
+    return choice;
+  endfunction
 
-  // Copy the select per group of loads: the word, the towers and the CRC sideband
+  // Form the select for both outcomes of the lock decision and choose last.
+  // The decision waits on the event start, the marker and the whole window.
+  assign position_kept = (!rst_n || soft_rst || unlock) ? '0 : position;
+  assign pick_locked = pick_for(later_next, starts_next, found_position);
+  assign pick_kept = pick_for(later_next, starts_next, position_kept);
+  assign pick_next = lock_now ? pick_locked : pick_kept;
+
+  // Copy the select per group of loads: the word, the towers and the CRC
   pick_t [PickCopies-1:0] pick;
   play_pick_t play_pick;
 
@@ -299,13 +323,16 @@ module tcj_rx_lane
   lane_word_t word_pick;
   raw_tower_t [TOWERS_PER_WORD-1:0] tower_pick;
   logic [CRC_W-1:0] crc_pick;
+  logic [CRC_W-1:0] term_pick;
 
   always_comb begin
     word_pick = '0;
     crc_pick  = '0;
+    term_pick = '0;
     for (int p = 0; p < Depth; p++) begin
       word_pick = word_pick | (window_data[p] & {LANE_W{hot[PickWord][p]}});
       crc_pick  = crc_pick | (window_crc[p] & {CRC_W{hot[PickCrc][p]}});
+      term_pick = term_pick | (window_term[p] & {CRC_W{hot[PickCrc][p]}});
     end
   end
 
@@ -322,15 +349,18 @@ module tcj_rx_lane
   // Check the CRC of the word decided now and register the result with it.
   // A mismatch fails the lane from the next word on, which is word 0 of the
   // next event.
-  logic [CRC_W-1:0] crc;
+  localparam logic [CRC_W-1:0] InitAhead = tcj_crc_pkg::crc16_update64(CRC_INIT, '0);
+
+  logic [CRC_W-1:0] crc_ahead;
   logic [CRC_W-1:0] crc_next;
 
-  assign crc_next = tcj_crc_pkg::crc16_update64(play_pick.later ? crc : CRC_INIT, word_pick);
+  assign crc_next = (play_pick.later ? crc_ahead : InitAhead) ^ term_pick;
 
-  // Run the CRC every cycle. Word 0 restarts it, and only an event whose
-  // every word was delivered is checked.
+  // Run the CRC every cycle, and keep it already advanced over the next word's
+  // position so that only the word's own share is left to add. Word 0 restarts
+  // it, and only an event whose every word was delivered is checked.
   always_ff @(posedge clk) begin
-    crc <= crc_next;
+    crc_ahead <= tcj_crc_pkg::crc16_update64(crc_next, '0);
   end
 
   always_ff @(posedge clk) begin
