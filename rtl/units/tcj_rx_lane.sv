@@ -59,23 +59,23 @@ module tcj_rx_lane
   logic [Depth-2:0] buf_valid;
   logic [Depth-2:0] buf_first;
   logic [CRC_W-1:0] buf_crc[Depth-1];
-  logic [CRC_W-1:0] buf_term[Depth-1];
-  logic [CRC_W-1:0] pin_term;
+  logic [CRC_W-1:0] buf_share[Depth-1];
+  logic [CRC_W-1:0] pin_share;
 
-  assign pin_term = tcj_crc_pkg::crc16_update64('0, pin_data);
+  assign pin_share = tcj_crc_pkg::crc16_update64('0, pin_data);
 
   always_ff @(posedge clk) begin
     buf_data[0]  <= pin_data;
     buf_valid[0] <= pin_valid;
     buf_first[0] <= pin_first;
     buf_crc[0]   <= pin_crc;
-    buf_term[0]  <= pin_term;
+    buf_share[0] <= pin_share;
     for (int p = 1; p < Depth - 1; p++) begin
       buf_data[p]  <= buf_data[p-1];
       buf_valid[p] <= buf_valid[p-1];
       buf_first[p] <= buf_first[p-1];
       buf_crc[p]   <= buf_crc[p-1];
-      buf_term[p]  <= buf_term[p-1];
+      buf_share[p] <= buf_share[p-1];
     end
   end
 
@@ -83,20 +83,20 @@ module tcj_rx_lane
   logic [Depth-1:0] window_valid;
   logic [Depth-1:0] window_first;
   logic [CRC_W-1:0] window_crc[Depth];
-  logic [CRC_W-1:0] window_term[Depth];
+  logic [CRC_W-1:0] window_share[Depth];
 
   always_comb begin
     window_data[0]  = pin_data;
     window_valid[0] = pin_valid;
     window_first[0] = pin_first;
     window_crc[0]   = pin_crc;
-    window_term[0]  = pin_term;
+    window_share[0] = pin_share;
     for (int p = 1; p < Depth; p++) begin
       window_data[p]  = buf_data[p-1];
       window_valid[p] = buf_valid[p-1];
       window_first[p] = buf_first[p-1];
       window_crc[p]   = buf_crc[p-1];
-      window_term[p]  = buf_term[p-1];
+      window_share[p] = buf_share[p-1];
     end
   end
 
@@ -323,16 +323,16 @@ module tcj_rx_lane
   lane_word_t word_pick;
   raw_tower_t [TOWERS_PER_WORD-1:0] tower_pick;
   logic [CRC_W-1:0] crc_pick;
-  logic [CRC_W-1:0] term_pick;
+  logic [CRC_W-1:0] share_pick;
 
   always_comb begin
-    word_pick = '0;
-    crc_pick  = '0;
-    term_pick = '0;
+    word_pick  = '0;
+    crc_pick   = '0;
+    share_pick = '0;
     for (int p = 0; p < Depth; p++) begin
-      word_pick = word_pick | (window_data[p] & {LANE_W{hot[PickWord][p]}});
-      crc_pick  = crc_pick | (window_crc[p] & {CRC_W{hot[PickCrc][p]}});
-      term_pick = term_pick | (window_term[p] & {CRC_W{hot[PickCrc][p]}});
+      word_pick  = word_pick | (window_data[p] & {LANE_W{hot[PickWord][p]}});
+      crc_pick   = crc_pick | (window_crc[p] & {CRC_W{hot[PickCrc][p]}});
+      share_pick = share_pick | (window_share[p] & {CRC_W{hot[PickCrc][p]}});
     end
   end
 
@@ -354,7 +354,7 @@ module tcj_rx_lane
   logic [CRC_W-1:0] crc_ahead;
   logic [CRC_W-1:0] crc_next;
 
-  assign crc_next = (play_pick.later ? crc_ahead : InitAhead) ^ term_pick;
+  assign crc_next = (play_pick.later ? crc_ahead : InitAhead) ^ share_pick;
 
   // Run the CRC every cycle, and keep it already advanced over the next word's
   // position so that only the word's own share is left to add. Word 0 restarts
