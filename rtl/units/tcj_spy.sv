@@ -297,7 +297,7 @@ module tcj_spy
 
   assign arming = arm || arm_frame;
 
-  // Form each setting's next value, which the early decisions read
+  // Form each setting's next value for the lane copies and the freeze compares
   logic [LANE_BITS-1:0] lane_load_value;
   cond_t cond_load_value;
   flags_t flag_mask_load_value;
