@@ -34,8 +34,9 @@ Units
      - Latency
    * - tcj_rx
      - three-word deskew window per lane (the pins and two words written
-       from them), alignment state machine, 64-bit parallel CRC-16, lane
-       masking and playback select into the output register
+       from them), alignment state machine, 64-bit parallel CRC-16, a word
+       and playback select registered one edge ahead, masks after the output
+       registers
      - 2
    * - tcj_perm
      - reorderer built from the link map by elementary bit exchanges
@@ -83,6 +84,49 @@ counts and holding depths) comes from constant functions in ``tcj_pkg`` and is
 never typed in. Elaboration stops when the link map is not a bijection, when
 the reorderer's delay differs from D_MIN, or when the schedule exceeds
 D_MIN + 48.
+
+Input lanes
+-----------
+
+Each lane of ``tcj_rx`` writes its pins into two buffer words every cycle, so
+its deskew window holds the pins (position 0, a lead of +1) and the two
+earlier words (positions 1 and 2). The word that the lane delivers next is
+decided one cycle ahead and loaded into the word register (for the spy) and
+the tower register (for the reorderer) at the edge where it is read.
+
+The window position of that word is registered one edge earlier still, as a
+one-hot select with one kept copy for each group of loads: the 64 word bits,
+the 52 tower bits and the 16 sideband bits. Words 1 onwards come from the
+lane's position. Word 0 comes from the only first-word flag in the window
+when there is one, and otherwise from the lane's position, because a lane
+that locks, and a lane that stays LOCKED, delivers exactly these words. The
+flags at positions 1 and 2 are known a cycle early, but the pins are not. A
+lane whose position is 0 and which sees exactly one flag at position 1 or 2
+is therefore given a guard bit, and its pins win over the older flag when
+they carry a flag too. This is the only select that waits on a pin.
+
+The playback choice of word 0 is the spy's ``play_ready`` flop. From word 1
+on, the choice registered at the word before is used, because playback
+switches only at event boundaries.
+
+Whether a word is delivered depends on the event start, the resync, the
+marker and the late lane's flags, which are all known only in the decide
+cycle. The mask is therefore a flop of its own per register (``keep_word``
+and ``keep_tower``), and each output is the AND of the word register and its
+mask flop. A word that is not delivered and not played is zero at the
+outputs, as before.
+
+The CRC is computed on the selected word in its decide cycle, from the
+running CRC of the event's earlier words, and the mismatch of word N_ETA − 1
+is registered with that word. A CRC failure is then a flop in the cycle that
+decides word 0 of the next event. The running CRC covers undelivered words
+as well, but only an event whose every word was delivered is checked.
+
+The lane checker ``tcj_rx_lane_chk`` asserts that every select copy equals
+its master, that the select equals the position the lane state machine
+reads for every delivered word, and that the word, the towers and the CRC
+result equal what a direct select of the window and a CRC of the registered
+word would give.
 
 Reorderer
 ---------
@@ -226,9 +270,9 @@ reads the flags, bunch and orbit from that sample register. Testing the sent
 frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
 in the pipeline (parity, saturation) select its own event.
 
-The playback mux is one 2:1 level after the lane's deskew mux and mask in
-``tcj_rx``, in front of the output register that ``tcj_rx`` loads one edge
-before it delivers the word, so the latency is unchanged (RX_LAT stays 2).
+The played word is one more input of the tower select in ``tcj_rx``, in
+front of the output register that ``tcj_rx`` loads one edge before it
+delivers the word, so the latency is unchanged (RX_LAT stays 2).
 The spy therefore gives each played word one cycle before its delivery, and
 whether an event that starts now is played is held in the flop
 ``play_ready``, so that ``tcj_rx`` selects word 0 in the cycle of the event
@@ -297,6 +341,10 @@ registers have no reset and are qualified by valid and the stream markers.
 RAMs sit behind ``tcj_ram_sp``. When ``TCJ_SRAM_IHP`` is defined, an array
 above 4,096 bits whose depth fills at least half of a macro's rows maps to
 IHP SG13G2 single-port macros (64 × 64 up to 64 rows, 256 × 64 up to 256).
+An instance with ``PARTIAL`` set maps any array above 2,048 bits to the
+smallest of these macros that holds its depth, with the upper address bits
+tied low, however few rows it fills. The LUT banks set it, so that their
+16-row arrays at N_ETA 16 are macros too.
 Any other array, and every array in simulation, uses the behavioural model,
 which synthesizes to flops. A 64 × 64 macro takes about the area of 1,000
 flops, so a half-full macro still costs less than the flops it replaces.
@@ -322,10 +370,11 @@ orbit with ARM, so both units give the new bank to the same events. Because
 a cancel can meet a swap that ctl takes at the cancel edge, a cancel first
 withdraws the arm and ends the lock one edge later, once the registers know
 whether the swap was taken. ``tcj_lut_banks`` checks the parity of both banks' registered rows and
-selects the result. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
-and ``tcj_rx`` loads its word sequence into one kept copy per consumer (the
-arrival stream, the spy lane interface and every pair of lanes), each equal
-to the master by assertion. ``tcj_perm`` drives its towers from the last
+selects the row, the gains and the result with registered copies of the bank. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
+or for the towers and the spy's lane words from the AND of a flop with a mask
+flop, and ``tcj_rx`` loads its word sequence into one kept copy per consumer
+(the arrival stream and the spy lane interface), each equal to the master by
+assertion. ``tcj_perm`` drives its towers from the last
 exchange select (a flop) and its markers from flops. The spy outputs toward
 ``tcj_rx`` (``play``, ``play_ready``, ``play_word``) are flops, and its
 answers to the csr are selects of flops and of the RAM output registers on
@@ -349,10 +398,6 @@ the APB timing does not have.
      - pready, pslverr, prdata
      - rst_n
      - the gate of the synchronous reset
-   * - tcj_lut_banks
-     - rd_mask, rd_gain, rd_parity_err
-     - data_bank
-     - the calibration takes the row in the cycle its bank is known
 
 Register block
 --------------
@@ -414,6 +459,25 @@ three.
 Jet and cluster arithmetic
 --------------------------
 
+The eta sums and the seed test are each built from identical slices of
+``SLICE_COLS`` (4) phi columns, the width of one group of jet slots
+(``tcj_jet_eta_slice`` and ``tcj_jet_seed_slice``), so that a layout of the
+smallest build handles one slice and repeats it. A slice has no parameter
+and no port that names its columns. The eta slice takes the towers at h + 1
+below and above each of its columns as inputs. The seed slice takes the
+towers of the neighbouring columns that its windows reach, and from its
+neighbours' registers the saturation bits and the maxima of pairs, of four
+towers, of the side runs and of eight towers. The towers come from the strip
+register of the calibration, so every input of a slice comes from a register
+and no path of one stage runs through two slices.
+
+The ring closure of the seed test is the one result that needs every
+column. Each slice registers the AND of its own columns, and ``tcj_jet_seed``
+ANDs the slices' results in the next stage, together with its own test for
+equal towers among the first h. The closure reaches the own-window test in
+the same cycle as before the split, so the slices change no result and no
+cycle.
+
 The eta sums and the seed test do not decode the strip records in the cycle
 that uses them. They decode ``ctl_next``, the value that the record shift
 register takes at the next edge, and register every accumulator select, clear
@@ -421,12 +485,12 @@ and ownership bit in ``tcj_copies``, one kept ``tcj_copy`` per group of
 loads. The eta sums split their selects into six groups by
 the registers that read them (side terms, side accumulators, annulus, window
 terms, window accumulators and the output select), and every phi column has
-its own copy of each group (``SUM_COPY_COLS`` is one). A copy then feeds about
-50 flops, where one copy of all selects for two columns fed about 500. One
-copy of the seed selects serves ``SEED_COPY_COLS`` (16) columns, about 50
-flops as well. Like ``tcj_tmr_copy``, the copy module carries
-``keep_hierarchy``, because Yosys would otherwise merge copies that share
-their input.
+its own copy of each group (``SUM_COPY_COLS`` is one), registered in its
+slice. A copy then feeds about 50 flops, where one copy of all selects for
+two columns fed about 500. Every seed slice registers its own copy of the
+seed selects for its four columns. Like ``tcj_tmr_copy``, the copy module
+carries ``keep_hierarchy``, because Yosys would otherwise merge copies that
+share their input.
 
 The jet annulus is built from the window ring sums of its two outer strips and
 a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers
@@ -447,8 +511,10 @@ recoded into radix-4 digits for all 16 gains and registered, so the stage that
 finds each slot's bin holds the bin select alone and each slot registers the
 digits of its gain. Every slot has its own registered copy of the row's
 parity error, which replaces the digits with those of unity gain. The top
-digit of a gain is 0 or 1, and its row carries the rounding term 2^14, as
-(E + 16) · 2^10 or alone, so six rows reduce to two in three levels. The stage after that holds
+digit of a gain is 0 or 1, so its row is E · 2^10 or zero, and the rounding
+term 2^14 is a seventh row. The tree passes that row to its last level,
+which is a half adder at every bit but bit 14, so the product stage holds
+three carry-save levels and that half level, and the bin stage holds no add. The stage after that holds
 the low add and the middle slice for both values of the low carry, so the
 output stage only selects, tests the overflow, zeroes a negative E and
 saturates. A carry in enters an add as a forced low bit of both operands, so
@@ -466,7 +532,10 @@ needs sign extension. The +1 of each complemented row and the rounding term 8
 take free low bits of the rows above it, the carry out of the low four bits
 is formed beside the rows, and one carry-save level leaves two 15-bit rows.
 The third stage holds only the 15-bit add. A masked tower takes a gain of
-zero, so its product is zero with no select after the adder. The row of a
+zero, so its product is zero with no select after the adder. Every group of
+eight towers selects its gains from its own copy of the decoded row, whose
+bank selects come from registered copies, so no net of the second stage
+drives more than about 33 loads. The row of a
 strip leaves its RAM output register in the second stage, so the gain is
 selected there. A select one stage earlier would need a read two strips
 ahead, and the first two strips of an event cannot be read that early because
@@ -589,6 +658,19 @@ will use is never busy at that cycle. APB reaches the idle bank only while
 it is unlocked, and then every event in flight or about to start uses the live
 bank. A refill writes the bank that the following events no longer use. The bank checker asserts that every row the datapath
 decodes was read two cycles before in its bank.
+
+The bank of a decoded row is known one edge before the row is decoded. It is
+the bank of the datapath read two cycles before, or after a read ahead, the
+``rd_bank`` that the caller gives in the cycle after it (the bank of the
+strip that opens the event). ``tcj_lut_banks`` registers that value into one
+kept copy (``tcj_copies``) per mask word, one per gain word of every gain
+copy and one for the parity and refill selects, so no copy drives more than
+33 selects. The gains leave in ``GAIN_COPIES`` copies, each word behind its
+own bank select. The calibration unit takes one copy per eight towers, so each
+gain bit reaches eight towers and each RAM output bit N_PHI / 8 selects (eight
+in the default build), and the jet finder takes one. The ``data_bank`` input is kept for the checker, which
+asserts that every copy equals it whenever a row is decoded. The row outputs
+are selects of flops, so the unit has no path from an input to an output.
 
 The refill copies the decoded row into the other bank in the cycle the row is
 decoded. An APB access reads the registered row two cycles after its request,
