@@ -381,43 +381,33 @@ answers to the csr are selects of flops and of the RAM output registers on
 flop selects. ``tmr_mismatch`` is the registered OR of the compares of the
 spy settings' copies. ``tcj_csr`` ORs it behind its own sample register of
 its compares, so that a spy upset counts at the same edge as a csr one. The
-csr's requests to the spy leave from flops, and ``req`` only through the
-reset gate. The paths below still
-run from a unit input to a unit output without a register, each through a
-few gates, because a register there would add a cycle that the schedule or
-the APB timing does not have.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Output
-     - Input
-     - Reason
-   * - tcj_csr
-     - pready, pslverr, prdata
-     - rst_n
-     - the gate of the synchronous reset
+csr's APB answer, ``irq`` and its requests to the spy and the RAM owners all
+leave from flops, and rst_n acts in their next state, so no path runs from a
+unit input to a unit output without a register.
 
 Register block
 --------------
 
 ``tcj_csr`` registers paddr, pwrite, pwdata and pstrb in the setup phase and
-decodes the access phase from those flops, so the APB outputs depend on no
-APB input but for the gate of rst_n. They depend on no other unit either. The
-bunch, orbit, sync and lane-lock status that reads return is sampled into
-flops at every edge. The ARM check forms ARM − O in two 16-bit slices, the
-lower one at the setup edge from the orbit counter sampled there and the
-upper one in the access phase, and needs it to be at least 2, which covers an
-advance at the completing edge without reading it. It decodes the page from paddr[15:12].
-Page 0 holds the registers, which answer in the access cycle. Pages 1 and 2 are the RAM windows, and
-pages 3 to 15 belong to ``tcj_spy``. An access to a window or a spy page
-sends one request in its first access cycle, on ``tcj_ram_if`` or on
-``tcj_spy_bus_if``, and holds pready low until the owner acknowledges. The
-acknowledge, read data and error are registered and end the access one edge
-later, so at most one request is outstanding. The spy bus also brings the spy unit's
+decides every register access at the setup edge. The register lookup runs on
+paddr and the block's state, and loads the read data, PSLVERR and PREADY into
+the output flops, so a register access still answers in its first access
+cycle and no output depends on an input. The bunch, orbit, sync and lane-lock
+status goes from ``tcj_status_if`` straight into those flops. The ARM check
+forms ARM − O from the orbit counter of the setup phase. The upper 16-bit
+slice is formed for both carries and selected by the carry of the lower one,
+so the check holds one 16-bit add. ARM − O must be at least 2, which covers
+an advance at the completing edge without reading it. The page is decoded
+from paddr[15:12]. Page 0 holds the registers, pages 1 and 2 are the RAM
+windows, and pages 3 to 15 belong to ``tcj_spy``. An access to a window or a
+spy page is checked at the setup edge and sends one request from a flop in
+its first access cycle, on ``tcj_ram_if`` or on ``tcj_spy_bus_if``. pready
+stays low until the owner acknowledges. The acknowledge, read data and error
+are loaded into the output flops and end the access one edge later, so at
+most one request is outstanding. The spy bus also brings the spy unit's
 interrupt events and the registered mismatch of its triplicated settings.
-The spy request is decoded from paddr at the setup edge into a flop.
+``irq`` is registered from the next IRQ_STATUS and the next IRQ_ENABLE, so it
+changes at the same edge as they do.
 
 The configuration writes do not go through the register lookup. At the setup
 edge the csr also decodes each configuration write select (CTRL,
@@ -425,8 +415,9 @@ ORBIT_LENGTH, SLOT, IRQ_ENABLE and ARM, and the idle threshold word per bank)
 and loads one ``tcj_copy`` of pwdata and pstrb for each group of loads (the
 plain settings, the spy and each threshold bank). In the first access cycle
 each setting merges the bytes of its own copy into its voted value, and its
-load needs only ``first_cycle``, its select and its own checks (the ORBIT_LENGTH
-and SLOT limits, the ARM lock and orbit check, the threshold lock). No strobe
+load needs only the registered write decision and its select, because its
+checks (the ORBIT_LENGTH and SLOT limits, the ARM lock and orbit check, the
+threshold lock) were made at the setup edge. No strobe
 or data flop then drives more than about 64 loads, and the write takes effect
 at the same edge as before. The checker asserts that the copies and selects
 equal the request registers and that every load equals the one decoded from

@@ -138,9 +138,24 @@ Resets
 state, the configuration registers and both threshold banks take their reset
 values, in all three copies of every triplicated register. The RAM contents
 (calibration and jet gain rows) are not reset. While rst_n is low, the lanes
-and timing inputs are ignored, ``tx_valid`` is low, ``pready`` and
-``pslverr`` are low and ``irq`` is low. A transfer to the spy pages that is
-waiting when rst_n goes low is abandoned without an answer.
+and timing inputs are ignored and ``tx_valid`` is low.
+
+``pready``, ``pslverr``, ``prdata`` and ``irq`` and the requests to the RAM
+owners and the spy unit come from flops, which rst_n clears at the edge. They
+are therefore low from the first edge that samples rst_n low until edge R.
+In the cycle before that first edge they still show what the block decided at
+the edge before it, and the outcome is as follows:
+
+* A transfer whose ``pready`` is high there completes at the first edge with
+  rst_n low, with its read data and PSLVERR, and the reset wins over a
+  register write.
+* A RAM window write whose request is presented there is written into the
+  idle bank, because the RAM contents are not reset. Its transfer is
+  abandoned without an answer.
+* A spy page request presented there has no effect, because the spy unit
+  acts on it at an edge that resets it.
+* Every other transfer that is waiting when rst_n goes low is abandoned
+  without an answer.
 
 The first edge that samples rst_n high is edge R. From edge R on:
 
@@ -692,12 +707,14 @@ insert three wait states, except one that is refused, which completes with no
 wait state. ``pprot`` is ignored. For registers, pstrb
 selects the bytes written.
 
-PRDATA, PREADY and PSLVERR depend only on the block's own flops and the APB
-inputs, never on a unit's status in the same cycle. A read of BUNCH, ORBIT,
-STATUS.SYNCED or LANE_LOCKED that completes at edge a therefore returns the
-value after the updates of edge a − 2, one edge older than the other
-registers. A RAM window or spy access completes one edge after the RAM owner
-or the spy unit answers.
+PRDATA, PREADY and PSLVERR come straight from flops. A register access is
+decided at its setup edge a − 1 from the APB inputs and the block's state at
+that edge. A read that completes at edge a therefore returns the value after
+the updates of edge a − 2, and every PSLVERR check below uses the state after
+edge a − 2 as well. A write that is accepted takes effect at edge a. A RAM
+window access is checked at its setup edge in the same way, and the access is
+sent to the RAM owner at edge a. A RAM window or spy access completes one edge
+after the RAM owner or the spy unit answers.
 
 Every access at 0x3000 or above goes to the spy unit, aligned or not, with
 its address, direction, write data and pstrb unchanged. The spy unit decides
@@ -712,7 +729,8 @@ Below 0x3000, PSLVERR answers, with no other effect:
 * an unaligned or unmapped address, including unused words in a RAM window,
 * a write to a read-only register,
 * a write to the idle threshold bank, and any access to a RAM window, while
-  STATUS.IDLE_LOCKED is set,
+  STATUS.IDLE_LOCKED is set (as a read of STATUS completing at edge a
+  returns it),
 * a RAM window write with pstrb other than 0xF,
 * an ARM write while STATUS.IDLE_LOCKED is set, or one whose orbit is not
   far enough ahead: (ARM − O) as a signed 32-bit number is less than 2, where
@@ -959,14 +977,14 @@ an orbit number that is still ahead. The write sets STATUS.ARM_PENDING and
 STATUS.IDLE_LOCKED. At the strobe edge s where the orbit counter advances to
 the armed orbit, the banks swap, and events with E_k ≥ s use the new bank.
 The registers take the swap at edge s + 1: LIVE_BANK flips, ARM_PENDING
-clears and IRQ_STATUS.SWAP is set, so a read that completes at edge s + 2 or
+clears and IRQ_STATUS.SWAP is set, so a read that completes at edge s + 3 or
 later sees them.
 During the first event on the new bank, the block copies every calibration and
 jet gain row it reads into the idle bank. Each word is copied with the parity
 it was stored with, so a row with bad parity stays bad in the copy. When the last word of that event's
 frame is sent, the live thresholds are copied into the idle bank, IDLE_LOCKED
-clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge is
-still refused. Each armed update therefore builds on the one before.
+clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge or
+at the next one is still refused. Each armed update therefore builds on the one before.
 
 Writing 1 to ARM_CANCEL while ARM_PENDING is set withdraws the arm. If that
 write completes at edge c, ARM_PENDING clears at edge c, so no swap happens
@@ -1291,7 +1309,7 @@ Spy and resets
        starts after it is live
 
 No spy register or window accepts an access while rst_n is low, because the
-APB slave answers nothing then. A spy access cannot meet the soft reset edge,
+APB slave takes no setup phase then (see `Resets`_). A spy access cannot meet the soft reset edge,
 because the soft reset acts one edge after the CTRL write that requests it.
 
 Requests that meet
@@ -1326,8 +1344,8 @@ Requests that meet
    * - soft reset and an APB access at the next edge
      - the access is served normally
    * - rst_n low while a spy page access waits for the spy unit
-     - the transfer ends without pready, and no request is sent while rst_n
-       is low
+     - the transfer ends without pready, and a request presented at the first
+       edge with rst_n low has no effect
    * - a spy page access while the idle bank is locked
      - forwarded, the lock does not apply to the spy pages
    * - an APB write or a hardware update of a triplicated register and an
@@ -1515,10 +1533,8 @@ two copies that makes it 3 acts the same way.
 Note that SPY_COND and PLAY_CFG are packed in their copies, so the bit
 positions of ``q`` differ from the register's. Everything else is held once. This covers the counters, the
 sticky registers and IRQ_STATUS, the samples of unit events, the state of an
-APB transfer that waits for a RAM owner or the spy unit, the registered
-answer of such a transfer, the status samples that reads return, the ARM
-check's registers (loaded at every setup phase and read once in the access
-phase), the copies of the counter clear,
+APB transfer, the registered answer and write decision of a transfer,
+the copies of the counter clear,
 the bunch, orbit and rotation counters and the rest of the datapath.
 
 Voting and counting
@@ -1532,7 +1548,7 @@ being intact. Then:
 * at edge t + 1 the changed copy takes the voted value again (or the value of
   a write or update at that edge),
 * CNT_TMR counts that cycle at edge t + 2, and IRQ_STATUS.TMR (bit 8) is set
-  at edge t + 2, so a read that completes at edge t + 3 or later sees both.
+  at edge t + 2, so a read that completes at edge t + 4 or later sees both.
 
 In general, CNT_TMR adds one at edge e + 1 for every edge e at which any two
 copies of any register of the table differ. It counts cycles, not registers or bits, so upsets of

@@ -1404,7 +1404,7 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
     spy_predict(request, at, error, rdata, data_known);
     return true;
   }
-  // Reads return the state after edge at - 1, and BUNCH, ORBIT, SYNCED and LANE_LOCKED the state after at - 2
+  // Register accesses are decided at the setup edge, so reads and write checks see the state after at - 2
   const Visible now = visible_now();
   const Visible& before = visible_.empty() ? now : visible_.back();
   const Visible& older = visible_.size() < 2 ? before : visible_[visible_.size() - 2];
@@ -1412,7 +1412,7 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
   for (size_t i = visible_.size() >= 5 ? visible_.size() - 5 : 0; i < visible_.size(); ++i)
     stable = stable && visible_[i].status == before.status && visible_[i].orbit == before.orbit &&
              visible_[i].thr_live == before.thr_live && visible_[i].thr_idle == before.thr_idle;
-  bool locked = idle_locked_;
+  bool locked = (older.status & TCJ_STATUS_IDLE_LOCKED) != 0;
   int idle = live_bank_ ^ 1;
 
   switch (target.kind) {
@@ -1425,12 +1425,12 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
       return true;
     case Kind::ThrIdle:
       if (request.write && locked) *error = true;
-      *rdata = before.thr_idle[target.word];
+      *rdata = older.thr_idle[target.word];
       *data_known = stable;
       return true;
     case Kind::ThrLive:
       if (request.write) *error = true;
-      *rdata = before.thr_live[target.word];
+      *rdata = older.thr_live[target.word];
       *data_known = stable;
       return true;
     case Kind::CalRow:
@@ -1466,7 +1466,7 @@ bool Bench::apb_predict(const ApbRequest& request, uint64_t at, bool* error, uin
       break;
     case TCJ_STATUS:
       if (request.write) *error = true;
-      *rdata = (before.status & ~TCJ_STATUS_SYNCED) | (older.status & TCJ_STATUS_SYNCED);
+      *rdata = older.status;
       *data_known = stable;
       break;
     case TCJ_ORBIT_LENGTH:

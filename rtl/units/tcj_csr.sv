@@ -52,12 +52,11 @@ module tcj_csr
   logic [IRQ_W-1:0] irq_status;
 
   // Register the request in the setup phase
-  // Every access phase then works from flops, so no APB output depends on an
-  // APB input but for the reset gate. The protocol holds the request stable
-  // through the access phase, so the registered copy is the one the access
-  // acts on.
+  // The answer to a register access is decided at the setup edge and leaves
+  // from flops in the access cycle. The protocol holds the request stable
+  // through the access phase, so the registered copy is the one a write or a
+  // forwarded access acts on.
   logic setup;
-  logic access;
   logic [15:0] req_addr;
   logic req_write;
   logic [31:0] req_wdata;
@@ -71,14 +70,6 @@ module tcj_csr
       req_write <= pwrite;
       req_wdata <= pwdata;
       req_strb  <= pstrb;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access <= 1'b0;
-    end else begin
-      access <= setup || (access && !pready);
     end
   end
 
@@ -110,8 +101,8 @@ module tcj_csr
   end
 
   // Decode the register writes at the setup edge
-  // The loads of the first access cycle then need only first_cycle and the
-  // write's own checks, not the whole register lookup.
+  // The loads in the access cycle then need only the checked write and one
+  // select, not the whole register lookup.
   logic [9:0] setup_word;
   logic setup_reg_write;
   logic setup_thr_hit;
@@ -156,27 +147,7 @@ module tcj_csr
     );
   end
 
-  // Register the status the reads return, so no APB output depends on another unit
-  logic [BUNCH_W-1:0] bunch_q;
-  logic [ORBIT_W-1:0] orbit_q;
-  logic synced_q;
-  logic [N_LANES-1:0] lane_locked_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bunch_q <= '0;
-      orbit_q <= '0;
-      synced_q <= 1'b0;
-      lane_locked_q <= '0;
-    end else begin
-      bunch_q <= status.bunch;
-      orbit_q <= status.orbit;
-      synced_q <= status.synced;
-      lane_locked_q <= status.lane_locked;
-    end
-  end
-
-  // Decode the address
+  // Decode the address in the setup phase
   logic [3:0] page;
   logic [9:0] word;
   logic aligned;
@@ -190,9 +161,9 @@ module tcj_csr
   logic [LANE_BITS-1:0] lane_index;
   logic [THR_INDEX_W-1:0] thr_index;
 
-  assign page = req_addr[APB_ADDR_W-1:PAGE_LSB];
-  assign word = req_addr[PAGE_LSB-1:2];
-  assign aligned = req_addr[1:0] == 2'b00;
+  assign page = paddr[APB_ADDR_W-1:PAGE_LSB];
+  assign word = paddr[PAGE_LSB-1:2];
+  assign aligned = paddr[1:0] == 2'b00;
   assign is_reg_page = page == PAGE_REGS;
   assign is_cal_page = page == PAGE_CAL_ROW;
   assign is_jet_page = page == PAGE_JET_ROW;
@@ -203,85 +174,71 @@ module tcj_csr
   assign lane_index = LANE_BITS'(word - 10'(WORD_LANE_CNT0));
   assign thr_index = word[THR_INDEX_W-1:0];
 
-  // RAM window rows and words
-  logic [cal_ram.ROW_W-1:0] cal_row;
-  logic [cal_ram.WORD_W-1:0] cal_word;
-  logic [jet_ram.ROW_W-1:0] jet_row;
-  logic [jet_ram.WORD_W-1:0] jet_word;
+  // Check the RAM window rows and words
   logic [PAGE_LSB-CAL_ROW_SHIFT:0] cal_row_full;
   logic [PAGE_LSB-JET_ROW_SHIFT:0] jet_row_full;
+  logic [CAL_ROW_SHIFT-3:0] cal_word_full;
+  logic [JET_ROW_SHIFT-3:0] jet_word_full;
   logic cal_hit;
   logic jet_hit;
 
-  assign cal_row_full = {1'b0, req_addr[PAGE_LSB-1:CAL_ROW_SHIFT]};
-  assign jet_row_full = {1'b0, req_addr[PAGE_LSB-1:JET_ROW_SHIFT]};
-  assign cal_row = cal_ram.ROW_W'(cal_row_full);
-  assign jet_row = jet_ram.ROW_W'(jet_row_full);
-  assign cal_word = req_addr[CAL_ROW_SHIFT-1:2];
-  assign jet_word = {1'b0, req_addr[JET_ROW_SHIFT-1:2]};
+  assign cal_row_full = {1'b0, paddr[PAGE_LSB-1:CAL_ROW_SHIFT]};
+  assign jet_row_full = {1'b0, paddr[PAGE_LSB-1:JET_ROW_SHIFT]};
+  assign cal_word_full = paddr[CAL_ROW_SHIFT-1:2];
+  assign jet_word_full = paddr[JET_ROW_SHIFT-1:2];
   assign cal_hit = aligned && is_cal_page && (int'(cal_row_full) < N_ETA)
-      && (int'(cal_word) < CalWords);
+      && (int'(cal_word_full) < CalWords);
   assign jet_hit = aligned && is_jet_page && (int'(jet_row_full) < N_ETA)
-      && (int'(jet_word) < JetWords);
+      && (int'(jet_word_full) < JetWords);
 
   // Expand the byte strobes
   logic [31:0] byte_mask;
   logic [31:0] set_bits;
+  logic [31:0] setup_mask;
 
-  assign byte_mask = strobe_mask(req_strb);
-  assign set_bits  = req_wdata & byte_mask;
+  assign byte_mask  = strobe_mask(req_strb);
+  assign set_bits   = req_wdata & byte_mask;
+  assign setup_mask = strobe_mask(pstrb);
 
-  // ARM: the lower slices settle in the setup phase, the upper ones in the
-  // access phase. Both take the orbit counter sampled at the setup edge,
-  // which is the value a read of ORBIT completing with this access returns.
-  logic [HalfW-1:0] arm_merged_low;
-  logic [HalfW-1:0] arm_merged_high;
+  // Compare ARM with the orbit counter of the setup phase
+  // The upper half is formed for both carries and selected by the lower
+  // half's carry, so the check holds one 16-bit add.
+  logic [ORBIT_W-1:0] arm_merged;
   logic [HalfW:0] arm_ahead_low;
-  logic [HalfW-1:0] arm_orbit_high;
+  logic [HalfW-1:0] arm_ahead_high;
+  logic [HalfW-1:0] arm_ahead_high_carry;
   logic [ORBIT_W-1:0] arm_ahead;
   logic arm_in_future;
 
-  assign arm_merged_low  = HalfW'(merge_bytes(arm_orbit, strobe_mask(pstrb), pwdata));
-  assign arm_merged_high = HalfW'(merge_bytes(arm_orbit, byte_mask, req_wdata) >> HalfW);
-
-  always_ff @(posedge clk) begin
-    if (setup) begin
-      arm_ahead_low  <= {1'b0, arm_merged_low} + {1'b0, ~status.orbit[HalfW-1:0]} + (HalfW + 1)'(1);
-      arm_orbit_high <= status.orbit[ORBIT_W-1:HalfW];
-    end
-  end
-
+  assign arm_merged = merge_bytes(arm_orbit, setup_mask, pwdata);
+  assign arm_ahead_low = {1'b0, arm_merged[HalfW-1:0]} + {1'b0, ~status.orbit[HalfW-1:0]} + (HalfW + 1)'(1);
+  assign arm_ahead_high = arm_merged[ORBIT_W-1:HalfW] + ~status.orbit[ORBIT_W-1:HalfW];
+  assign arm_ahead_high_carry = arm_merged[ORBIT_W-1:HalfW] - status.orbit[ORBIT_W-1:HalfW];
   assign arm_ahead = {
-    arm_merged_high + ~arm_orbit_high + HalfW'(arm_ahead_low[HalfW]), arm_ahead_low[HalfW-1:0]
+    arm_ahead_low[HalfW] ? arm_ahead_high_carry : arm_ahead_high, arm_ahead_low[HalfW-1:0]
   };
 
   // ARM - ORBIT must be at least 2 as a signed number
   assign arm_in_future = !arm_ahead[ORBIT_W-1] && (arm_ahead[ORBIT_W-2:1] != '0);
 
-  // Access phase
-  logic ram_busy;
-  logic answer;
-  logic ram_is_jet;
-  logic first_cycle;
+  // Sort the access at the setup edge
   logic ram_page;
   logic ram_error;
-  logic ram_start;
-  logic spy_busy;
-  logic spy_start;
+  logic setup_cal;
+  logic setup_jet;
+  logic setup_spy;
+  logic setup_answer;
   logic reg_error;
-  logic reg_done;
-  logic reg_write;
   logic [31:0] reg_rdata;
   logic [31:0] merged;
   logic writable;
 
-  assign first_cycle = access && !ram_busy && !spy_busy && !answer;
   assign ram_page = is_cal_page || is_jet_page;
-  assign ram_error = !(cal_hit || jet_hit) || idle_locked || (req_write && req_strb != 4'hF);
-  assign ram_start = first_cycle && ram_page && !ram_error;
-  assign spy_start = first_cycle && is_spy_page;
-  assign reg_done = first_cycle && !ram_start && !spy_start;
-  assign reg_write = reg_done && !reg_error && req_write;
+  assign ram_error = !(cal_hit || jet_hit) || idle_locked || (pwrite && pstrb != 4'hF);
+  assign setup_cal = setup && is_cal_page && !ram_error;
+  assign setup_jet = setup && is_jet_page && !ram_error;
+  assign setup_spy = setup && is_spy_page;
+  assign setup_answer = setup && !is_spy_page && !(ram_page && !ram_error);
 
   // Look up the register, its read value and its write checks
   always_comb begin
@@ -298,7 +255,7 @@ module tcj_csr
     end else if (is_thr_idle) begin
       reg_rdata = thr_read(thr[!live_bank], thr_index);
       writable  = 1'b1;
-      reg_error = req_write && idle_locked;
+      reg_error = pwrite && idle_locked;
     end else if (is_thr_live) begin
       reg_rdata = thr_read(thr[live_bank], thr_index);
     end else if (word >= 10'(WORD_CNT0) && word < 10'(WORD_CNT0 + N_COUNTERS)) begin
@@ -315,26 +272,26 @@ module tcj_csr
           reg_rdata[STATUS_LIVE_BANK] = live_bank;
           reg_rdata[STATUS_ARM_PENDING] = arm_pending;
           reg_rdata[STATUS_IDLE_LOCKED] = idle_locked;
-          reg_rdata[STATUS_SYNCED] = synced_q;
+          reg_rdata[STATUS_SYNCED] = status.synced;
         end
         10'(WORD_ORBIT_LENGTH): begin
           reg_rdata[BUNCH_W-1:0] = orbit_length;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, setup_mask, pwdata);
           writable = 1'b1;
-          reg_error = req_write && merged[BUNCH_W-1:0] < BUNCH_W'(ORBIT_LENGTH_MIN);
+          reg_error = pwrite && merged[BUNCH_W-1:0] < BUNCH_W'(ORBIT_LENGTH_MIN);
         end
         10'(WORD_SLOT): begin
           reg_rdata[ROT_BITS-1:0] = slot;
-          merged = merge_bytes(reg_rdata, byte_mask, req_wdata);
+          merged = merge_bytes(reg_rdata, setup_mask, pwdata);
           writable = 1'b1;
-          reg_error = req_write && merged >= 32'(N_ROT);
+          reg_error = pwrite && merged >= 32'(N_ROT);
         end
-        10'(WORD_BUNCH): reg_rdata[BUNCH_W-1:0] = bunch_q;
-        10'(WORD_ORBIT): reg_rdata = orbit_q;
+        10'(WORD_BUNCH): reg_rdata[BUNCH_W-1:0] = status.bunch;
+        10'(WORD_ORBIT): reg_rdata = status.orbit;
         10'(WORD_ARM): begin
           reg_rdata = arm_orbit;
           writable  = 1'b1;
-          reg_error = req_write && (idle_locked || !arm_in_future);
+          reg_error = pwrite && (idle_locked || !arm_in_future);
         end
         10'(WORD_ARM_CANCEL): writable = 1'b1;
         10'(WORD_IRQ_STATUS): begin
@@ -345,7 +302,7 @@ module tcj_csr
           reg_rdata[IRQ_W-1:0] = irq_enable;
           writable = 1'b1;
         end
-        10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = lane_locked_q;
+        10'(WORD_LANE_LOCKED): reg_rdata[N_LANES-1:0] = status.lane_locked;
         10'(WORD_LANE_FAIL): begin
           reg_rdata[N_LANES-1:0] = lane_fail_sticky;
           writable = 1'b1;
@@ -358,17 +315,30 @@ module tcj_csr
         default: reg_error = 1'b1;
       endcase
     end
-    if (req_write && !writable) reg_error = 1'b1;
+    if (pwrite && !writable) reg_error = 1'b1;
+  end
+
+  // Pass a checked register write to the access cycle
+  logic reg_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reg_write <= 1'b0;
+    end else begin
+      reg_write <= setup_answer && pwrite && !reg_error;
+    end
   end
 
   // Decode the write strobes
+  logic [9:0] req_word;
   logic wr_reg_page;
   logic soft_rst_req;
   logic cnt_clear;
 
-  assign wr_reg_page = reg_write && is_reg_page;
-  assign soft_rst_req = wr_reg_page && word == 10'(WORD_CTRL) && set_bits[CTRL_SOFT_RESET];
-  assign cnt_clear = wr_reg_page && word == 10'(WORD_CTRL) && set_bits[CTRL_CNT_CLEAR];
+  assign req_word = req_addr[PAGE_LSB-1:2];
+  assign wr_reg_page = reg_write && (req_addr[APB_ADDR_W-1:PAGE_LSB] == PAGE_REGS);
+  assign soft_rst_req = wr_reg_page && req_word == 10'(WORD_CTRL) && set_bits[CTRL_SOFT_RESET];
+  assign cnt_clear = wr_reg_page && req_word == 10'(WORD_CTRL) && set_bits[CTRL_CNT_CLEAR];
 
   // Soft reset one edge after the write
   logic soft_rst_mismatch;
@@ -385,10 +355,7 @@ module tcj_csr
       .mismatch(soft_rst_mismatch)
   );
 
-  // Load the configuration in the first access cycle
-  logic [31:0] plain_mask;
-  logic [BUNCH_W-1:0] orbit_length_merged;
-  logic [31:0] slot_merged;
+  // Load the configuration in the access cycle
   logic wr_ctrl;
   logic wr_orbit_length;
   logic wr_slot;
@@ -399,20 +366,14 @@ module tcj_csr
   logic [N_BANKS-1:0][31:0] wr_thr_data;
   logic [N_BANKS-1:0][3:0] wr_thr_strb;
 
-  assign plain_mask = strobe_mask(write_copy[CopyPlain].strb);
-  assign orbit_length_merged = BUNCH_W'(merge_bytes(
-      32'(orbit_length), plain_mask, write_copy[CopyPlain].data
-  ));
-  assign slot_merged = merge_bytes(32'(slot), plain_mask, write_copy[CopyPlain].data);
-  assign wr_ctrl = first_cycle && sel_ctrl;
-  assign wr_orbit_length = first_cycle && sel_orbit_length
-      && (orbit_length_merged >= BUNCH_W'(ORBIT_LENGTH_MIN));
-  assign wr_slot = first_cycle && sel_slot && (slot_merged < 32'(N_ROT));
-  assign wr_irq_enable = first_cycle && sel_irq_enable;
-  assign wr_arm = first_cycle && sel_arm && !idle_locked && arm_in_future;
+  assign wr_ctrl = reg_write && sel_ctrl;
+  assign wr_orbit_length = reg_write && sel_orbit_length;
+  assign wr_slot = reg_write && sel_slot;
+  assign wr_irq_enable = reg_write && sel_irq_enable;
+  assign wr_arm = reg_write && sel_arm;
 
   for (genvar b = 0; b < N_BANKS; b++) begin : g_thr_write
-    assign wr_thr[b] = first_cycle && thr_select[b].hit && !idle_locked;
+    assign wr_thr[b] = reg_write && thr_select[b].hit;
     assign wr_thr_index[b] = thr_select[b].index;
     assign wr_thr_data[b] = write_copy[CopyThr+b].data;
     assign wr_thr_strb[b] = write_copy[CopyThr+b].strb;
@@ -420,6 +381,7 @@ module tcj_csr
 
   // Configuration state
   logic cfg_mismatch;
+  logic [IRQ_W-1:0] irq_enable_next;
 
   tcj_csr_cfg u_cfg (
       .clk(clk),
@@ -430,7 +392,7 @@ module tcj_csr
       .wr_slot(wr_slot),
       .wr_irq_enable(wr_irq_enable),
       .wr_arm(wr_arm),
-      .wr_cancel(wr_reg_page && word == 10'(WORD_ARM_CANCEL) && set_bits[0]),
+      .wr_cancel(wr_reg_page && req_word == 10'(WORD_ARM_CANCEL) && set_bits[0]),
       .wr_data(write_copy[CopyPlain].data),
       .wr_strb(write_copy[CopyPlain].strb),
       .wr_thr(wr_thr),
@@ -447,6 +409,7 @@ module tcj_csr
       .orbit_length(orbit_length),
       .slot(slot),
       .irq_enable(irq_enable),
+      .irq_enable_next(irq_enable_next),
       .thr(thr),
       .live_bank(live_bank),
       .arm_pending(arm_pending),
@@ -490,11 +453,11 @@ module tcj_csr
       .spy_frozen(spy.frozen_event),
       .play_done(spy.play_done_event),
       .cnt_clear(cnt_clear),
-      .clear_irq(wr_reg_page && word == 10'(WORD_IRQ_STATUS)),
-      .clear_lane_fail(wr_reg_page && word == 10'(WORD_LANE_FAIL)),
-      .clear_lane_crc(wr_reg_page && word == 10'(WORD_LANE_CRC)),
+      .clear_irq(wr_reg_page && req_word == 10'(WORD_IRQ_STATUS)),
+      .clear_lane_fail(wr_reg_page && req_word == 10'(WORD_LANE_FAIL)),
+      .clear_lane_crc(wr_reg_page && req_word == 10'(WORD_LANE_CRC)),
       .clear_bits(set_bits[CLEAR_W-1:0]),
-      .irq_enable(irq_enable),
+      .irq_enable_next(irq_enable_next),
       .counter(counter),
       .lane_counter(lane_counter),
       .lane_fail_sticky(lane_fail_sticky),
@@ -503,7 +466,25 @@ module tcj_csr
       .irq(irq)
   );
 
-  // Forward window accesses to the RAM owners
+  // Send window accesses to the RAM owners from flops
+  logic cal_request;
+  logic jet_request;
+  logic ram_start;
+  logic ram_busy;
+  logic ram_is_jet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_request <= 1'b0;
+      jet_request <= 1'b0;
+    end else begin
+      cal_request <= setup_cal;
+      jet_request <= setup_jet;
+    end
+  end
+
+  assign ram_start = cal_request || jet_request;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ram_busy <= 1'b0;
@@ -515,22 +496,33 @@ module tcj_csr
   end
 
   always_ff @(posedge clk) begin
-    if (ram_start) ram_is_jet <= is_jet_page;
+    if (ram_start) ram_is_jet <= jet_request;
   end
 
-  assign cal_ram.req = rst_n && ram_start && is_cal_page;
+  assign cal_ram.req = cal_request;
   assign cal_ram.we = req_write;
-  assign cal_ram.row = cal_row;
-  assign cal_ram.word = cal_word;
+  assign cal_ram.row = cal_ram.ROW_W'(req_addr[PAGE_LSB-1:CAL_ROW_SHIFT]);
+  assign cal_ram.word = req_addr[CAL_ROW_SHIFT-1:2];
   assign cal_ram.wdata = req_wdata;
 
-  assign jet_ram.req = rst_n && ram_start && is_jet_page;
+  assign jet_ram.req = jet_request;
   assign jet_ram.we = req_write;
-  assign jet_ram.row = jet_row;
-  assign jet_ram.word = jet_word;
+  assign jet_ram.row = jet_ram.ROW_W'(req_addr[PAGE_LSB-1:JET_ROW_SHIFT]);
+  assign jet_ram.word = {1'b0, req_addr[JET_ROW_SHIFT-1:2]};
   assign jet_ram.wdata = req_wdata;
 
   // Forward the spy pages, holding the transfer until the spy answers
+  logic spy_start;
+  logic spy_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_start <= 1'b0;
+    end else begin
+      spy_start <= setup_spy;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spy_busy <= 1'b0;
@@ -541,66 +533,37 @@ module tcj_csr
     end
   end
 
-  // Decode the spy request at the setup edge, so that it leaves from a flop in
-  // the first access cycle, where spy_start is high. Only the reset gate
-  // follows it.
-  logic spy_request;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spy_request <= 1'b0;
-    end else begin
-      spy_request <= setup && (paddr[APB_ADDR_W-1:PAGE_LSB] >= PAGE_SPY);
-    end
-  end
-
-  assign spy.req = rst_n && spy_request;
+  assign spy.req = spy_start;
   assign spy.we = req_write;
   assign spy.addr = req_addr;
   assign spy.wdata = write_copy[CopySpy].data;
   assign spy.strb = write_copy[CopySpy].strb;
 
-  // Register the RAM and spy answers, which then end the access one edge later
+  // Answer the transfer from flops
+  // A register access is answered at the setup edge, a RAM window or spy
+  // access at the edge of its acknowledge.
   logic ram_ack;
   logic spy_ack;
-  logic answer_err;
-  logic [31:0] answer_rdata;
 
   assign ram_ack = ram_busy && (ram_is_jet ? jet_ram.ack : cal_ram.ack);
   assign spy_ack = spy_busy && spy.ack;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      answer <= 1'b0;
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
     end else begin
-      answer <= ram_ack || spy_ack;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ram_ack) begin
-      answer_err   <= 1'b0;
-      answer_rdata <= ram_is_jet ? jet_ram.rdata : cal_ram.rdata;
-    end else if (spy_ack) begin
-      answer_err   <= spy.err;
-      answer_rdata <= spy.rdata;
-    end
-  end
-
-  // Answer the transfer
-  always_comb begin
-    pready  = 1'b0;
-    pslverr = 1'b0;
-    prdata  = '0;
-    if (rst_n && access) begin
-      if (answer) begin
-        pready  = 1'b1;
-        pslverr = answer_err;
-        if (!req_write && !answer_err) prdata = answer_rdata;
-      end else if (first_cycle && !ram_start && !spy_start) begin
-        pready  = 1'b1;
-        pslverr = ram_page || reg_error;
-        if (!req_write && !pslverr) prdata = reg_rdata;
+      pready  <= setup_answer || ram_ack || spy_ack;
+      pslverr <= (setup_answer && reg_error) || (spy_ack && spy.err);
+      if (setup_answer) begin
+        prdata <= (pwrite || reg_error) ? '0 : reg_rdata;
+      end else if (ram_ack && !req_write) begin
+        prdata <= ram_is_jet ? jet_ram.rdata : cal_ram.rdata;
+      end else if (spy_ack && !req_write && !spy.err) begin
+        prdata <= spy.rdata;
+      end else begin
+        prdata <= '0;
       end
     end
   end

@@ -37,6 +37,7 @@ module tcj_csr_cfg
     output logic [BUNCH_W-1:0] orbit_length,
     output logic [ROT_BITS-1:0] slot,
     output logic [IRQ_W-1:0] irq_enable,
+    output logic [IRQ_W-1:0] irq_enable_next,
     output thr_t [N_BANKS-1:0] thr,
     output logic live_bank,
     output logic arm_pending,
@@ -136,6 +137,9 @@ module tcj_csr_cfg
   assign slot_merged = ROT_BITS'(merge_bytes(32'(slot), wr_mask, wr_data));
   assign irq_enable_merged = IRQ_W'(merge_bytes(32'(irq_enable), wr_mask, wr_data));
   assign arm_orbit_merged = merge_bytes(arm_orbit, wr_mask, wr_data);
+
+  // Give the interrupt flop the enable it will hold after this edge
+  assign irq_enable_next = wr_irq_enable ? irq_enable_merged : irq_enable;
 
   // Hold every setting in three voted copies
   logic [PlainRegs+N_BANKS-1:0] copy_mismatch;

@@ -37,8 +37,6 @@ module tcj_csr_chk (
     input logic cnt_clear,
     input logic irq_tmr,
     input logic [31:0] cnt_tmr,
-    input logic access,
-    input logic spy_request_decoded,
     input logic write_copies_equal,
     input logic selects_equal,
     input logic [7:0] loads,
@@ -58,9 +56,11 @@ module tcj_csr_chk (
       pwdata
   ));
 
-  // Responses
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+  // Responses, all from flops that the first edge with rst_n low clears
+  a_quiet_after_reset_edge :
+  assert property (@(posedge clk) $past(
+      !rst_n
+  ) |-> !pready && !pslverr && !spy_req && !cal_req && !jet_req);
 
   a_error_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);
@@ -70,8 +70,8 @@ module tcj_csr_chk (
     psel && penable && !ram_busy && !ram_start && !spy_busy && !spy_start |-> pready);
 
   // Answer from flops only. A register access ends in its first access cycle,
-  // ORBIT and the ARM check use the counter sampled at the setup edge, and a
-  // RAM or spy answer ends the access one edge after its acknowledge.
+  // ORBIT and the ARM check use the counter of the setup phase, and a RAM or
+  // spy answer ends the access one edge after its acknowledge.
   a_orbit_read_sampled :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && pready && !pwrite && !pslverr && paddr == 16'(tcj_csr_pkg::WORD_ORBIT * 4)
@@ -81,7 +81,7 @@ module tcj_csr_chk (
 
   a_arm_check_sampled :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && pready && pwrite && pstrb == 4'hF && !idle_locked
+    psel && penable && pready && pwrite && pstrb == 4'hF && !$past(idle_locked)
         && paddr == 16'(tcj_csr_pkg::WORD_ARM * 4)
     |-> pslverr == !($signed(
       pwdata - $past(orbit)
@@ -91,11 +91,13 @@ module tcj_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (cal_ack || jet_ack || spy_ack) |-> !pready);
 
   a_answer_ends_access :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) answer |=> pready);
 
-  a_answer_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> $past(
-      cal_ack || jet_ack || spy_ack
+  a_wait_ends_by_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      ram_busy || spy_busy
+  ) && pready |-> $past(
+      answer
   ));
 
   // Spy forwarding
@@ -103,18 +105,20 @@ module tcj_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) spy_req |=> !spy_req);
 
   a_spy_req_in_first_access :
-  assert property (@(posedge clk) spy_req |-> rst_n && psel && penable && !spy_busy && !ram_busy
-      && paddr >= 16'h3000);
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req |-> psel && penable && !spy_busy
+      && !ram_busy && paddr >= 16'h3000);
 
   a_spy_req_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) spy_req == spy_request_decoded);
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req == $past(
+      rst_n && psel && !penable && paddr >= 16'h3000
+  ));
 
   // Keep every write copy and select equal to the request it was loaded with
   a_write_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> write_copies_equal);
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> write_copies_equal);
 
   a_write_selects :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> selects_equal);
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> selects_equal);
 
   a_loads_decoded :
   assert property (@(posedge clk) disable iff (!rst_n) loads == loads_decoded);
@@ -199,7 +203,7 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .pready(pready),
     .pslverr(pslverr),
     .orbit(status.orbit),
-    .answer(answer),
+    .answer(ram_ack || spy_ack),
     .ram_busy(ram_busy),
     .ram_start(ram_start),
     .spy_busy(spy_busy),
@@ -223,8 +227,6 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .cnt_clear(u_status.clear_copy[tcj_csr_pkg::CNT_TMR]),
     .irq_tmr(irq_status[tcj_csr_pkg::IRQ_TMR]),
     .cnt_tmr(counter[tcj_csr_pkg::CNT_TMR]),
-    .access(access),
-    .spy_request_decoded(spy_start),
     .write_copies_equal(write_copy == {WriteCopies{req_wdata, req_strb}}),
     .selects_equal(
         sel_ctrl == (req_write && is_reg_page && aligned && word == 10'(tcj_csr_pkg::WORD_CTRL))

@@ -29,7 +29,7 @@ module tcj_csr_status
     input logic clear_lane_fail,
     input logic clear_lane_crc,
     input logic [CLEAR_W-1:0] clear_bits,
-    input logic [IRQ_W-1:0] irq_enable,
+    input logic [IRQ_W-1:0] irq_enable_next,
 
     // Register values
     output logic [N_COUNTERS-1:0][CNT_W-1:0] counter,
@@ -190,6 +190,10 @@ module tcj_csr_status
   assign irq_set[IRQ_SPY_FROZEN] = spy_frozen_q;
   assign irq_set[IRQ_PLAY_DONE] = play_done_q;
 
+  logic [IRQ_W-1:0] irq_status_next;
+
+  assign irq_status_next = (irq_status & ~({IRQ_W{clear_irq}} & clear_bits[IRQ_W-1:0])) | irq_set;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_fail_sticky <= '0;
@@ -199,10 +203,17 @@ module tcj_csr_status
       lane_fail_sticky <= (lane_fail_sticky & ~({N_LANES{clear_lane_fail}} & clear_bits[N_LANES-1:0]))
           | lane_fail_q;
       lane_crc_sticky <= (lane_crc_sticky & ~({N_LANES{clear_lane_crc}} & clear_bits[N_LANES-1:0])) | lane_crc_q;
-      irq_status <= (irq_status & ~({IRQ_W{clear_irq}} & clear_bits[IRQ_W-1:0])) | irq_set;
+      irq_status <= irq_status_next;
     end
   end
 
-  assign irq = rst_n && |(irq_status & irq_enable);
+  // Register the interrupt from the next status and enable, so it follows them without delay
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(irq_status_next & irq_enable_next);
+    end
+  end
 
 endmodule

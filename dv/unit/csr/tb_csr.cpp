@@ -174,21 +174,26 @@ bool spy_refuses(uint32_t addr) { return (addr & 2u) != 0; }
 uint32_t spy_error_data(uint32_t addr) { return 0xE0000000u | addr; }
 
 bool in_rst_n = true;
+bool reset_edge_seen = false;
 bool expect_soft_rst = false;
 bool soft_rst_due = false;
 bool cnt_clear_due = false;
 int swaps = 0;
 int unlocks = 0;
 
-// APB completion to apply at the coming edge
+// APB completion to apply at the coming edge, with the error decided at its setup edge
 struct Completion {
   bool valid = false;
   bool write = false;
   uint32_t addr = 0;
   uint32_t data = 0;
   uint32_t strb = 0;
+  bool err = false;
 };
 Completion completion;
+
+// Model state before the setup edge of the current transfer, which its answer reflects
+Model setup_model;
 
 bool adv_now(uint64_t edge) { return advance_edges.count(edge) != 0; }
 
@@ -232,7 +237,7 @@ struct Expect {
   uint32_t data = 0;
 };
 
-Expect model_register(bool write, uint32_t addr, uint32_t data, uint32_t strb, uint64_t edge) {
+Expect model_register(const Model& model, bool write, uint32_t addr, uint32_t data, uint32_t strb) {
   Expect e;
   bool locked = model.lock != Lock::kOpen;
   if (addr & 3u) return {true, 0};
@@ -313,10 +318,9 @@ void model_edge(uint64_t edge) {
   auto thr_next = model.thr;
 
   if (completion.valid && completion.write && !spy_page(completion.addr)) {
-    Expect e = model_register(true, completion.addr, completion.data, completion.strb, edge);
     uint32_t a = completion.addr;
     uint32_t set = completion.data & strobe_mask(completion.strb);
-    if (!e.err && !ram_page(a)) {
+    if (!completion.err && !ram_page(a)) {
       if (a == TCJ_CTRL) {
         model.parity_test = (merge(model.parity_test ? 2u : 0u, completion.data, completion.strb) >> 1) & 1u;
         soft_rst_next = set & TCJ_CTRL_SOFT_RESET;
@@ -611,12 +615,16 @@ void tick() {
   bool jet_we = top->jet_we;
   uint32_t cal_wdata = top->cal_wdata;
   uint32_t jet_wdata = top->jet_wdata;
-  if (!in_rst_n) {
+  // The outputs are flops, so they are low from the first edge with rst_n low
+  if (!in_rst_n && reset_edge_seen) {
     check("pready in reset", 0, top->pready);
     check("pslverr in reset", 0, top->pslverr);
     check("irq in reset", 0, top->irq);
     check("spy request in reset", 0, top->spy_req);
+    check("calibration request in reset", 0, top->cal_req);
+    check("jet request in reset", 0, top->jet_req);
   }
+  reset_edge_seen = !in_rst_n;
 
   if (in_rst_n) {
     model_edge(edge);
@@ -674,6 +682,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
   top->pwdata = data;
   top->pstrb = write ? strb : 0u;
   top->pprot = rand_below(8);
+  setup_model = model;
   tick();
   top->penable = 1;
   for (;;) {
@@ -681,7 +690,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
     if (top->pready) {
       r.data = top->prdata;
       r.err = top->pslverr;
-      completion = {true, write, addr, data, write ? strb : 0u};
+      completion = {true, write, addr, data, write ? strb : 0u, false};
       if (spy_page(addr)) {
         check("spy pslverr", spy_refuses(addr), r.err);
         if (!write) {
@@ -693,15 +702,17 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
         check("spy request direction", write, spy_slave.last_we);
         check("spy request strobes", write ? strb : 0u, spy_slave.last_strb);
       } else if (ram_page(addr)) {
-        bool locked = model.lock != Lock::kOpen;
+        bool locked = setup_model.lock != Lock::kOpen;
         bool err = !(cal_window(addr) || jet_window(addr)) || locked || (write && strb != 0xFu);
         check("window pslverr", err, r.err);
         if (err) check("window error wait states", 0, r.waits);
+        completion.err = err;
       } else {
-        Expect e = model_register(write, addr, data, write ? strb : 0u, cycle + 1);
+        Expect e = model_register(setup_model, write, addr, data, write ? strb : 0u);
         check("pslverr", e.err, r.err);
         if (!write && !e.err) check("prdata", e.data, r.data);
         check("register wait states", 0, r.waits);
+        completion.err = e.err;
       }
       tick();
       break;
@@ -776,6 +787,7 @@ Response apb_status_moves(bool write, uint32_t addr, uint32_t data, int orbit_st
   top->pwrite = write;
   top->pwdata = data;
   top->pstrb = write ? 0xFu : 0u;
+  setup_model = model;
   tick();
   top->penable = 1;
   env_orbit += static_cast<uint32_t>(orbit_step);
@@ -787,10 +799,10 @@ Response apb_status_moves(bool write, uint32_t addr, uint32_t data, int orbit_st
   check("register answer with moving status", 1, top->pready);
   r.data = top->prdata;
   r.err = top->pslverr;
-  Expect e = model_register(write, addr, data, write ? 0xFu : 0u, cycle + 1);
+  Expect e = model_register(setup_model, write, addr, data, write ? 0xFu : 0u);
   check("pslverr from the status sampled at the setup edge", e.err, r.err);
   if (!write && !e.err) check("prdata from the status sampled at the setup edge", e.data, r.data);
-  completion = {true, write, addr, data, write ? 0xFu : 0u};
+  completion = {true, write, addr, data, write ? 0xFu : 0u, e.err};
   tick();
   top->psel = 0;
   top->penable = 0;
@@ -979,6 +991,7 @@ int main(int argc, char** argv) {
   check("jet window write while locked", 1, apb(true, TCJ_JET_ROW(0, 0), 1).err);
   check("live threshold read while locked", 0, apb(false, TCJ_THR_LIVE).err);
   check("cancel", 0, apb(true, TCJ_ARM_CANCEL, 1).err);
+  check("a read set up one edge after the cancel still locked", 0x4u, read_reg(TCJ_STATUS) & 0x6u);
   check("unlocked after cancel", 0, read_reg(TCJ_STATUS) & 0x6u);
   check("idle threshold write after cancel", 0, apb(true, TCJ_THR_IDLE + 4, 77).err);
   phase_end();
@@ -1118,20 +1131,23 @@ int main(int argc, char** argv) {
   idle(3);
   check("lock held until the frame", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x4u);
 
-  // The unlock edge refuses an access completing at it
+  // The write is checked at its setup edge, so an access set up at the unlock
+  // edge, which completes one edge after it, is still refused
   top->psel = 1;
   top->penable = 0;
   top->paddr = TCJ_THR_IDLE + 8;
   top->pwrite = 1;
   top->pwdata = 0x1234;
   top->pstrb = 0xF;
-  tick();
-  top->penable = 1;
   pulse.frame_done = true;
   pulse.frame_done_bank = model.live;
+  tick();
+  top->penable = 1;
   drive_env(cycle + 1);
-  check("access at the unlock edge refused", 1, top->pslverr);
-  completion = {true, true, TCJ_THR_IDLE + 8, 0x1234, 0xF};
+  check("lock open after the unlock edge", 0, top->arm_pending || top->refill_req);
+  check("access set up at the unlock edge answered", 1, top->pready);
+  check("access set up at the unlock edge refused", 1, top->pslverr);
+  completion = {true, true, TCJ_THR_IDLE + 8, 0x1234, 0xF, true};
   tick();
   top->psel = 0;
   top->penable = 0;
@@ -1419,23 +1435,25 @@ int main(int argc, char** argv) {
     top->pwrite = 1;
     top->pwdata = 0x4321u;
     top->pstrb = 0xFu;
-    tick();
     flip_bit(lock, 0, 0);
     flip_bit(lock, 1, 0);
     flip_bit(lock, 0, 1);
     upset_now(lock, 1, {1});
     model.lock = Lock::kCancel;
-    top->penable = 1;
     drive_env(cycle + 1);
     check("no arm pending with code 3", 0, top->arm_pending);
     check("no refill with code 3", 0, top->refill_req);
+    tick();
+    check("lock copies agree", 1, copies_agree(lock));
+    check("lock open at the next edge", 0, copy_bit(lock, 0, 0) || copy_bit(lock, 0, 1));
+    top->penable = 1;
+    drive_env(cycle + 1);
     check("idle write answered at once", 1, top->pready);
-    check("idle write refused while the code is 3", 1, top->pslverr);
+    check("idle write set up while the code is 3 refused", 1, top->pslverr);
+    completion = {true, true, TCJ_THR_IDLE + 8, 0x4321u, 0xFu, true};
     tick();
     top->psel = 0;
     top->penable = 0;
-    check("lock copies agree", 1, copies_agree(lock));
-    check("lock open at the next edge", 0, copy_bit(lock, 0, 0) || copy_bit(lock, 0, 1));
     check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("refused write not stored", model.thr[model.live ^ 1][2], read_reg(TCJ_THR_IDLE + 8));
     check("UNLOCK as after a cancel", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
