@@ -24,9 +24,10 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 
 - Timing pins (`bx_strobe`, `orbit_marker`, `resync`) captured in input
   flops, with every timing rule stated at the edge after the pin. The APB
-  answer (PRDATA, PREADY, PSLVERR) comes from flops and the APB inputs alone,
-  and every unit output toward another unit leaves from a flop, but for the
-  few paths listed in the design description.
+  answer (PRDATA, PREADY, PSLVERR) and `irq` come straight from flops, and
+  every unit output toward another unit leaves from a flop, but for the
+  towers through the reorderer's exchange selects and the voted
+  configuration.
 - Per-lane deskew (word 0 one cycle early to one cycle late), lock at the
   orbit marker, CRC-16 check and lane masking that never moves timing.
 - Reorderer built from the link map by elementary bit exchanges, with a delay
@@ -464,7 +465,7 @@ Other checks:
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | measured on the RTL before the timing-pin capture and the registered unit outputs (not yet on this RTL): line 98.3% and branch 98.2% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (90.2% and 92.8% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
-| Planted faults | 42 rows, run in full on the RTL before the timing-pin capture (on this RTL only M02, M04, M06, M09, M10, M12, M13, M20, M24, M27, M29, M32, M36, M40 and M42 were rerun, all killed, and M34 and M41 proved equivalent again): 38 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone | `make mutants` |
+| Planted faults | 42 rows, run in full on the RTL before the timing-pin capture (on this RTL only M02, M04, M06, M09, M10, M12, M13, M20, M24, M27, M29, M32, M36, M40 and M42 were rerun, all killed, and M34 and M41 proved equivalent again): 38 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone, and so did M04, M12 and M24 after that run, when the csr answer moved into flops | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this RTL (544,073 cells once 267,723 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
