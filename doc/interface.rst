@@ -140,9 +140,8 @@ values, in all three copies of every triplicated register. The RAM contents
 (calibration and jet gain rows) are not reset. While rst_n is low, the lanes
 and timing inputs are ignored and ``tx_valid`` is low.
 
-``pready``, ``pslverr``, ``prdata`` and ``irq`` and the requests to the RAM
-owners and the spy unit come from flops, which rst_n clears at the edge. They
-are therefore low from the first edge that samples rst_n low until edge R.
+The APB outputs, ``irq`` and the requests to the RAM owners and the spy unit
+come from flops, which rst_n clears at the edge. They are therefore low from the first edge that samples rst_n low until edge R.
 In the cycle before that first edge they still show what the block decided at
 the edge before it, and the outcome is as follows:
 
@@ -708,12 +707,12 @@ wait state. ``pprot`` is ignored. For registers, pstrb
 selects the bytes written.
 
 PRDATA, PREADY and PSLVERR come straight from flops. A register access is
-decided at its setup edge a − 1 from the APB inputs and the block's state at
-that edge. A read that completes at edge a therefore returns the value after
+decided at its setup edge a − 1 from the APB inputs and the block's state
+before that edge. A read that completes at edge a therefore returns the value after
 the updates of edge a − 2, and every PSLVERR check below uses the state after
 edge a − 2 as well. A write that is accepted takes effect at edge a. A RAM
-window access is checked at its setup edge in the same way, and the access is
-sent to the RAM owner at edge a. A RAM window or spy access completes one edge
+window access is checked at its setup edge in the same way, and the RAM owner
+takes its request at edge a. A RAM window or spy access completes one edge
 after the RAM owner or the spy unit answers.
 
 Every access at 0x3000 or above goes to the spy unit, aligned or not, with
