@@ -58,9 +58,7 @@ module tcj_csr_chk (
 
   // Responses, all from flops that the first edge with rst_n low clears
   a_quiet_after_reset_edge :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) |-> !pready && !pslverr && !spy_req && !cal_req && !jet_req);
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && !spy_req && !cal_req && !jet_req);
 
   a_error_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);
