@@ -816,6 +816,9 @@ void test_arm_cancel(Bench& b) {
   int live = b.live_bank();
   uint32_t cancelled = b.arm_ahead(2);
   b.apb_write(TCJ_ARM_CANCEL, 1);
+
+  // The lock ends one edge after the cancel, and a read shows it one edge after that
+  b.run(1);
   b.expect_read(TCJ_STATUS, 0, TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED);
   while (b.orbit() != cancelled + 1) b.step();
   b.check(b.live_bank() == live, "no swap after a cancel");

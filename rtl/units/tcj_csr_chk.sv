@@ -61,7 +61,7 @@ module tcj_csr_chk (
   assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && !spy_req && !cal_req && !jet_req);
 
   a_error_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
   a_registers_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
