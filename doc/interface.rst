@@ -1568,6 +1568,10 @@ it as well. The cycle is counted and IRQ_STATUS.TMR is set, which is the only
 sign of it. For the bank pointer, the bank lock and the refill progress this
 can swap the banks, start or end a lock, or end a refill early. Software that
 sees TMR set should read back the configuration and rewrite what differs.
+The input buffers select their lane with registered copies of the next
+SPY_LANE, so they take such an upset of SPY_LANE one edge later. A window
+access to SPY_IN that the spy acts on in that cycle reads or writes an
+undefined lane.
 
 A copy changed while rst_n is low is reset at that edge and is not counted.
 A soft reset keeps the copies and does not stop the voting or the count.

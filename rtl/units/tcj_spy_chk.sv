@@ -51,6 +51,8 @@ module tcj_spy_chk
     input logic play_pass_end,
     input logic [15:0] access_addr,
     input logic [LANE_BITS-1:0] lane_select,
+    input logic [LANE_BITS-1:0] lane_select_next,
+    input logic lane_select_mismatch,
     input logic [N_LANES-1:0] in_write_hit,
     input logic [SPY_ROW_W-1:0] in_write_row,
     input logic [N_LANES-1:0] in_write_data_select,
@@ -119,7 +121,11 @@ module tcj_spy_chk
 
   // Keep every macro's lane and playback port copy equal to its master
   a_in_lane_copy :
-  assert property (in_lane_hit == N_LANES'(1) << lane_select);
+  assert property (1'b1 |=> in_lane_hit == N_LANES'(1) << $past(lane_select_next));
+
+  // Outside a two-copy upset of SPY_LANE, which they take one edge later, the copies match the vote
+  a_in_lane_vote :
+  assert property (!lane_select_mismatch |-> in_lane_hit == N_LANES'(1) << lane_select);
 
   a_in_play_port_copy :
   assert property (in_play_port == {N_LANES{playing || play_start}});
@@ -383,6 +389,8 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .play_pass_end(u_play.pass_end),
     .access_addr(req_addr),
     .lane_select(lane_select),
+    .lane_select_next(lane_select_next),
+    .lane_select_mismatch(mismatch[0]),
     .in_write_hit(u_in.write_hit),
     .in_write_row(u_in.write_row),
     .in_write_data_select(u_in.write_data_select),
