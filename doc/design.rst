@@ -312,7 +312,10 @@ is one short select per column and one select between the columns. The
 freeze compares of the bunch, orbit and flags are taken as the frame word is
 sampled, against the condition of the cycle in which the word is stored, so
 the freeze decision reads flops only. The checker asserts that each of these
-registered copies equals its master or the request it was decoded from. After ARM_FRAME the frame spy captures as after ARM while the input
+registered copies equals its master or the request it was decoded from. The
+lane select copies follow a two-copy upset of SPY_LANE one edge after the
+vote, so they are checked against the next value they were loaded from, and
+against the vote only while its copies agree. After ARM_FRAME the frame spy captures as after ARM while the input
 rows are left to playback, and a played event's record gets zero lane bits
 from the played flag at its last word. The bound checker ``tcj_spy_chk``
 asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
