@@ -71,10 +71,78 @@ Unit testbenches
      - tcj_sort
      - eleven slot and list sizes
      - every list against a full sort, plateaus, exact list edge
+   * - ``test-tx``
+     - tcj_tx
+     - all ten builds
+     - every word of every output lane with its CRC and the event flags,
+       results in random order, saturated and empty events, resets inside
+       frames
    * - ``test-model``
      - reference model
      - all sizes
      - CRC vectors, CORDIC against double precision, hand-worked events
+
+Output framer
+-------------
+
+``make test-tx`` runs the framer alone on each of the ten shipped builds,
+because every build gives it a different frame slot, frame length or list
+timing. The testbench takes the place of the control unit, the three sorters
+and the sums unit. It gives each event a tag, its event start and its frame
+start with the bunch, orbit and flags on the edges the control unit uses, and
+delivers the e/γ, tau and jet lists and the two sum groups with the event's
+tag. The list entries change at random between their valid edges, as a
+running list does, and the sums hold. Empty list entries carry stale fields in
+half of the events, which the frame must show as zero.
+
+Each result arrives either on its neighbour's own edge or at a random edge
+that is no later than the edge before the frame reads it and no earlier than
+the last word of the previous frame (or the neighbour's edge, if that is
+earlier). Results of neighbouring events therefore reach the framer with
+their tags in random order across the five inputs. The framer holds only as
+many results as that timing needs, so a list that arrives before the
+previous frame has ended trips the checker's hold assertion.
+
+The testbench builds every frame from the frame layout of the interface
+specification, with its own serial CRC-16 (checked against the check value
+0x29B1 of "123456789" at the start), and compares tx_data, tx_valid, tx_first
+and tx_last at every edge, idle edges included. The first mismatch stops the
+run with the seed, the edge, the event and its tag, the lane, the word, and the
+expected and seen values. The run holds these phases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Events
+   * - back-to-back on the neighbours' edges
+     - 60 at the minimum spacing of N_ETA edges
+   * - back-to-back with random arrival
+     - 300
+   * - random gaps
+     - 100, two in five followed by a gap of up to 2 · N_ETA edges
+   * - saturated and empty
+     - 40, every field at its largest value or zero
+   * - soft reset inside frames
+     - 16 rounds of one to five events and a soft reset between the first
+       and the last word of the last frame
+   * - rst_n inside frames
+     - 16 rounds as above with rst_n low for one to three edges
+   * - resets at any edge of an event
+     - 24 rounds with either reset anywhere from the event start to just
+       after its frame
+   * - back-to-back after the resets
+     - 40
+
+A reset drops every event started at or before its edge. The words of the
+frame before the reset edge are checked, and the outputs must be idle from the
+next edge on. Results that arrive on the reset edge itself must not reach a
+later frame. Events after a soft reset keep counting tags, and after rst_n
+they start again from tag 0. The seed is set with ``TX_SEED`` (default 1).
+
+A fault in a copy of the framer that changes the CRC start value, and one
+that moves FLAG_HT_SAT onto FLAG_ET_SAT, each fail the test on the first
+frame.
 
 Top-level tests
 ---------------

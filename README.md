@@ -570,8 +570,7 @@ are not yet laid out.
   and longer on 6 cores beside a synthesis, its timing and three layouts.
   The coverage step and the planted faults take about half an hour each.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
-  compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`).
-- `tcj_tx` has no testbench of its own. It is checked by the top-level tests
-  and its bound assertions.
+  compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
+  and `test-tx`, which builds its testbench for all ten builds).
 - Verilator counts coverage only on procedural statements, so logic written
   as continuous assignments is not measured by `make coverage`.
