@@ -101,7 +101,7 @@ the last word of the previous frame (or the neighbour's edge, if that is
 earlier). Results of neighbouring events therefore reach the framer with
 their tags in random order across the five inputs. The framer holds only as
 many results as that timing needs, so a list that arrives before the
-previous frame has ended trips the checker's hold assertion.
+previous frame has ended can trip the checker's hold assertion.
 
 The testbench builds every frame from the frame layout of the interface
 specification, with its own serial CRC-16 (checked against the check value
