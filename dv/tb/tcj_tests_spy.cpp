@@ -2313,6 +2313,72 @@ void test_tmr_spy_settings(Bench& b) {
   b.note("%ld frames checked, CNT_TMR %u", b.frames_checked(), b.counter(TCJ_CNT_TMR));
 }
 
+// SPY_IN reads acted on one edge after, at and one edge before the edge at which SPY_LANE changes in two copies
+void test_tmr_spy_lane_edge(Bench& b) {
+  standard_spy_start(b, 400, true);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.apb_write(TCJ_IRQ_ENABLE, TCJ_IRQ_TMR);
+  b.run_events(2);
+
+  // Write one row with its own word in every lane
+  const int row = static_cast<int>(b.rng() % 256);
+  std::vector<uint64_t> words(b.n_lanes);
+  for (int lane = 0; lane < b.n_lanes; ++lane) {
+    words[lane] = b.rng();
+    spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+    spy_write(b, TCJ_SPY_IN(row, 0), static_cast<uint32_t>(words[lane]));
+    spy_write(b, TCJ_SPY_IN(row, 1), static_cast<uint32_t>(words[lane] >> 32));
+  }
+
+  // The read tests the state held just before its acting edge, so an upset before that edge is read
+  Triplicated reg("u_spy.u_lane_select");
+  for (int offset : {-1, 0, 1}) {
+    const uint32_t from = static_cast<uint32_t>(b.rng() % b.n_lanes);
+    const int bit = static_cast<int>(b.rng() % reg.width());
+    const uint32_t to = from ^ (1u << bit);
+    spy_write(b, TCJ_SPY_LANE, from);
+    b.run(4);
+
+    // Change the copies between edges upset - 1 and upset
+    const uint64_t act = b.edge() + 8;
+    const uint64_t upset = act + offset;
+    b.note("SPY_LANE %u to %u in copies 0 and 2 before edge %llu, SPY_IN row %d read acted on at edge %llu", from, to,
+           static_cast<unsigned long long>(upset), row, static_cast<unsigned long long>(act));
+    b.before_edge = [&](uint64_t at) {
+      if (at != upset) return;
+      reg.copies[0].flip(bit);
+      reg.copies[2].flip(bit);
+      b.count_copy_mismatch(at);
+    };
+    ApbRequest request;
+    request.addr = TCJ_SPY_IN(row, 0);
+    request.check_data = false;
+    ApbResult result = b.apb_at(request, act - 1);
+    b.run_until_edge(upset + 1);
+    b.before_edge = nullptr;
+    spy.lane_select = to;
+
+    // Compare the word with the lane in force just before the acting edge
+    const uint32_t lane = offset <= 0 ? to : from;
+    b.check(result.edge == act + 2, "SPY_IN read completes two edges after its acting edge");
+    if (result.error || result.rdata != static_cast<uint32_t>(words[lane])) {
+      Mismatch m;
+      m.word = row;
+      m.lane = static_cast<int>(lane);
+      m.what = "SPY_IN low word with SPY_LANE upset at offset " + std::to_string(offset) + " from the acting edge";
+      m.expected = hex32(static_cast<uint32_t>(words[lane]));
+      m.seen = result.error ? std::string("PSLVERR") : hex32(result.rdata);
+      b.fail(m);
+    }
+    b.check(reg.agree() && reg.value()[0] == to, "the third SPY_LANE copy takes the upset bit");
+    expect_masked(b, TCJ_SPY_LANE, to, 0xFFFFFFFFu, "SPY_LANE read back with the upset bit");
+    expect_tmr_counted(b, "SPY_LANE in two copies next to a window read");
+  }
+  b.drain();
+  b.note("%ld frames checked, CNT_TMR %u", b.frames_checked(), b.counter(TCJ_CNT_TMR));
+}
+
 }  // namespace
 
 const std::map<std::string, TestFunction>& spy_test_table() {
@@ -2329,6 +2395,7 @@ const std::map<std::string, TestFunction>& spy_test_table() {
       {"play_frame_spy", test_play_frame_spy},
       {"play_frame_spy_cases", test_play_frame_spy_cases},
       {"tmr_spy_settings", test_tmr_spy_settings},
+      {"tmr_spy_lane_edge", test_tmr_spy_lane_edge},
   };
   return table;
 }
