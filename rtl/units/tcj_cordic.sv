@@ -3,19 +3,27 @@
 module tcj_cordic
   import tcj_pkg::*;
 #(
-    parameter int IN_W = 44
+    parameter int IN_W = 44,
+    parameter int MET_SHIFT = 19,
+    parameter int MHT_SHIFT = 15
 ) (
     input logic clk,
     input logic clear,
 
-    input logic in_valid,
-    input logic in_kind,
-    input logic [TAG_W-1:0] in_tag,
-    input logic [IN_W-1:0] in_ax,
-    input logic [IN_W-1:0] in_ay,
-    input logic in_xneg,
-    input logic in_yneg,
-    input logic [4:0] in_shift,
+    input logic met_valid,
+    input logic [TAG_W-1:0] met_tag,
+    input logic [IN_W-1:0] met_ax,
+    input logic [IN_W-1:0] met_ay,
+    input logic met_xneg,
+    input logic met_yneg,
+
+    input logic mht_valid,
+    input logic [1:0] mht_pick,
+    input logic [TAG_W-1:0] mht_tag,
+    input logic [IN_W-1:0] mht_ax,
+    input logic [IN_W-1:0] mht_ay,
+    input logic mht_xneg,
+    input logic mht_yneg,
 
     output logic out_valid,
     output logic out_kind,
@@ -41,6 +49,27 @@ module tcj_cordic
   end
 
   typedef logic signed [DataW-1:0] data_t;
+
+  // Select the request, MHT first should both arrive. The select is made
+  // here and not in tcj_sum, so that a request path crosses the unit's wiring
+  // only once between the flops of tcj_sum_mht and this stage.
+  logic in_valid;
+  logic in_kind;
+  logic [TAG_W-1:0] in_tag;
+  logic [IN_W-1:0] in_ax;
+  logic [IN_W-1:0] in_ay;
+  logic in_xneg;
+  logic in_yneg;
+  logic [4:0] in_shift;
+
+  assign in_valid = met_valid || mht_valid;
+  assign in_kind  = mht_valid;
+  assign in_tag   = mht_valid ? mht_tag : met_tag;
+  assign in_ax    = mht_pick[0] ? mht_ax : met_ax;
+  assign in_ay    = mht_pick[1] ? mht_ay : met_ay;
+  assign in_xneg  = mht_valid ? mht_xneg : met_xneg;
+  assign in_yneg  = mht_valid ? mht_yneg : met_yneg;
+  assign in_shift = mht_valid ? 5'(MHT_SHIFT) : 5'(MET_SHIFT);
 
   logic [Stages-1:0] valid;
 

@@ -127,7 +127,9 @@ module tcj_sum
     assign met_go = delay[MetPad-1];
   end
 
-  // Shared CORDIC, MHT first should the entries ever meet
+  // Shared CORDIC. It takes both requests and selects between them in its
+  // first stage, because a select here would put a path from u_mht through
+  // this logic into u_cordic in one cycle.
   logic cordic_valid;
   logic cordic_kind;
   logic [TAG_W-1:0] cordic_tag;
@@ -135,18 +137,25 @@ module tcj_sum
   logic [ANGLE_W-1:0] cordic_angle;
 
   tcj_cordic #(
-      .IN_W(VecW)
+      .IN_W     (VecW),
+      .MET_SHIFT(MetShift),
+      .MHT_SHIFT(MhtShift)
   ) u_cordic (
       .clk      (clk),
       .clear    (clear),
-      .in_valid (met_go || mht_req),
-      .in_kind  (mht_req),
-      .in_tag   (mht_req ? mht_req_tag : met_req_tag),
-      .in_ax    (mht_pick[0] ? mht_ax : met_ax),
-      .in_ay    (mht_pick[1] ? mht_ay : met_ay),
-      .in_xneg  (mht_req ? mht_xneg : met_xneg),
-      .in_yneg  (mht_req ? mht_yneg : met_yneg),
-      .in_shift (mht_req ? 5'(MhtShift) : 5'(MetShift)),
+      .met_valid(met_go),
+      .met_tag  (met_req_tag),
+      .met_ax   (met_ax),
+      .met_ay   (met_ay),
+      .met_xneg (met_xneg),
+      .met_yneg (met_yneg),
+      .mht_valid(mht_req),
+      .mht_pick (mht_pick),
+      .mht_tag  (mht_req_tag),
+      .mht_ax   (mht_ax),
+      .mht_ay   (mht_ay),
+      .mht_xneg (mht_xneg),
+      .mht_yneg (mht_yneg),
       .out_valid(cordic_valid),
       .out_kind (cordic_kind),
       .out_tag  (cordic_tag),
