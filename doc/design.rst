@@ -776,6 +776,12 @@ Elaboration stops when the two requests could meet, when a held sum would be
 overwritten before its result leaves, or when the MET multiplier would not
 finish within an event period.
 
+The CORDIC takes both requests and the MHT pick as ports and selects between
+them in front of its leading-one stage, MHT first should both be valid. Between
+the request flops of ``tcj_sum_met`` and ``tcj_sum_mht`` and the CORDIC, the
+unit's own logic is wiring and the delay register that pads the MET request,
+so no path crosses the unit's wiring twice in one cycle.
+
 Assertions
 ----------
 
