@@ -754,8 +754,8 @@ The path from the last jet centre to the MHT output group is as follows.
      - slice adds, then carry resolution and magnitude
    * - CORDIC
      - 13
-     - one-hot leading one, normalising window, ten iterations, last
-       iteration with rounding
+     - request select and one-hot leading one, normalising window, ten
+       iterations, last iteration with rounding
    * - Output
      - 1
      - scaling shift and saturation into the output group
