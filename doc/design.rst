@@ -754,8 +754,8 @@ The path from the last jet centre to the MHT output group is as follows.
      - slice adds, then carry resolution and magnitude
    * - CORDIC
      - 13
-     - one-hot leading one, normalising window, ten iterations, last
-       iteration with rounding
+     - request select and one-hot leading one, normalising window, ten
+       iterations, last iteration with rounding
    * - Output
      - 1
      - scaling shift and saturation into the output group
@@ -775,6 +775,12 @@ is sampled, at least eight cycles ahead of the MHT request of the same event.
 Elaboration stops when the two requests could meet, when a held sum would be
 overwritten before its result leaves, or when the MET multiplier would not
 finish within an event period.
+
+The CORDIC takes both requests and the MHT pick as ports and selects between
+them in front of its leading-one stage, MHT first should both be valid. Between
+the request flops of ``tcj_sum_met`` and ``tcj_sum_mht`` and the CORDIC, the
+unit's own logic is wiring and the delay register that pads the MET request,
+so no path crosses the unit's wiring twice in one cycle.
 
 Assertions
 ----------
