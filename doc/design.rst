@@ -233,8 +233,9 @@ Spy and playback
 
 The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
 spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
-request, acts on it one edge later and answers one edge after that, so every
-spy access has two wait states. The refusal rules, the merged write value and
+request, acts on it one edge later and loads its answer at that edge. The csr
+registers the answer once more, so every spy access has three wait states at
+the APB. The refusal rules, the merged write value and
 every action and setting load are decided in the request cycle, from the
 request and the state after its edge, and registered. The registered request
 address then only selects the read answer, and nothing it decodes reaches the
@@ -690,7 +691,8 @@ are selects of flops, so the unit has no path from an input to an output.
 
 The refill copies the decoded row into the other bank in the cycle the row is
 decoded. An APB access reads the registered row two cycles after its request,
-so the window keeps its two wait states.
+and the csr registers the answer once more, so a window access has three wait
+states.
 
 Energy sums
 -----------

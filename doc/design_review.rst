@@ -96,8 +96,8 @@ carries its fix. The last column names the test or run that covers it.
        triplicated register has three copy instances, one flip-flop per bit
        in each, and a voter that reads all three, and fails otherwise.
      - ``make synth`` copy check, and ``icarus_tmr_upset`` of ``make
-       netlist-test``, which flips one copy of four registers in the netlist
-       with the datapath units emptied. On the RTL: ``tmr_upset``,
+       netlist-test``, which flips one copy of four registers in the N_PHI 32
+       build's netlist. On the RTL: ``tmr_upset``,
        ``tmr_two_copies``, ``tmr_double_upset``, ``tmr_swap_edge``,
        ``tmr_spy_settings`` and the csr unit test.
    * - One copy of the bank pointer upset at the swap edge swaps the banks

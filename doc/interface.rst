@@ -141,7 +141,8 @@ values, in all three copies of every triplicated register. The RAM contents
 and timing inputs are ignored and ``tx_valid`` is low.
 
 The APB outputs, ``irq`` and the requests to the RAM owners and the spy unit
-come from flops, which rst_n clears at the edge. They are therefore low from the first edge that samples rst_n low until edge R.
+come from flops, which rst_n clears at the edge. They are therefore low from
+the first edge that samples rst_n low until edge R.
 In the cycle before that first edge they still show what the block decided at
 the edge before it, and the outcome is as follows:
 
@@ -712,13 +713,13 @@ before that edge. A read that completes at edge a therefore returns the value af
 the updates of edge a − 2, and every PSLVERR check below uses the state after
 edge a − 2 as well. A write that is accepted takes effect at edge a. A RAM
 window access is checked at its setup edge in the same way, and the RAM owner
-takes its request at edge a. A RAM window or spy access completes one edge
-after the RAM owner or the spy unit answers.
+takes its request at the next edge. A RAM window or spy access completes one
+edge after the RAM owner or the spy unit answers.
 
 Every access at 0x3000 or above goes to the spy unit, aligned or not, with
 its address, direction, write data and pstrb unchanged. The spy unit decides
-the wait states (at least two), the read data and PSLVERR, as its own section
-specifies. A read that the spy unit refuses returns zero. These pages stay
+the read data and PSLVERR, and every such access has three wait states, as its
+own section specifies. A read that the spy unit refuses returns zero. These pages stay
 open while STATUS.IDLE_LOCKED is set and during a soft reset. An access whose
 setup phase is at edge R, the first edge after rst_n, is forwarded like any
 other.
@@ -1374,8 +1375,8 @@ Requests that meet
      - a frame whose last word is at edge t is tested against the values
        of the writes that the spy acts on at edge t or before, which are
        the writes that complete at edge t + 2 or before
-   * - ARM or ARM_FRAME acted on at edge a − 1 and event starts around it
-     - the first captured event is the first with E_k ≥ a − 1
+   * - ARM or ARM_FRAME acted on at edge x and event starts around it
+     - the first captured event is the first with E_k ≥ x
    * - an arm acted on while the frame of an event captured before it is
        sent, for example after a FREEZE in the middle of that frame
      - no word of that frame is stored from the arm edge on, and its record

@@ -229,7 +229,8 @@ throughout.
 
 These tests run on the RTL. ``icarus_tmr_upset`` of ``make netlist-test``
 flips one copy of four registers in the synthesized netlist, which fails if
-synthesis merged the copies. It runs with the datapath units emptied.
+synthesis merged the copies. It runs on the netlist of the N_PHI 32 build, with
+no unit emptied.
 
 Targets
 -------
