@@ -16,7 +16,7 @@ on the data, and the frame of event k leaves at exactly E_k + L.
     tcj_ctl   timing, event schedule, event records, frame start
     tcj_csr   APB4 registers, threshold banks, arming, RAM windows
     tcj_spy   input spy (lane words out of tcj_rx, played words back in),
-              frame spy (tx_data), records, freeze, playback; APB pages 0x3000 up
+              frame spy (tx_data), records, freeze, playback, APB pages 0x3000 up
 
 Every stream between units carries the event tag, the configuration bank and
 first and last markers. A unit clears its per-event state on the first item of
@@ -284,58 +284,61 @@ reads the flags, bunch and orbit from that sample register. Testing the sent
 frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
 in the pipeline (parity, saturation) select its own event.
 
-The played word is one more input of the tower select in ``tcj_rx``, in
-front of the output register that ``tcj_rx`` loads one edge before it
-delivers the word, so the latency is unchanged (RX_LAT stays 2).
-The spy therefore gives each played word one cycle before its delivery, and
-whether an event that starts now is played is held in the flop
-``play_ready``, so that ``tcj_rx`` selects word 0 in the cycle of the event
-start from flops and the start strobe only. The played word comes from a
-register after the RAM, not from the macro output. Words 0 and 1 of each
-played event are fetched ahead (after START, or at the end of the previous
-played event) and words 2 onwards are read from the event's start, each two
-edges before ``tcj_rx`` selects it. Word 1 is left at the RAM output and
-taken into the register at the event start, which is safe because nothing
-else reads or writes the input rows while playback runs. The played event's flag post from ``tcj_rx`` carries
-FLAG_PLAYBACK and no lane flags, and reaches the event record in ``tcj_ctl``
-through the existing flag post, so ``tcj_ctl`` needs no change for it.
+The played word is one more input of the tower select in ``tcj_rx``, in front
+of the output register that ``tcj_rx`` loads one edge before it delivers the
+word, so the latency is unchanged (RX_LAT stays 2). The spy therefore gives
+each played word one cycle before its delivery, and whether an event that
+starts now is played is held in the flop ``play_ready``, so that ``tcj_rx``
+selects word 0 in the cycle of the event start from flops and the start strobe
+only. The played word comes from a register after the RAM, not from the macro
+output. Words 0 and 1 of each played event are fetched ahead (after START, or
+at the end of the previous played event) and words 2 onwards are read from the
+event's start, each two edges before ``tcj_rx`` selects it. Word 1 is left at
+the RAM output and taken into the register at the event start, which is safe
+because nothing else reads or writes the input rows while playback runs. The
+played event's flag post from ``tcj_rx`` carries FLAG_PLAYBACK and no lane
+flags, and reaches the event record in ``tcj_ctl`` through the existing flag
+post, so ``tcj_ctl`` needs no change for it.
 
 The single RAM port of each buffer is shared without a stall. Capture writes
 the input rows only while armed by ARM, playback reads them only while not
 armed by ARM, and the windows are refused while armed (and SPY_IN also while
-playing). The early window read tests the refusal rules on the state after
-its edge, so it reads exactly when the access will be served. It can meet
-another user only at that edge. A capture write at a freeze edge belongs to a
-slot whose record stays invalid, so it is dropped. The frame store at a
-freeze edge is the frozen event's last word, so it moves one edge later,
-when the port is free, and a read of that row returns the stored word from
-the sample register. A playback read at the edge where playback ends is
-never used, so it is dropped. A window write that will be served is decoded
-in the request cycle, like the early read, and registered, so the macros take
-its enable, row and mask from flops. Each input lane macro has its own copies
-of its port selects, decided one edge ahead: the lane select compare (from
-the lane select's next value), the window write enable, the write data
-select, one mask enable per half word and the playback port flag (playing,
-or START acting). Capture and playback never use the port at the same time,
-so the playback port flag selects between their rows, and the window write
-flag selects the data and mask, each copy driving at most 64 pins. The frame
-buffer has one write data select per macro column and one mask enable per
-32 bits. The window read's lane select is one registered copy per macro
-column and answer byte, with a registered column select, so that the answer
-is one short select per column and one select between the columns. The
-freeze compares of the bunch, orbit and flags are taken as the frame word is
-sampled, against the condition of the cycle in which the word is stored, so
-the freeze decision reads flops only. The checker asserts that each of these
-registered copies equals its master or the request it was decoded from. The
-lane select copies follow a two-copy upset of SPY_LANE one edge after the
-vote, so they are checked against the next value they were loaded from, and
-against the vote only while its copies agree. After ARM_FRAME the frame spy captures as after ARM while the input
-rows are left to playback, and a played event's record gets zero lane bits
-from the played flag at its last word. The bound checker ``tcj_spy_chk``
-asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
-the START and ARM_FRAME refusals, that playback switches only at event
-boundaries, and that after an arm no frame word is stored before the first
-word of a new frame.
+playing). The early window read tests the refusal rules on the state after its
+edge, so it reads exactly when the access will be served. It can meet another
+user only at that edge. A capture write at a freeze edge belongs to a slot
+whose record stays invalid, so it is dropped. The frame store at a freeze edge
+is the frozen event's last word, so it moves one edge later, when the port is
+free, and a read of that row returns the stored word from the sample register.
+A playback read at the edge where playback ends is never used, so it is
+dropped. A window write that will be served is decoded in the request cycle,
+like the early read, and registered, so the macros take its enable, row and
+mask from flops.
+
+Each input lane macro has its own copies of its port selects, decided one edge
+ahead: the lane select compare (from the lane select's next value), the window
+write enable, the write data select, one mask enable per half word and the
+playback port flag (playing, or START acting). Capture and playback never use
+the port at the same time, so the playback port flag selects between their
+rows, and the window write flag selects the data and mask, each copy driving
+at most 64 pins. The frame buffer has one write data select per macro column
+and one mask enable per 32 bits. The window read's lane select is one
+registered copy per macro column and answer byte, with a registered column
+select, so that the answer is one short select per column and one select
+between the columns. The freeze compares of the bunch, orbit and flags are
+taken as the frame word is sampled, against the condition of the cycle in
+which the word is stored, so the freeze decision reads flops only. The checker
+asserts that each of these registered copies equals its master or the request
+it was decoded from. The lane select copies follow a two-copy upset of
+SPY_LANE one edge after the vote, so they are checked against the next value
+they were loaded from, and against the vote only while its copies agree.
+
+After ARM_FRAME the frame spy captures as after ARM while the input rows are
+left to playback, and a played event's record gets zero lane bits from the
+played flag at its last word. The bound checker ``tcj_spy_chk`` asserts this,
+along with the answer timing, the ARMED and FROZEN exclusion, the START and
+ARM_FRAME refusals, that playback switches only at event boundaries, and that
+after an arm no frame word is stored before the first word of a new frame.
+
 ``make test-spy`` runs the unit testbench in ``dv/unit/spy`` on the N_ETA 32,
 16 and 64 builds (``SPY_BUILDS=phi32`` or ``phi128`` selects the lane-count
 corners). It checks the registers, the refusals, captured rows, frames and
@@ -370,37 +373,42 @@ A flop takes every macro output before any logic reads it.
 Unit outputs
 ------------
 
-Each unit is laid out alone against the unit budgets of
-``syn/tcj_top.sdc``. A unit output must be at its port 4.0 ns after the clock
-edge, which covers the unit's own clock tree, and an input arrives 5.5 ns
-after the edge, after 1.5 ns of wire between the units. The tower data that
-passes the reorderer between the rx output flops and the calibration's first
-flops has a budget of its own (rx ready at 3.5 ns, the reorderer from 4.5 to
-8.0 ns, the calibration from 9.0 ns). A unit output therefore comes from a
-flop wherever the schedule allows it.
-``tcj_ctl`` captures the three timing pins in input flops and acts on them
-one edge later. Its timing outputs, ``status.orbit_advance`` (high one edge
-after the advancing edge) and ``cfg.swap`` (one edge after it swaps) all
-leave from flops. ``tcj_csr`` takes the swap at the edge that ``cfg.swap``
-reports it, from its own compare of the registered advance and the sampled
-orbit with ARM, so both units give the new bank to the same events. Because
-a cancel can meet a swap that ctl takes at the cancel edge, a cancel first
-withdraws the arm and ends the lock one edge later, once the registers know
-whether the swap was taken. ``tcj_lut_banks`` checks the parity of both banks' registered rows and
-selects the row, the gains and the result with registered copies of the bank. ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
+Each unit is laid out alone against the unit budgets of ``syn/tcj_top.sdc``. A
+unit output must be at its port 4.0 ns after the clock edge, which covers the
+unit's own clock tree, and an input arrives 5.5 ns after the edge, after 1.5
+ns of wire between the units. The tower data that passes the reorderer between
+the rx output flops and the calibration's first flops has a budget of its own
+(rx ready at 3.5 ns, the reorderer from 4.5 to 8.0 ns, the calibration from
+9.0 ns). A unit output therefore comes from a flop wherever the schedule
+allows it.
+
+``tcj_ctl`` captures the three timing pins in input flops and acts on them one
+edge later. Its timing outputs, ``status.orbit_advance`` (high one edge after
+the advancing edge) and ``cfg.swap`` (one edge after it swaps) all leave from
+flops. ``tcj_csr`` takes the swap at the edge that ``cfg.swap`` reports it,
+from its own compare of the registered advance and the sampled orbit with ARM,
+so both units give the new bank to the same events. Because a cancel can meet
+a swap that ctl takes at the cancel edge, a cancel first withdraws the arm and
+ends the lock one edge later, once the registers know whether the swap was
+taken.
+
+``tcj_lut_banks`` checks the parity of both banks' registered rows and selects
+the row, the gains and the result with registered copies of the bank.
+``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
 or for the towers and the spy's lane words from the AND of a flop with a mask
 flop, and ``tcj_rx`` loads its word sequence into one kept copy per consumer
 (the arrival stream and the spy lane interface), each equal to the master by
-assertion. ``tcj_perm`` drives its towers from the last
-exchange select (a flop) and its markers from flops. The spy outputs toward
-``tcj_rx`` (``play``, ``play_ready``, ``play_word``) are flops, and its
-answers to the csr are selects of flops and of the RAM output registers on
-flop selects. ``tmr_mismatch`` is the registered OR of the compares of the
-spy settings' copies. ``tcj_csr`` ORs it behind its own sample register of
-its compares, so that a spy upset counts at the same edge as a csr one. The
-csr's APB answer, ``irq`` and its requests to the spy and the RAM owners all
-leave from flops, and rst_n acts in their next state, so no path runs from a
-unit input to a unit output without a register.
+assertion. ``tcj_perm`` drives its towers from the last exchange select (a
+flop) and its markers from flops.
+
+The spy outputs toward ``tcj_rx`` (``play``, ``play_ready``, ``play_word``)
+are flops, and its answers to the csr are selects of flops and of the RAM
+output registers on flop selects. ``tmr_mismatch`` is the registered OR of the
+compares of the spy settings' copies. ``tcj_csr`` ORs it behind its own sample
+register of its compares, so that a spy upset counts at the same edge as a csr
+one. The csr's APB answer, ``irq`` and its requests to the spy and the RAM
+owners all leave from flops, and rst_n acts in their next state, so no path
+runs from a unit input to a unit output without a register.
 
 Register block
 --------------
@@ -513,21 +521,21 @@ selects and complements each slot's seven digit rows, and keeps each row as a
 25-bit multiple of A and its sign. The next stage is a carry-save tree alone,
 which reduces those rows and the row of 1024 · S with the rounding constant to
 two rows in four levels, and the stage after it holds only the low 16-bit add.
-The calibration product E · g starts from a registered row of digits. The
-gain row leaves the bank select one stage before the slots need it, is
-recoded into radix-4 digits for all 16 gains and registered, so the stage that
-finds each slot's bin holds the bin select alone and each slot registers the
-digits of its gain. Every slot has its own registered copy of the row's
-parity error, which replaces the digits with those of unity gain. The top
-digit of a gain is 0 or 1, so its row is E · 2^10 or zero, and the rounding
-term 2^14 is a seventh row. The tree passes that row to its last level,
-which is a half adder at every bit but bit 14, so the product stage holds
-three carry-save levels and that half level, and the bin stage holds no add. The stage after that holds
-the low add and the middle slice for both values of the low carry, so the
-output stage only selects, tests the overflow, zeroes a negative E and
+The calibration product E · g starts from a registered row of digits. The gain
+row leaves the bank select one stage before the slots need it, is recoded into
+radix-4 digits for all 16 gains and registered, so the stage that finds each
+slot's bin holds the bin select alone and each slot registers the digits of
+its gain. Every slot has its own registered copy of the row's parity error,
+which replaces the digits with those of unity gain. The top digit of a gain is
+0 or 1, so its row is E · 2^10 or zero, and the rounding term 2^14 is a
+seventh row. The tree passes that row to its last level, which is a half adder
+at every bit but bit 14, so the product stage holds three carry-save levels
+and that half level, and the bin stage holds no add. The stage after that
+holds the low add and the middle slice for both values of the low carry, so
+the output stage only selects, tests the overflow, zeroes a negative E and
 saturates. A carry in enters an add as a forced low bit of both operands, so
-that every add of these stages is a single two-input add.
-The jet latency stays at h + 15.
+that every add of these stages is a single two-input add. The jet latency
+stays at h + 15.
 
 The tower calibration registers each tower's ET bin in one-hot form and
 three, five and seven times its ET in the first stage, each from an add of its
@@ -662,32 +670,33 @@ their latencies do not change.
 
 The jet finder reads the gain row of a centre from its strip record three
 cycles before its bin select. The row arrives two cycles after the read, and
-the jet finder registers it once more after the bank select, together with
-the parity error, which it posts from that register. Its refill done comes
-from a flop in the cycle after the last refill write. The calibration unit
-reads the row of the
-strip that follows the one at its input. Within an event that is the next eta
-in the same bank. After the last strip of an event, in idle cycles and after
-a reset, the next strip can only be the first of an event, whose bank is not
-known yet, so row zero is read ahead in both banks. A read ahead yields to a
-datapath read, a refill write and an APB access. The bank that the next event
-will use is never busy at that cycle. APB reaches the idle bank only while
-it is unlocked, and then every event in flight or about to start uses the live
-bank. A refill writes the bank that the following events no longer use. The bank checker asserts that every row the datapath
-decodes was read two cycles before in its bank.
+the jet finder registers it once more after the bank select, together with the
+parity error, which it posts from that register. Its refill done comes from a
+flop in the cycle after the last refill write. The calibration unit reads the
+row of the strip that follows the one at its input. Within an event that is
+the next eta in the same bank. After the last strip of an event, in idle
+cycles and after a reset, the next strip can only be the first of an event,
+whose bank is not known yet, so row zero is read ahead in both banks. A read
+ahead yields to a datapath read, a refill write and an APB access. The bank
+that the next event will use is never busy at that cycle. APB reaches the idle
+bank only while it is unlocked, and then every event in flight or about to
+start uses the live bank. A refill writes the bank that the following events
+no longer use. The bank checker asserts that every row the datapath decodes
+was read two cycles before in its bank.
 
 The bank of a decoded row is known one edge before the row is decoded. It is
 the bank of the datapath read two cycles before, or after a read ahead, the
-``rd_bank`` that the caller gives in the cycle after it (the bank of the
-strip that opens the event). ``tcj_lut_banks`` registers that value into one
-kept copy (``tcj_copies``) per mask word, one per gain word of every gain
-copy and one for the parity and refill selects, so no copy drives more than
-33 selects. The gains leave in ``GAIN_COPIES`` copies, each word behind its
-own bank select. The calibration unit takes one copy per eight towers, so each
-gain bit reaches eight towers and each RAM output bit N_PHI / 8 selects (eight
-in the default build), and the jet finder takes one. The ``data_bank`` input is kept for the checker, which
-asserts that every copy equals it whenever a row is decoded. The row outputs
-are selects of flops, so the unit has no path from an input to an output.
+``rd_bank`` that the caller gives in the cycle after it (the bank of the strip
+that opens the event). ``tcj_lut_banks`` registers that value into one kept
+copy (``tcj_copies``) per mask word, one per gain word of every gain copy and
+one for the parity and refill selects, so no copy drives more than 33 selects.
+The gains leave in ``GAIN_COPIES`` copies, each word behind its own bank
+select. The calibration unit takes one copy per eight towers, so each gain bit
+reaches eight towers and each RAM output bit N_PHI / 8 selects (eight in the
+default build), and the jet finder takes one. The ``data_bank`` input is kept
+for the checker, which asserts that every copy equals it whenever a row is
+decoded. The row outputs are selects of flops, so the unit has no path from an
+input to an output.
 
 The refill copies the decoded row into the other bank in the cycle the row is
 decoded. An APB access reads the registered row two cycles after its request,

@@ -43,7 +43,7 @@ The parameters are set per build by the file lists in ``rtl/``.
    * - N_PHI
      - 64
      - 32, 64, 128
-     - towers per strip; N_PHI/4 input lanes
+     - towers per strip (N_PHI/4 input lanes)
    * - JET_WIN
      - 9
      - 7, 9, 11
@@ -333,7 +333,7 @@ Lane states
    * - LOCKED
      - at a marker edge m, a lane that is not LOCKED locks on the
        first event with E_k ≥ m if exactly one of its words at E_k − 1, E_k
-       and E_k + 1 carries rx_valid and rx_first; that offset becomes the
+       and E_k + 1 carries rx_valid and rx_first. That offset becomes the
        lane's lead. A resync edge between the marker edge and that event does not
        cancel the attempt.
      - the lane's words
@@ -343,18 +343,18 @@ Lane states
      - zero, event flagged FLAG_LANE
 
 Every marker edge arms the lock attempt, whether the marker is good or
-misplaced. A LOCKED lane expects, for every event, rx_valid high at all N_ETA words
-E_k + lead .. E_k + lead + N_ETA − 1 and rx_first high at word 0 only. The
-first word that breaks this (valid low, rx_first missing at word 0 or present
-at another word) fails the lane. Its towers are zero from that word to the end
-of the event and in later events. A CRC mismatch at the end of an event keeps
-that event's towers, sets FLAG_CRC on it and fails the lane from the next
-event, even when a marker has armed a lock attempt on that next event. A lane
-that fails inside an event is not CRC-checked in that event. An UNLOCKED or
-FAILED lane tries to lock at every marker edge. Masking never moves timing. A lane entering FAILED sets its
-LANE_FAIL bit, counts in CNT_LANE_FAIL and its LANE_CNT, and sets
-IRQ_STATUS.LANE. A CRC mismatch sets LANE_CRC, counts in CNT_CRC and its
-LANE_CNT and sets IRQ_STATUS.CRC.
+misplaced. A LOCKED lane expects, for every event, rx_valid high at all N_ETA
+words E_k + lead .. E_k + lead + N_ETA − 1 and rx_first high at word 0 only.
+The first word that breaks this (valid low, rx_first missing at word 0 or
+present at another word) fails the lane. Its towers are zero from that word to
+the end of the event and in later events. A CRC mismatch at the end of an
+event keeps that event's towers, sets FLAG_CRC on it and fails the lane from
+the next event, even when a marker has armed a lock attempt on that next
+event. A lane that fails inside an event is not CRC-checked in that event. An
+UNLOCKED or FAILED lane tries to lock at every marker edge. Masking never
+moves timing. A lane entering FAILED sets its LANE_FAIL bit, counts in
+CNT_LANE_FAIL and its LANE_CNT, and sets IRQ_STATUS.LANE. A CRC mismatch sets
+LANE_CRC, counts in CNT_CRC and its LANE_CNT and sets IRQ_STATUS.CRC.
 
 FLAG_LANE is set on an event when any lane delivers a zeroed word in it.
 
@@ -425,7 +425,7 @@ in its own strip as beaten.
 A plateau is a set of towers of equal value v, with v ≥ 1 and at least the
 seed threshold, where every other tower in the window of any of its towers is
 below v. A plateau yields exactly one seed when every tower of it lies within h
-of every other in both coordinates (|e − e'| ≤ h and |d| ≤ h for every pair),
+of every other in both coordinates (\|e − e'\| ≤ h and \|d\| ≤ h for every pair),
 also across phi zero. That seed is the tower that every other tower of the
 plateau follows. For the clusterer (h = 1) these are the plateaus inside a
 2 × 2 block. Any other plateau can give more than one seed, because each seed
@@ -492,7 +492,7 @@ and, with EG_SHAPE_EN set, the seed's EM bit is set. It is isolated when
 I_eg ≤ EG_ISO_BASE + ((E_eg · EG_ISO_SLOPE) >> 8).
 
 The tau cluster holds the seed, each other tower of the 3 × 3 window with ET at
-least TAU_CLUS_THR, and each tower at (e, cp ± 2) with |e − ce| ≤ 1 and ET at
+least TAU_CLUS_THR, and each tower at (e, cp ± 2) with \|e − ce\| ≤ 1 and ET at
 least TAU_CLUS_THR whose neighbour (e, cp ± 1) is in the cluster. E_tau is the
 sum of the cluster and I_tau the sum over the 5 × 7 (eta by phi) window less
 E_tau. It is isolated when I_tau ≤ TAU_ISO_BASE + ((E_tau · TAU_ISO_SLOPE) >> 8).
@@ -510,7 +510,7 @@ E_tau. It is isolated when I_tau ≤ TAU_ISO_BASE + ((E_tau · TAU_ISO_SLOPE) >>
    * - quality[0]
      - isolated
    * - quality[1]
-     - e/γ: the seed's EM bit; tau: 0
+     - the seed's EM bit for e/γ, 0 for tau
    * - quality[2]
      - a saturated tower in the cluster
 
@@ -540,7 +540,7 @@ units of 2π/1024, counted counterclockwise from phi zero.
 
 The CORDIC takes signed integers X and Y.
 
-1. ax = |X|, ay = |Y|. If both are zero, M = 0 and the angle is 0.
+1. ax = \|X\|, ay = \|Y\|. If both are zero, M = 0 and the angle is 0.
 2. s = max(0, bitlen(max(ax, ay)) − 13), x = ax >> s, y = ay >> s, z = 0.
 3. For i = 0 to 10: if y ≥ 0, then x' = x + (y >> i), y' = y − (x >> i),
    z' = z + T[i]; otherwise x' = x − (y >> i), y' = y + (x >> i),
@@ -792,7 +792,7 @@ Below 0x3000, PSLVERR answers, with no other effect:
      - ARM
      - RW
      - 0
-     - orbit at whose start the banks swap; reads the last accepted value
+     - orbit at whose start the banks swap (reads the last accepted value)
    * - 0x024
      - ARM_CANCEL
      - WO
@@ -907,11 +907,11 @@ IRQ_STATUS change two edges after the edge of the event that sets them, so you
 see them settled once the event's frame has been sent. A CTRL.CNT_CLEAR write
 that completes at edge a clears every counter at edge a + 1, so an event
 counted at edge a + 1 is lost and one counted at edge a is cleared with the
-rest. The sticky bits and IRQ_STATUS are not cleared by it. IRQ_STATUS bits are set by the events named in this document.
-``irq`` is high while any IRQ_STATUS bit is set with its IRQ_ENABLE bit.
-SWAP is set at a bank swap and UNLOCK when the bank lock ends. SPY_FROZEN and
-PLAY_DONE are set by the spy unit's events, with the same two-edge delay as
-the other unit events.
+rest. The sticky bits and IRQ_STATUS are not cleared by it. IRQ_STATUS bits
+are set by the events named in this document. ``irq`` is high while any
+IRQ_STATUS bit is set with its IRQ_ENABLE bit. SWAP is set at a bank swap and
+UNLOCK when the bank lock ends. SPY_FROZEN and PLAY_DONE are set by the spy
+unit's events, with the same two-edge delay as the other unit events.
 
 .. list-table:: Thresholds (offset from 0x200 or 0x240)
    :header-rows: 1
@@ -975,25 +975,26 @@ from that bank. APB writes and reads the idle bank.
 To change the configuration, you write the idle bank and then write ARM with
 an orbit number that is still ahead. The write sets STATUS.ARM_PENDING and
 STATUS.IDLE_LOCKED. At the strobe edge s where the orbit counter advances to
-the armed orbit, the banks swap, and events with E_k ≥ s use the new bank.
-The registers take the swap at edge s + 1: LIVE_BANK flips, ARM_PENDING
-clears and IRQ_STATUS.SWAP is set, so a read that completes at edge s + 3 or
-later sees them.
-During the first event on the new bank, the block copies every calibration and
-jet gain row it reads into the idle bank. Each word is copied with the parity
-it was stored with, so a row with bad parity stays bad in the copy. When the last word of that event's
-frame is sent, the live thresholds are copied into the idle bank, IDLE_LOCKED
-clears and IRQ_STATUS.UNLOCK is set. An access that completes at that edge or
-at the next one is still refused. Each armed update therefore builds on the one before.
+the armed orbit, the banks swap, and events with E_k ≥ s use the new bank. The
+registers take the swap at edge s + 1: LIVE_BANK flips, ARM_PENDING clears and
+IRQ_STATUS.SWAP is set, so a read that completes at edge s + 3 or later sees
+them. During the first event on the new bank, the block copies every
+calibration and jet gain row it reads into the idle bank. Each word is copied
+with the parity it was stored with, so a row with bad parity stays bad in the
+copy. When the last word of that event's frame is sent, the live thresholds
+are copied into the idle bank, IDLE_LOCKED clears and IRQ_STATUS.UNLOCK is
+set. An access that completes at that edge or at the next one is still
+refused. Each armed update therefore builds on the one before.
 
 Writing 1 to ARM_CANCEL while ARM_PENDING is set withdraws the arm. If that
 write completes at edge c, ARM_PENDING clears at edge c, so no swap happens
 after edge c. The lock ends at edge c + 1, which sets IRQ_STATUS.UNLOCK, and
 the idle bank keeps what you wrote. A cancel that completes at the swap edge s
 itself is too late. The swap happens as above, the lock stays for the refill,
-and UNLOCK is not set. After the swap, a cancel has no effect. The bank pointer, a pending arm and the lock survive a soft reset.
-A soft reset during the lock restarts the copy with the next event on the live
-bank, and the lock ends with that event's frame.
+and UNLOCK is not set. After the swap, a cancel has no effect. The bank
+pointer, a pending arm and the lock survive a soft reset. A soft reset during
+the lock restarts the copy with the next event on the live bank, and the lock
+ends with that event's frame.
 
 After rst_n, bank 0 is live and both banks hold the reset thresholds, but the
 RAM rows are undefined. To load both banks, write the rows and thresholds,
@@ -1296,7 +1297,7 @@ Spy and resets
      - kept, capture goes on with the next event
    * - records
      - all invalid, HELD clear, next slot 0
-     - kept; events that it drops stay invalid
+     - kept, and events that it drops stay invalid
    * - buffer rows
      - kept, undefined after power-up
      - kept
@@ -1309,8 +1310,9 @@ Spy and resets
        starts after it is live
 
 No spy register or window accepts an access while rst_n is low, because the
-APB slave takes no setup phase then (see `Resets`_). A spy access cannot meet the soft reset edge,
-because the soft reset acts one edge after the CTRL write that requests it.
+APB slave takes no setup phase then (see `Resets`_). A spy access cannot meet
+the soft reset edge, because the soft reset acts one edge after the CTRL write
+that requests it.
 
 Requests that meet
 ------------------
@@ -1340,7 +1342,7 @@ Requests that meet
      - the event finishes normally, later slot matches obey the drain rule
    * - a marker edge that is also an event start
      - the event gets bunch 0 of the new orbit and, if that orbit was armed,
-       the new bank; lanes waiting to lock lock on this event
+       the new bank. Lanes waiting to lock lock on this event
    * - soft reset and an APB access at the next edge
      - the access is served normally
    * - rst_n low while a spy page access waits for the spy unit
@@ -1418,8 +1420,8 @@ Requests that meet
    * - soft reset while armed
      - capture goes on, the dropped events stay invalid
    * - resync during playback
-     - playback goes on; suppressed slot matches are not events and are not
-       played
+     - playback goes on. Suppressed slot matches are not events and are
+       not played
 
 Triplicated configuration
 -------------------------
@@ -1531,11 +1533,11 @@ edge, and otherwise 0 with IRQ_STATUS.UNLOCK set. An upset of the same bit in
 two copies that makes it 3 acts the same way.
 
 Note that SPY_COND and PLAY_CFG are packed in their copies, so the bit
-positions of ``q`` differ from the register's. Everything else is held once. This covers the counters, the
-sticky registers and IRQ_STATUS, the samples of unit events, the state of an
-APB transfer, the registered answer and write decision of a transfer,
-the copies of the counter clear,
-the bunch, orbit and rotation counters and the rest of the datapath.
+positions of ``q`` differ from the register's. Everything else is held once.
+This covers the counters, the sticky registers and IRQ_STATUS, the samples of
+unit events, the state of an APB transfer, the registered answer and write
+decision of a transfer, the copies of the counter clear, the bunch, orbit and
+rotation counters and the rest of the datapath.
 
 Voting and counting
 ~~~~~~~~~~~~~~~~~~~
@@ -1551,12 +1553,12 @@ being intact. Then:
   at edge t + 2, so a read that completes at edge t + 4 or later sees both.
 
 In general, CNT_TMR adds one at edge e + 1 for every edge e at which any two
-copies of any register of the table differ. It counts cycles, not registers or bits, so upsets of
-several registers, or of different bits in different copies of one register,
-in the same cycle add one. Each bit is voted on its own, so all of them are
-corrected at the next edge. A copy that is held at a wrong value for n edges
-counts n. CNT_TMR saturates at 2^32 − 1 and is cleared by CTRL.CNT_CLEAR.
-``irq`` follows IRQ_STATUS.TMR when IRQ_ENABLE.TMR is set.
+copies of any register of the table differ. It counts cycles, not registers or
+bits, so upsets of several registers, or of different bits in different copies
+of one register, in the same cycle add one. Each bit is voted on its own, so
+all of them are corrected at the next edge. A copy that is held at a wrong
+value for n edges counts n. CNT_TMR saturates at 2^32 − 1 and is cleared by
+CTRL.CNT_CLEAR. ``irq`` follows IRQ_STATUS.TMR when IRQ_ENABLE.TMR is set.
 
 The live ORBIT_LENGTH and SLOT copies in ``u_ctl`` are voted and corrected by
 the same rule. Their disagreement reaches the registers one edge later, so

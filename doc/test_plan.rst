@@ -249,23 +249,24 @@ Cover points
 ------------
 
 The cover points of this plan are the ``cover property`` statements of the
-bound checkers and of ``cov/tcj_cov_points.sv``. ``tcj_top_cov`` holds the top-level ones: a frame with each
-event flag and a clean frame, a bank swap, the end of a frame, a soft reset
-during a frame, each error report (marker, slot drop, lane failure, CRC,
-calibration and jet parity), full jet, e/γ and tau lists, saturated total ET
-and HT, a refused APB access and the interrupt. The jet checker covers a
-centre with every slot filled and the end of a refill. The spy checker covers
-each freeze condition, each playback mode and each way playback ends, and
-four cases of the frame spy armed alone: ARM_FRAME while playing, START while
-the frame spy alone is armed, a freeze during playback, and the end of
-playback with the frame spy still armed.
+bound checkers and of ``cov/tcj_cov_points.sv``. ``tcj_top_cov`` holds the
+top-level ones: a frame with each event flag and a clean frame, a bank swap,
+the end of a frame, a soft reset during a frame, each error report (marker,
+slot drop, lane failure, CRC, calibration and jet parity), full jet, e/γ and
+tau lists, saturated total ET and HT, a refused APB access and the interrupt.
+The jet checker covers a centre with every slot filled and the end of a
+refill. The spy checker covers each freeze condition, each playback mode and
+each way playback ends, and four cases of the frame spy armed alone: ARM_FRAME
+while playing, START while the frame spy alone is armed, a freeze during
+playback, and the end of playback with the frame spy still armed.
 
-``cov/tcj_cov_points.sv`` adds the spy, timing and triplication points. One point per
-triplicated register (``c_tmr_parity_test`` to ``c_tmr_play_cfg``) covers a
-copy mismatch of that register, reached by its path in the specification's
-table, so each of the 19 registers must be upset by some test. A point bound
-inside ``tcj_tmr`` would not do, because Verilator merges the points of every
-instance of a module into one. The other points watch the APB and timing pins:
+``cov/tcj_cov_points.sv`` adds the spy, timing and triplication points. One
+point per triplicated register (``c_tmr_parity_test`` to ``c_tmr_play_cfg``)
+covers a copy mismatch of that register, reached by its path in the
+specification's table, so each of the 19 registers must be upset by some test.
+A point bound inside ``tcj_tmr`` would not do, because Verilator merges the
+points of every instance of a module into one. The other points watch the APB
+and timing pins:
 
 .. list-table::
    :header-rows: 1
