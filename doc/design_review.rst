@@ -195,4 +195,8 @@ parity, and found no fault.
 The last two findings came from the design of the timing-pin capture and the
 registered APB answer, the first from working a cancel against the swap edge
 cycle by cycle and the second from failing top-level tests. That change had
-no separate review by reviewers outside it.
+no separate review by reviewers outside it, and neither had the changes that
+followed it: the csr answer, requests and ``irq`` from flops with register
+reads one edge later, the rx word selects and early CRC check, the spy and
+calibration bank copies, the partly filled LUT macros, the jet and e/γ slices
+and the CORDIC request select.
