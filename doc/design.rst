@@ -478,14 +478,14 @@ Jet and cluster arithmetic
 The eta sums and the seed test are each built from identical slices of
 ``SLICE_COLS`` (4) phi columns, the width of one group of jet slots
 (``tcj_jet_eta_slice`` and ``tcj_jet_seed_slice``), so that a layout of the
-smallest build handles one slice and repeats it. A slice has no parameter
-and no port that names its columns. The eta slice takes the towers at h + 1
-below and above each of its columns as inputs. The seed slice takes the
-towers of the neighbouring columns that its windows reach, and from its
-neighbours' registers the saturation bits and the maxima of pairs, of four
-towers, of the side runs and of eight towers. The towers come from the strip
-register of the calibration, so every input of a slice comes from a register
-and no path of one stage runs through two slices.
+smallest build handles one slice and repeats it. A slice has no parameter and
+no port that names its columns. The eta slice takes the towers at h + 1 below
+and above each of its columns as inputs. The seed slice takes the towers of
+the neighbouring columns that its windows reach, and from its neighbours'
+registers the saturation bits and the maxima of pairs, of four towers, of the
+side runs and, for windows wider than seven, of eight towers. The towers come
+from the strip register of the calibration, so every input of a slice comes
+from a register and no path of one stage runs through two slices.
 
 The ring closure of the seed test is the one result that needs every
 column. Each slice registers the AND of its own columns, and ``tcj_jet_seed``
@@ -713,7 +713,7 @@ one in the first stage, and the second stage resolves the slice carries and
 picks the magnitude and the sign for the CORDIC. Registers that only hand a
 value to the next stage load on every edge, with the valid bit beside them.
 The enables of accumulators and holding registers, the first-item selects of
-the accumulators and the select in front of the CORDIC come from
+the accumulators and the MHT pick of the CORDIC request come from
 ``tcj_copies``, which keeps one copy of its register for each group of at
 most ``SUM_FANOUT`` (64) loads.
 
