@@ -85,7 +85,9 @@ tested range are `tcj_eta16.f`, `tcj_eta64.f`, `tcj_phi32.f`,
 `tcj_jet16.f`, and `tcj_small.f` is the smallest build of the range (N_ETA 16,
 N_PHI 32, JET_WIN 7, N_JET 6), which the unit layouts use. Defining
 `TCJ_SRAM_IHP` maps RAMs above 4,096 bits that fill at least half of a
-macro's rows to IHP SG13G2 single-port macros.
+macro's rows to IHP SG13G2 single-port macros. The LUT banks set the RAM
+wrapper's `PARTIAL` parameter, so at 16 rows in eta they take a macro that
+they fill only a quarter of, because their flops would cost more.
 
 ## Running the checks
 
@@ -101,6 +103,7 @@ empty HOME, while a layout ran beside it. It takes its job counts from
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
+| `make check-ports` | every output bit of every unit and of the top followed back to flops and inputs: it fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, but for the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest` first checks the classifier on hand-written cases |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
