@@ -246,6 +246,8 @@ module tcj_spy
   logic play_start;
   logic play_stop;
   logic in_access;
+  logic in_hold;
+  logic in_retry;
   logic frame_access;
   logic load_lane;
   logic load_cond;
@@ -278,7 +280,7 @@ module tcj_spy
       freeze_request <= early_ctrl && set_bits[SPY_CTRL_FREEZE];
       play_start <= early_play_ctrl && set_bits[PLAY_CTRL_START];
       play_stop <= early_play_ctrl && set_bits[PLAY_CTRL_STOP];
-      in_access <= early_served && early_in_page;
+      in_access <= (early_served && early_in_page) || in_retry;
       frame_access <= early_served && early_frame_page;
       load_lane <= early_reg_write && (early_word == 10'(WORD_SPY_LANE));
       load_cond <= early_reg_write && (early_word == 10'(WORD_SPY_COND));
@@ -378,6 +380,31 @@ module tcj_spy
       .value(play_cfg),
       .mismatch(mismatch[4])
   );
+
+  // Hold a SPY_IN access while the lane copies lag the vote
+  // A two-copy upset changes the voted SPY_LANE with no write, and the
+  // per-macro copies take it one edge later. An access that overlaps such a
+  // change is tried again two edges later, so it acts on the new lane.
+  logic [LANE_BITS-1:0] lane_follow;
+  logic lane_moved;
+  logic lane_moved_seen;
+
+  always_ff @(posedge clk) begin
+    lane_follow <= lane_select_next;
+  end
+
+  assign lane_moved = lane_select != lane_follow;
+  assign in_hold = in_access && (lane_moved_seen || lane_moved);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_moved_seen <= 1'b0;
+      in_retry <= 1'b0;
+    end else begin
+      lane_moved_seen <= lane_moved;
+      in_retry <= in_hold;
+    end
+  end
 
   // Slots and records
   logic capturing;
@@ -496,18 +523,15 @@ module tcj_spy
   logic early_in;
   logic early_frame;
 
-  assign early_in = bus.req && !bus.we && early_aligned && early_in_page && !bus.addr[11]
-      && !armed_next && !playing_next;
+  assign early_in = (bus.req && !bus.we && early_aligned && early_in_page && !bus.addr[11]
+      && !armed_next && !playing_next) || (in_retry && !req_we);
   assign early_frame = bus.req && !bus.we && early_aligned && early_frame_page
       && early_frame_hit && !armed_next;
 
-  // Decode a served window write the same way, so that the buffers take its
+  // Decode a served frame write the same way, so that the buffers take its
   // address, enable and mask from flops at the acting edge
-  logic early_in_write;
   logic early_frame_write;
 
-  assign early_in_write = bus.req && bus.we && early_aligned && early_in_page && !bus.addr[11]
-      && (bus.strb == 4'hF) && !armed_next && !playing_next;
   assign early_frame_write = bus.req && bus.we && early_aligned && early_frame_page
       && early_frame_hit && (bus.strb == 4'hF) && !armed_next;
 
@@ -537,9 +561,9 @@ module tcj_spy
       .early_row(bus.addr[10:3]),
       .early_half(bus.addr[2]),
       .early_rdata(in_rdata),
-      .early_write(early_in_write),
-      .early_write_row(bus.addr[10:3]),
-      .early_write_half(bus.addr[2]),
+      .write(in_access && req_we && !in_hold),
+      .write_row(req_addr[10:3]),
+      .write_half(req_addr[2]),
       .write_data(req_wdata)
   );
 
@@ -580,7 +604,7 @@ module tcj_spy
     if (!rst_n) begin
       ack <= 1'b0;
     end else begin
-      ack <= pending;
+      ack <= (pending || in_access) && !in_hold;
     end
   end
 

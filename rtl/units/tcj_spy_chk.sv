@@ -27,6 +27,8 @@ module tcj_spy_chk
     input logic capture,
     input logic play_read,
     input logic in_access,
+    input logic in_hold,
+    input logic in_retry,
     input logic access_we,
     input logic early_in,
     input logic early_frame,
@@ -88,17 +90,32 @@ module tcj_spy_chk
   assert property (req |-> !pending && !ack);
 
   a_ack_after_pending :
-  assert property (pending |=> ack);
+  assert property ((pending || in_access) && !in_hold |=> ack);
 
   a_ack_only_after_pending :
-  assert property (ack |-> $past(pending));
+  assert property (ack |-> $past(pending || in_access));
 
-  // Keep every registered window write copy equal to the decoded request
+  // Try a held SPY_IN access again two edges after its first try
+  a_in_hold_retries :
+  assert property (in_hold |=> in_retry && !ack ##1 in_access);
+
+  a_in_retry_only_after_hold :
+  assert property (in_retry |-> $past(in_hold));
+
+  // Act on a SPY_IN read only with the lane voted just before the acting edge
+  a_in_read_lane :
+  assert property (in_access && !in_hold && !access_we |-> $past(in_lane_hit) == N_LANES'(1) << lane_select);
+
+  // Write the lane voted just before the acting edge, one edge later
   a_in_write_copy :
-  assert property (in_write_hit == ((in_access && access_we) ? N_LANES'(1) << lane_select : '0));
+  assert property (1'b1 |=> in_write_hit == ($past(
+      in_access && access_we && !in_hold
+  ) ? N_LANES'(1) << $past(
+      lane_select
+  ) : '0));
 
   a_in_write_address :
-  assert property (pending |-> in_write_row == access_addr[10:3]);
+  assert property (in_write_hit != '0 |-> in_write_row == access_addr[10:3]);
 
   a_in_write_data_copy :
   assert property (in_write_data_select == in_write_hit);
@@ -365,6 +382,8 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .capture(u_in.capture),
     .play_read(play_read),
     .in_access(in_access),
+    .in_hold(in_hold),
+    .in_retry(in_retry),
     .access_we(req_we),
     .early_in(early_in),
     .early_frame(early_frame),
@@ -392,7 +411,7 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .lane_select_next(lane_select_next),
     .lane_select_mismatch(mismatch[0]),
     .in_write_hit(u_in.write_hit),
-    .in_write_row(u_in.write_row),
+    .in_write_row(u_in.write_address),
     .in_write_data_select(u_in.write_data_select),
     .in_mask_high(u_in.mask_high),
     .in_mask_low(u_in.mask_low),

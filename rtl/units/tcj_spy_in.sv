@@ -30,10 +30,10 @@ module tcj_spy_in
     input logic early_half,
     output logic [31:0] early_rdata,
 
-    // Window write to one lane, issued one edge before it acts
-    input logic early_write,
-    input logic [SPY_ROW_W-1:0] early_write_row,
-    input logic early_write_half,
+    // Window write to one lane, written one edge after it acts
+    input logic write,
+    input logic [SPY_ROW_W-1:0] write_row,
+    input logic write_half,
     input logic [31:0] write_data
 );
 
@@ -45,18 +45,20 @@ module tcj_spy_in
   // Every macro has its own copies, decided one edge ahead from the next
   // lane select, the window write and the playback state, so that its
   // address, enable, data and mask pins are selected by flops with few loads.
+  // A window write is taken at its acting edge and written at the next one,
+  // because the lane it uses is only known to be current at that edge.
   logic [N_LANES-1:0] lane_hit;
   logic [N_LANES-1:0] write_hit;
   logic [N_LANES-1:0] play_port;
   logic [N_LANES-1:0] write_data_select;
   logic [N_LANES-1:0] mask_high;
   logic [N_LANES-1:0] mask_low;
-  logic [SPY_ROW_W-1:0] write_row;
+  logic [SPY_ROW_W-1:0] write_address;
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_port
     logic write_next;
 
-    assign write_next = early_write && lane_hit[l];
+    assign write_next = write && lane_hit[l];
 
     tcj_copy #(
         .WIDTH(2),
@@ -77,15 +79,15 @@ module tcj_spy_in
         .d({
           lane_next == LANE_BITS'(l),
           write_next,
-          !(write_next && !early_write_half),
-          !(write_next && early_write_half)
+          !(write_next && !write_half),
+          !(write_next && write_half)
         }),
         .q({lane_hit[l], write_data_select[l], mask_high[l], mask_low[l]})
     );
   end
 
   always_ff @(posedge clk) begin
-    write_row <= early_write_row;
+    write_address <= write_row;
   end
 
   // Give the window read the port. It only meets a capture at a freeze edge,
@@ -111,7 +113,7 @@ module tcj_spy_in
         .clk(clk),
         .en(capture_now || play_now || read_hit || write_hit[l]),
         .we(capture_now || write_hit[l]),
-        .addr(write_hit[l] ? write_row : read_hit ? early_row : play_port[l] ? play_row : capture_row),
+        .addr(write_hit[l] ? write_address : read_hit ? early_row : play_port[l] ? play_row : capture_row),
         .wdata(write_data_select[l] ? {write_data, write_data} : capture_word[l]),
         .wmask({{HalfW{mask_high[l]}}, {HalfW{mask_low[l]}}}),
         .rdata(rdata[l])

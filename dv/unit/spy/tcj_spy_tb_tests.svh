@@ -614,6 +614,92 @@
     expect_eq("SPY_STATUS after a re-arm inside a frame", value, 32'h11);
   endtask
 
+  // Change the voted SPY_LANE without a write by forcing two copies across one edge
+  task automatic upset_lane(input int bit_index);
+    logic [LANE_BITS-1:0] flipped;
+    flipped = dut.lane_select ^ LANE_BITS'(1 << bit_index);
+    force dut.u_lane_select.g_copy[0].u_copy.q = flipped;
+    force dut.u_lane_select.g_copy[2].u_copy.q = flipped;
+    @(posedge clk);
+    #1;
+    release dut.u_lane_select.g_copy[0].u_copy.q;
+    release dut.u_lane_select.g_copy[2].u_copy.q;
+  endtask
+
+  // Window access with SPY_LANE upset in the cycle that ends offset edges from its acting edge
+  task automatic access_upset(input bit we, input int addr, input logic [31:0] wdata,
+                              input int offset, input int bit_index, input int want_edges);
+    longint req_edge;
+    @(negedge clk);
+    if (offset == -2) fork upset_lane(bit_index); join_none
+    @(negedge clk);
+    if (offset == -1) fork upset_lane(bit_index); join_none
+    bus.req = 1'b1;
+    bus.we = we;
+    bus.addr = 16'(addr);
+    bus.wdata = wdata;
+    bus.strb = 4'hF;
+    req_edge = now + 1;
+    @(negedge clk);
+    if (offset == 0) fork upset_lane(bit_index); join_none
+    bus.req = 1'b0;
+    @(negedge clk);
+    if (offset == 1) fork upset_lane(bit_index); join_none
+    while (!bus.ack) @(negedge clk);
+    bus_a = now + 1;
+    bus_err = bus.err;
+    bus_rdata = bus.rdata;
+    expect_eq($sformatf("completing edge with the upset at offset %0d", offset), bus_a - req_edge,
+              want_edges);
+    if (bus_err) fail($sformatf("access to 0x%0h refused under the SPY_LANE upset", addr));
+    @(negedge clk);
+  endtask
+
+  // Write and read one row of two lanes while SPY_LANE moves between them
+  task automatic test_lane_upset();
+    logic [31:0] value;
+    int from_lane;
+    int to_lane;
+    int bit_index;
+    int lane;
+    int wait_edges;
+    $display("test lane upset: SPY_IN writes and reads around a two-copy SPY_LANE upset");
+    restart();
+    for (int offset = -2; offset <= 1; offset++) begin
+      for (int we = 0; we < 2; we++) begin
+        bit_index = (offset + 2) % LANE_BITS;
+        from_lane = (3 * offset + 8 + we) % N_LANES;
+        to_lane = from_lane ^ (1 << bit_index);
+        lane = offset <= 0 ? to_lane : from_lane;
+        wait_edges = (offset == -1 || offset == 0) ? 4 : 2;
+
+        // Load the row of both lanes
+        write_ok(SpyLane, to_lane);
+        write_ok(in_addr(9, 1), 32'h7000_0000 | to_lane);
+        write_ok(SpyLane, from_lane);
+        write_ok(in_addr(9, 1), 32'h7000_0000 | from_lane);
+
+        // Access the row while the copies move
+        access_upset(we[0], in_addr(9, 1), 32'h5A00_0000 | offset & 'hFF, offset, bit_index, wait_edges);
+        if (!we[0]) expect_eq($sformatf("read at offset %0d from lane %0d", offset, lane), bus_rdata,
+                              32'h7000_0000 | lane);
+        read(SpyLane, value);
+        expect_eq("SPY_LANE takes the upset", value, to_lane);
+
+        // Check that a write reached the voted lane alone
+        if (we[0]) begin
+          read(in_addr(9, 1), value);
+          expect_eq($sformatf("lane %0d after the write at offset %0d", to_lane, offset), value,
+                    to_lane == lane ? 32'h5A00_0000 | offset & 'hFF : 32'h7000_0000 | to_lane);
+          write_ok(SpyLane, from_lane);
+          read(in_addr(9, 1), value);
+          expect_eq($sformatf("lane %0d after the write at offset %0d", from_lane, offset), value,
+                    from_lane == lane ? 32'h5A00_0000 | offset & 'hFF : 32'h7000_0000 | from_lane);
+        end
+      end
+    end
+  endtask
+
   task automatic run_tests();
     test_registers();
     test_software_freeze();
@@ -638,4 +724,5 @@
     test_frame_only_soft_reset();
     test_frame_only_hard_reset();
     for (int shift = 0; shift < F; shift++) test_rearm_mid_frame(shift);
+    test_lane_upset();
   endtask
