@@ -233,17 +233,17 @@ Spy and playback
 
 The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
 spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
-request, acts on it one edge later and answers one edge after that, so every
-spy access has two wait states. The refusal rules, the merged write value and
-every action and setting load are decided in the request cycle, from the
-request and the state after its edge, and registered. The registered request
-address then only selects the read answer, and nothing it decodes reaches the
-RAM pins or the playback and freeze state. A window read that will be served
-reads its RAM already in the request cycle, so that a flop takes the macro
-output and the answer comes from flops only. Its settings (lane select,
-freeze condition, flag mask and playback settings) sit in ``tcj_tmr``
-registers, and the OR of their mismatch outputs is registered and goes back
-to the csr. The unit is split into these parts:
+request, acts on it one edge later and answers one edge after that, so a spy
+access has two wait states unless a SPY_LANE upset holds it (below). The
+refusal rules, the merged write value and every action and setting load are
+decided in the request cycle, from the request and the state after its edge,
+and registered. The registered request address then only selects the read
+answer, and nothing it decodes reaches the RAM pins or the playback and freeze
+state. A window read that will be served reads its RAM already in the request
+cycle, so that a flop takes the macro output and the answer comes from flops
+only. Its settings (lane select, freeze condition, flag mask and playback
+settings) sit in ``tcj_tmr`` registers, and the OR of their mismatch outputs
+is registered and goes back to the csr. The unit is split into these parts:
 
 .. list-table::
    :header-rows: 1
@@ -302,39 +302,52 @@ through the existing flag post, so ``tcj_ctl`` needs no change for it.
 The single RAM port of each buffer is shared without a stall. Capture writes
 the input rows only while armed by ARM, playback reads them only while not
 armed by ARM, and the windows are refused while armed (and SPY_IN also while
-playing). The early window read tests the refusal rules on the state after
-its edge, so it reads exactly when the access will be served. It can meet
-another user only at that edge. A capture write at a freeze edge belongs to a
-slot whose record stays invalid, so it is dropped. The frame store at a
-freeze edge is the frozen event's last word, so it moves one edge later,
-when the port is free, and a read of that row returns the stored word from
-the sample register. A playback read at the edge where playback ends is
-never used, so it is dropped. A window write that will be served is decoded
-in the request cycle, like the early read, and registered, so the macros take
-its enable, row and mask from flops. Each input lane macro has its own copies
-of its port selects, decided one edge ahead: the lane select compare (from
-the lane select's next value), the window write enable, the write data
-select, one mask enable per half word and the playback port flag (playing,
-or START acting). Capture and playback never use the port at the same time,
-so the playback port flag selects between their rows, and the window write
-flag selects the data and mask, each copy driving at most 64 pins. The frame
-buffer has one write data select per macro column and one mask enable per
-32 bits. The window read's lane select is one registered copy per macro
-column and answer byte, with a registered column select, so that the answer
-is one short select per column and one select between the columns. The
-freeze compares of the bunch, orbit and flags are taken as the frame word is
-sampled, against the condition of the cycle in which the word is stored, so
-the freeze decision reads flops only. The checker asserts that each of these
-registered copies equals its master or the request it was decoded from. The
-lane select copies follow a two-copy upset of SPY_LANE one edge after the
-vote, so they are checked against the next value they were loaded from, and
-against the vote only while its copies agree. After ARM_FRAME the frame spy captures as after ARM while the input
-rows are left to playback, and a played event's record gets zero lane bits
-from the played flag at its last word. The bound checker ``tcj_spy_chk``
-asserts this, along with the answer timing, the ARMED and FROZEN exclusion,
-the START and ARM_FRAME refusals, that playback switches only at event
-boundaries, and that after an arm no frame word is stored before the first
-word of a new frame.
+playing). The early window read tests the refusal rules on the state after its
+edge, so it reads exactly when the access will be served. It can meet another
+user only at that edge. A capture write at a freeze edge belongs to a slot
+whose record stays invalid, so it is dropped. The frame store at a freeze edge
+is the frozen event's last word, so it moves one edge later, when the port is
+free, and a read of that row returns the stored word from the sample register.
+A playback read at the edge where playback ends is never used, so it is
+dropped. A SPY_FRAME write that will be served is decoded in the request
+cycle, like the early read, and registered, so the macros take its enable, row
+and mask from flops. A SPY_IN write is registered at its acting edge from the
+served request and the lane copies, and the macro writes it one edge later. No
+other access can reach the row in between. Each input lane macro has its own
+copies of its port selects, decided one edge ahead: the lane select compare
+(from the lane select's next value), the window write enable, the write data
+select, one mask enable per half word and the playback port flag (playing, or
+START acting). Capture and playback never use the port at the same time, so
+the playback port flag selects between their rows, and the window write flag
+selects the data and mask, each copy driving at most 64 pins. The frame buffer
+has one write data select per macro column and one mask enable per 32 bits.
+The window read's lane select is one registered copy per macro column and
+answer byte, with a registered column select, so that the answer is one short
+select per column and one select between the columns. The freeze compares of
+the bunch, orbit and flags are taken as the frame word is sampled, against the
+condition of the cycle in which the word is stored, so the freeze decision
+reads flops only. The checker asserts that each of these registered copies
+equals its master or the request it was decoded from. The lane select copies
+follow a two-copy upset of SPY_LANE one edge after the vote, so they are
+checked against the next value they were loaded from, and against the vote
+only while its copies agree.
+
+Such an upset is caught by one more register, ``lane_follow``, which takes the
+next lane select at every edge like the macro copies. While the vote differs
+from it, the copies lag. The difference in the early cycle is registered, and
+a SPY_IN access whose early or acting cycle sees one is held: no answer is given, the
+write is not registered, and the access is tried again two edges later, as if
+it had just been requested, with the request that ``tcj_csr`` holds until the
+answer. The compare feeds only the acknowledge, the retry flop and the write
+registers, never a macro pin. A one-copy upset leaves the vote alone, so it
+never holds an access.
+
+After ARM_FRAME the frame spy captures as after ARM while the input rows are
+left to playback, and a played event's record gets zero lane bits from the
+played flag at its last word. The bound checker ``tcj_spy_chk`` asserts this,
+along with the answer timing, the ARMED and FROZEN exclusion, the START and
+ARM_FRAME refusals, that playback switches only at event boundaries, and that
+after an arm no frame word is stored before the first word of a new frame.
 ``make test-spy`` runs the unit testbench in ``dv/unit/spy`` on the N_ETA 32,
 16 and 64 builds (``SPY_BUILDS=phi32`` or ``phi128`` selects the lane-count
 corners). It checks the registers, the refusals, captured rows, frames and

@@ -1182,6 +1182,13 @@ edge a that completes it. A write changes the spy's state at edge a − 2. A
 read returns, and the refusal rules below test, the state held just before
 edge a − 2. For registers, pstrb selects the bytes written.
 
+A served SPY_IN access can take more wait states. Let t be the edge it would
+act at. When the voted SPY_LANE changes without a write between edges t − 2
+and t (two copies upset, see `Triplicated configuration`_), the access is held
+and acts at edge t + 2 instead, with two more wait states. The rule is then
+applied again at the new edge. The access therefore reads or writes the row
+of the lane held just before the edge it finally acts at, and no other lane.
+
 .. list-table:: Spy registers
    :header-rows: 1
 
@@ -1353,6 +1360,9 @@ Requests that meet
        disagreement before it still counts in CNT_TMR
    * - the same bit of a triplicated register upset in two copies
      - the upset wins, see `Triplicated configuration`_
+   * - the same bit of SPY_LANE upset in two copies in the two cycles
+       before the edge at which a SPY_IN access would act
+     - the access is held and acts on the new lane, see `Spy registers`_
    * - a copy disagreement counted at the edge at which CTRL.CNT_CLEAR
        clears the counters
      - the clear wins, as for every counter, but IRQ_STATUS.TMR is still set
@@ -1568,10 +1578,6 @@ it as well. The cycle is counted and IRQ_STATUS.TMR is set, which is the only
 sign of it. For the bank pointer, the bank lock and the refill progress this
 can swap the banks, start or end a lock, or end a refill early. Software that
 sees TMR set should read back the configuration and rewrite what differs.
-The input buffers select their lane with registered copies of the next
-SPY_LANE, so they take such an upset of SPY_LANE one edge later. A window
-access to SPY_IN that the spy acts on in that cycle reads or writes an
-undefined lane.
 
 A copy changed while rst_n is low is reset at that edge and is not counted.
 A soft reset keeps the copies and does not stop the voting or the count.
