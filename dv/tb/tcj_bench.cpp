@@ -791,7 +791,7 @@ void Bench::process_edge() {
 
   // Act on a spy access two edges before it completes, which is one edge before the edge to come
   if (apb.active && apb.access && !apb.acted && apb.request.addr >= kSpyBase && spy_predict &&
-      t == apb.setup_edge + SPY_WAITS)
+      t == apb.setup_edge + SPY_WAITS + apb.request.held_waits)
     apb_act(apb.request, t + 1);
 
   // Complete the APB transfer of this edge
@@ -1632,7 +1632,7 @@ void Bench::apb_complete(const ApbRequest& request, const ApbResult& result) {
 
   // Check the wait states: three on every spy access, three on a served RAM window access, none otherwise
   bool spy = request.addr >= kSpyBase && spy_predict;
-  int waits = spy ? SPY_WAITS : (window && !error ? WINDOW_WAITS : 0);
+  int waits = spy ? SPY_WAITS + request.held_waits : (window && !error ? WINDOW_WAITS : 0);
   if ((spy || target.kind != Kind::Unmapped) && result.waits != waits) {
     Mismatch m;
     m.what = std::string(spy ? "spy " : (window ? "RAM window " : "register ")) + direction + " wait states at " +

@@ -58,6 +58,7 @@ struct ApbRequest {
   uint32_t wdata = 0;
   uint8_t strb = 0xF;
   bool check_data = true;  // compare read data with the register model when it is predictable
+  int held_waits = 0;      // wait states the spy adds when a SPY_LANE upset holds the access
 };
 
 // One slot match, with the stimulus the lanes send for it

@@ -2313,7 +2313,7 @@ void test_tmr_spy_settings(Bench& b) {
   b.note("%ld frames checked, CNT_TMR %u", b.frames_checked(), b.counter(TCJ_CNT_TMR));
 }
 
-// SPY_IN reads acted on one edge after, at and one edge before the edge at which SPY_LANE changes in two copies
+// SPY_IN reads around the edge at which SPY_LANE changes in two copies
 void test_tmr_spy_lane_edge(Bench& b) {
   standard_spy_start(b, 400, true);
   SpyModel spy(b);
@@ -2331,9 +2331,10 @@ void test_tmr_spy_lane_edge(Bench& b) {
     spy_write(b, TCJ_SPY_IN(row, 1), static_cast<uint32_t>(words[lane] >> 32));
   }
 
-  // The read tests the state held just before its acting edge, so an upset before that edge is read
+  // An upset in the two cycles before the acting edge holds the read for two more edges, and the read then
+  // returns the new lane. An earlier upset is read with no extra wait, a later one is not read.
   Triplicated reg("u_spy.u_lane_select");
-  for (int offset : {-1, 0, 1}) {
+  for (int offset : {-2, -1, 0, 1}) {
     const uint32_t from = static_cast<uint32_t>(b.rng() % b.n_lanes);
     const int bit = static_cast<int>(b.rng() % reg.width());
     const uint32_t to = from ^ (1u << bit);
@@ -2351,17 +2352,23 @@ void test_tmr_spy_lane_edge(Bench& b) {
       reg.copies[2].flip(bit);
       b.count_copy_mismatch(at);
     };
+    const bool held = offset == -1 || offset == 0;
     ApbRequest request;
     request.addr = TCJ_SPY_IN(row, 0);
     request.check_data = false;
+    request.held_waits = held ? 2 : 0;
     ApbResult result = b.apb_at(request, act - 1);
     b.run_until_edge(upset + 1);
     b.before_edge = nullptr;
     spy.lane_select = to;
 
-    // Compare the word with the lane in force just before the acting edge
+    // Compare the word with the lane in force just before the edge the read finally acts at
     const uint32_t lane = offset <= 0 ? to : from;
-    b.check(result.edge == act + 2, "SPY_IN read completes two edges after its acting edge");
+    const uint64_t complete = held ? act + 4 : act + 2;
+    b.note("SPY_IN read completed at edge %llu, expected %llu", static_cast<unsigned long long>(result.edge),
+           static_cast<unsigned long long>(complete));
+    b.check(result.edge == complete, held ? "SPY_IN read held two edges by the SPY_LANE upset"
+                                          : "SPY_IN read completes two edges after its acting edge");
     if (result.error || result.rdata != static_cast<uint32_t>(words[lane])) {
       Mismatch m;
       m.word = row;
