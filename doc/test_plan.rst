@@ -216,10 +216,10 @@ throughout.
      - ``tmr_double_upset``
    * - one copy of the bank pointer or ARM_PENDING flipped at the swap
      - ``tmr_swap_edge``
-   * - the same bit of SPY_LANE in two copies one edge before, at and one
-       edge after the acting edge of a SPY_IN read
-     - ``tmr_spy_lane_edge``, run by ``make test-top-known`` as a listed
-       known issue
+   * - the same bit of SPY_LANE in two copies two edges before, one edge
+       before, at and one edge after the acting edge of a SPY_IN read, and
+       of SPY_IN reads and writes in the unit testbench
+     - ``tmr_spy_lane_edge``, ``test-spy``
    * - every copy instance in the design against the specification's table,
        by name and width, then one copy and two copies of each spy setting,
        a one-copy match of SPY_COND and SPY_FLAG_MASK at the freeze test of

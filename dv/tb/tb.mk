@@ -13,7 +13,7 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
 TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
 	spy_registers spy_random
-TB_TESTS += play_frame_spy play_frame_spy_cases tmr_spy_settings
+TB_TESTS += play_frame_spy play_frame_spy_cases tmr_spy_settings tmr_spy_lane_edge
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 # The spy's buffers and held counts follow N_ETA
@@ -85,7 +85,7 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*: PASS"
 
 # Known issues: tests of a listed fault, run in CI as a step of their own that is not counted
-TB_KNOWN_TESTS := plateau_u tmr_spy_lane_edge
+TB_KNOWN_TESTS := plateau_u
 KNOWN_STEPS += test-top-known
 KNOWN_ISSUES += test-top-known
 .PHONY: test-top-known

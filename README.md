@@ -563,13 +563,6 @@ are not yet laid out.
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
-- `tmr_spy_lane_edge` fails (`make test-top-known`): a SPY_IN read that the
-  spy acts on at the edge where the same bit of SPY_LANE changed in two
-  copies returns the old lane's row, and one acted on an edge later returns
-  a word that no lane's row holds. The specification asks for the new lane's
-  row in both cases. The same upset raises the bound assertion
-  `a_in_lane_copy` of `tcj_spy_chk`, which also fails `tmr_spy_settings` on
-  every build that runs it.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,126 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
