@@ -2097,7 +2097,7 @@ std::vector<TableEntry> specified_registers(const Bench& b) {
           {"u_csr.u_cfg.g_bank[0].u_tmr_thr", 0, 132},
           {"u_csr.u_cfg.g_bank[1].u_tmr_thr", 0, 132},
           {"u_csr.u_cfg.u_tmr_live_bank", 0, 1},
-          {"u_csr.u_cfg.u_tmr_bank_state", 0, 2},
+          {"u_csr.u_cfg.u_tmr_bank_state", 0, 3},
           {"u_csr.u_cfg.u_tmr_arm_orbit", TCJ_ARM, 32},
           {"u_csr.u_cfg.u_tmr_refill_seen", 0, 2},
           {"u_csr.u_tmr_soft_reset", 0, 1},

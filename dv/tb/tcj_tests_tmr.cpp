@@ -30,6 +30,7 @@ const char* const kArmOrbit = "u_csr.u_cfg.u_tmr_arm_orbit";
 const char* const kIrqEnable = "u_csr.u_cfg.u_tmr_irq_enable";
 
 constexpr int kBankArmed = 0;
+constexpr int kBankRefill = 1;
 constexpr int kJetSeedLsb = 116;
 
 std::string threshold_copies(int bank) { return "u_csr.u_cfg.g_bank[" + std::to_string(bank) + "].u_tmr_thr"; }
@@ -149,7 +150,7 @@ void tmr_upset(Bench& b) {
     Triplicated reg(pending[i]);
     int copy = static_cast<int>(b.rng() % 3);
     int bit = static_cast<int>(b.rng() % reg.width());
-    if (pending[i] == kBankState) bit = i == 1 ? kBankArmed : 1;
+    if (pending[i] == kBankState) bit = i == 1 ? kBankArmed : kBankRefill;
     b.note("armed: flip copy %d bit %d of %s", copy, bit, pending[i].c_str());
     upset_and_restore(b, reg, {{copy, bit}}, true, "armed, " + pending[i]);
   }

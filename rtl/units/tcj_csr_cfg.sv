@@ -54,16 +54,23 @@ module tcj_csr_cfg
   localparam int PlainRegs = 8;
 
   // Bank lock from ARM to the end of the refill
-  typedef enum logic [1:0] {
-    BANK_OPEN   = 2'b00,
-    BANK_ARMED  = 2'b01,
-    BANK_REFILL = 2'b10,
-    BANK_CANCEL = 2'b11
+  localparam int LockArmed = 0;
+  localparam int LockRefill = 1;
+  localparam int LockCancel = 2;
+
+  // Give each lock phase a bit of its own, so arm_pending and refill_req
+  // leave as voted flops with no decode after the vote
+  typedef enum logic [2:0] {
+    BANK_OPEN   = 3'b000,
+    BANK_ARMED  = 3'b001,
+    BANK_REFILL = 3'b010,
+    BANK_CANCEL = 3'b100
   } bank_state_e;
 
-  logic [1:0] bank_state_bits;
+  logic [2:0] bank_state_bits;
   bank_state_e bank_state;
   bank_state_e bank_state_next;
+  logic cancelling;
   logic cancel;
   logic cancel_done;
   logic [1:0] refill_seen;
@@ -72,23 +79,28 @@ module tcj_csr_cfg
   logic jet_seen;
 
   assign bank_state = bank_state_e'(bank_state_bits);
-  assign arm_pending = bank_state == BANK_ARMED;
-  assign idle_locked = bank_state != BANK_OPEN;
-  assign refill_req = bank_state == BANK_REFILL;
+  assign arm_pending = bank_state_bits[LockArmed];
+  assign refill_req = bank_state_bits[LockRefill];
+  assign idle_locked = |bank_state_bits;
   assign cal_seen = refill_seen[0];
   assign jet_seen = refill_seen[1];
 
+  // Treat every code other than OPEN, ARMED and REFILL as a cancel in
+  // progress. Only a double upset makes the unused codes.
+  assign cancelling = bank_state_bits[LockCancel] || (arm_pending && refill_req);
+
   // Follow the swap one edge after the event schedule took it, when the
-  // registered advance shows the orbit counter on the armed orbit
-  assign swap = (arm_pending || bank_state == BANK_CANCEL) && orbit_advance && (orbit == arm_orbit);
-  assign unlock = refill_req && frame_done && (frame_done_bank == live_bank)
+  // registered advance shows the orbit counter on the armed orbit. Test the
+  // armed bit itself, as the event schedule does.
+  assign swap = (arm_pending || bank_state_bits[LockCancel]) && orbit_advance && (orbit == arm_orbit);
+  assign unlock = (bank_state == BANK_REFILL) && frame_done && (frame_done_bank == live_bank)
       && (cal_seen || cal_refill_done) && (jet_seen || jet_refill_done);
 
   // A cancel withdraws the arm from the event schedule at once, but opens the
   // lock only one edge later. The schedule may have swapped at the cancel
   // edge itself, and that swap wins.
   assign cancel = wr_cancel && arm_pending && !swap;
-  assign cancel_done = (bank_state == BANK_CANCEL) && !swap;
+  assign cancel_done = cancelling && !swap;
   assign lock_end = unlock || cancel_done;
 
   // Step the bank lock
@@ -205,7 +217,7 @@ module tcj_csr_cfg
   );
 
   tcj_tmr #(
-      .WIDTH(2),
+      .WIDTH(3),
       .RESET_VALUE(BANK_OPEN)
   ) u_tmr_bank_state (
       .clk(clk),

@@ -145,11 +145,16 @@ module tcj_csr_chk (
 
   // Bank lock
   a_lock_covers_arm_and_refill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (arm_pending || refill_req) |-> idle_locked && !(arm_pending && refill_req));
+  assert property (@(posedge clk) disable iff (!rst_n) (arm_pending || refill_req) |-> idle_locked);
+
+  // Only the same bit upset in two copies sets two lock bits, and the third
+  // copy then disagrees for that cycle
+  a_lock_one_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (arm_pending && refill_req) |-> own_mismatch);
 
   a_swap_when_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> idle_locked && !refill_req);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    swap |-> idle_locked && (!refill_req || own_mismatch));
 
   a_unlock_after_refill :
   assert property (@(posedge clk) disable iff (!rst_n) unlock |-> refill_req);

@@ -74,6 +74,11 @@ uint32_t merge(uint32_t old, uint32_t data, uint32_t strb) {
 // Spec model of the register block
 enum class Lock { kOpen, kArmed, kRefill, kCancel };
 
+// Bits of a bank lock copy, one per lock phase
+constexpr int kLockArmed = 0;
+constexpr int kLockRefill = 1;
+constexpr int kLockCancel = 2;
+
 struct Model {
   bool parity_test = false;
   uint32_t orbit_length = TCJ_ORBIT_LENGTH_RESET;
@@ -532,7 +537,7 @@ void find_copies() {
       CSR_COPIES("thresholds bank 0", u_cfg__DOT__g_bank__BRA__0__KET____DOT__u_tmr_thr, 132),
       CSR_COPIES("thresholds bank 1", u_cfg__DOT__g_bank__BRA__1__KET____DOT__u_tmr_thr, 132),
       CSR_COPIES("LIVE_BANK", u_cfg__DOT__u_tmr_live_bank, 1),
-      CSR_COPIES("bank lock", u_cfg__DOT__u_tmr_bank_state, 2),
+      CSR_COPIES("bank lock", u_cfg__DOT__u_tmr_bank_state, 3),
       CSR_COPIES("ARM", u_cfg__DOT__u_tmr_arm_orbit, 32),
       CSR_COPIES("refill progress", u_cfg__DOT__u_tmr_refill_seen, 2),
       CSR_COPIES("soft reset request", u_tmr_soft_reset, 1),
@@ -1424,7 +1429,7 @@ int main(int argc, char** argv) {
   }
   phase_end();
 
-  phase("lock code 3 from a double upset: a cancel in progress, open at the next edge with UNLOCK");
+  phase("lock CANCEL from a double upset: a cancel in progress, open at the next edge with UNLOCK");
   {
     Copies& lock = tmr_reg("bank lock");
     check("lock open before", 0, read_reg(TCJ_STATUS) & 0x6u);
@@ -1435,27 +1440,51 @@ int main(int argc, char** argv) {
     top->pwrite = 1;
     top->pwdata = 0x4321u;
     top->pstrb = 0xFu;
-    flip_bit(lock, 0, 0);
-    flip_bit(lock, 1, 0);
-    flip_bit(lock, 0, 1);
-    upset_now(lock, 1, {1});
+    flip_bit(lock, 0, kLockCancel);
+    upset_now(lock, 1, {kLockCancel});
     model.lock = Lock::kCancel;
     drive_env(cycle + 1);
-    check("no arm pending with code 3", 0, top->arm_pending);
-    check("no refill with code 3", 0, top->refill_req);
+    check("no arm pending while cancelling", 0, top->arm_pending);
+    check("no refill while cancelling", 0, top->refill_req);
     tick();
     check("lock copies agree", 1, copies_agree(lock));
-    check("lock open at the next edge", 0, copy_bit(lock, 0, 0) || copy_bit(lock, 0, 1));
+    check("lock open at the next edge", 0,
+          copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
     top->penable = 1;
     drive_env(cycle + 1);
     check("idle write answered at once", 1, top->pready);
-    check("idle write set up while the code is 3 refused", 1, top->pslverr);
+    check("idle write set up while cancelling refused", 1, top->pslverr);
     completion = {true, true, TCJ_THR_IDLE + 8, 0x4321u, 0xFu, true};
     tick();
     top->psel = 0;
     top->penable = 0;
     check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("refused write not stored", model.thr[model.live ^ 1][2], read_reg(TCJ_THR_IDLE + 8));
+    check("UNLOCK as after a cancel", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+    apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK & ~irq_before);
+  }
+  phase_end();
+
+  phase("unused lock codes from a double upset while armed: handled as a cancel, open at the next edge with UNLOCK");
+  for (int extra : {kLockRefill, kLockCancel}) {
+    Copies& lock = tmr_reg("bank lock");
+    arm_for(env_orbit + 2);
+    check("armed before the upset", TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+    uint32_t irq_before = model.irq_status;
+    flip_bit(lock, 0, extra);
+    upset_now(lock, 1, {extra});
+    std::printf("[csr]   lock code %d voted\n", 1 | (1 << extra));
+
+    // The model takes every unused code as the cancel code
+    model.lock = Lock::kCancel;
+    drive_env(cycle + 1);
+    check("arm_pending still the voted armed bit", 1, top->arm_pending);
+    check("refill_req the voted refill bit", extra == kLockRefill, top->refill_req);
+    tick();
+    check("lock copies agree", 1, copies_agree(lock));
+    check("lock open at the next edge", 0,
+          copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
+    check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("UNLOCK as after a cancel", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
     apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK & ~irq_before);
   }
