@@ -443,8 +443,10 @@ Configuration lives in ``tcj_csr_cfg``. Each setting is a ``tcj_tmr``: three
 ``tcj_tmr_copy`` instances and a bit-by-bit majority voter. The voted value
 drives the block and is loaded back into every copy at every edge, unless a
 write, a swap, an unlock or the lock logic loads a new value computed from the
-voted one. The bank lock is a two-bit state whose next value comes from the
-voted state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
+voted one. The bank lock is a three-bit state with one bit per phase (armed,
+refilling, cancelling), so ARM_PENDING and the refill request leave as voted
+bits with no decode after the vote. Its next value comes from the voted
+state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
 The counter clear is registered in one ``tcj_copy`` per counter group, so
 no flop drives more than 48 clear loads, and the counters clear one edge
 after the write. Each copy keeps its hierarchy, because Yosys would merge

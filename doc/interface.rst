@@ -1472,8 +1472,8 @@ same reset value.
      - as read
    * - bank lock (STATUS.ARM_PENDING, STATUS.IDLE_LOCKED)
      - ``u_csr.u_cfg.u_tmr_bank_state``
-     - 2
-     - 0 open, 1 armed, 2 refilling, 3 cancelling
+     - 3
+     - [0] armed, [1] refilling, [2] cancelling, 0 when open
    * - ARM
      - ``u_csr.u_cfg.u_tmr_arm_orbit``
      - 32
@@ -1522,12 +1522,18 @@ same reset value.
 The packed thresholds hold, from bit 131 down: JET_SEED_THR [131:116], HT_THR
 [115:100], EG_SEED_THR [99:84], EG_CLUS_THR [83:68], EG_HOE_MAX [67:65],
 EG_SHAPE_EN [64], EG_ISO_BASE [63:48], EG_ISO_SLOPE [47:40], TAU_CLUS_THR
-[39:24], TAU_ISO_BASE [23:8] and TAU_ISO_SLOPE [7:0]. The bank lock is 0
-when open, 1 while armed, 2 while the idle bank is refilled and 3 for the one
-cycle after an accepted cancel. The value 3 reads as IDLE_LOCKED without
-ARM_PENDING. At the next edge it becomes 2 if the swap was taken at the cancel
-edge, and otherwise 0 with IRQ_STATUS.UNLOCK set. An upset of the same bit in
-two copies that makes it 3 acts the same way.
+[39:24], TAU_ISO_BASE [23:8] and TAU_ISO_SLOPE [7:0]. The bank lock has one
+bit per phase. It is 0 when open, 1 while armed, 2 while the idle bank is
+refilled and 4 for the one cycle after an accepted cancel. Bit 0 is
+ARM_PENDING and bit 1 is the refill request, and IDLE_LOCKED is set while any
+bit is. The value 4 reads as IDLE_LOCKED without ARM_PENDING. At the next edge
+it becomes 2 if the swap was taken at the cancel edge, and otherwise 0 with
+IRQ_STATUS.UNLOCK set. An upset of the same bit in two copies that makes it 4
+acts the same way.
+
+The values 3, 5, 6 and 7 come only from such an upset, and the lock treats
+them as 4. For that one cycle, bit 0 still reads as ARM_PENDING and reaches
+the event schedule, and bit 1 still requests the refill.
 
 Note that SPY_COND and PLAY_CFG are packed in their copies, so the bit
 positions of ``q`` differ from the register's. Everything else is held once. This covers the counters, the
