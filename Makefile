@@ -73,9 +73,6 @@ check-ports-selftest:
 	@$(PYTHON) scripts/port_rules.py $(PORTS_SELFTEST_DIR)/netlist.json --top port_case_top \
 	  --expect $(PORTS_CASES).tsv --report $(PORTS_SELFTEST_DIR)/report.txt
 
-# The check fails on cases that are not yet fixed in the RTL, so CI lists it as a known issue
-KNOWN_ISSUES += check-ports
-
 unit-tests: $(UNIT_TESTS)
 top-tests: $(TOP_TESTS)
 test: unit-tests top-tests

@@ -106,10 +106,11 @@ carries its fix. The last column names the test or run that covers it.
      - The next pointer is computed from the voted pointer and loaded into
        all three copies.
      - ``tmr_swap_edge``, csr unit test
-   * - A double upset of the bank lock makes its unused code and hangs the
+   * - A double upset of the bank lock makes an unused code and hangs the
        lock.
      - high
-     - The unused code opens the lock at the next edge.
+     - Every unused code of the one-hot lock opens it at the next edge, or
+       starts the refill if the swap is taken at that edge.
      - csr unit test
    * - A plateau that fits in one window but whose towers do not all lie
        within h of each other (a U) gives two seeds, because neither seed
