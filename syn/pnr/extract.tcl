@@ -59,9 +59,9 @@ proc cells_below {module} {
 
 # Turn a unit into its remainder block. The unit's large sub-module instances
 # are removed and the nets at their pins become ports of the block. A port that
-# would only repeat a unit input or a constant (the clock, the reset and the
-# configuration passing through to the sub-modules) is dropped, because it holds
-# none of the unit's own logic.
+# would only repeat an input or a constant (the clock, the reset and the
+# configuration passing through to the sub-modules, or one sub-module's output
+# wired to another) is dropped, because it holds none of the unit's own logic.
 proc cut_remainder {unit block} {
   global children rest_minimum
   set large {}
@@ -97,7 +97,11 @@ proc cut_remainder {unit block} {
   }
   yosys cd ..
 
-  # Drop the ports that repeat an input or a constant
+  # Drop the ports that repeat an input or a constant. Clean the block first,
+  # so that a port wired straight from one sub-module's output to another's
+  # input shows as the input it repeats. Such a wire runs between the
+  # sub-modules at the unit level and holds none of the block's logic.
+  opt_clean -purge
   set dropped 0
   foreach port $ports {
     if {[llength [selected $block/o:$port]] == 0} {
