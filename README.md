@@ -342,9 +342,12 @@ A block's netlist comes from one of three sources:
   keeps the build's ports and parameters.
 - A unit's own logic. A block named `<unit>_rest` is the unit with every
   sub-module instance of 5,000 cells or more taken out and their pins
-  brought out as ports, less the ports that would only repeat a unit input
-  or a constant. Its pins go on two layers each way at 15% to 20%
-  utilization (`syn/pnr/tcj_egc_rest.mk`, `syn/pnr/tcj_sum_rest.mk`).
+  brought out as ports, less the ports that would only repeat an input or a
+  constant. A wire from one sub-module's output straight to another's input
+  is such a port, because it runs between the sub-modules at the unit level.
+  Its pins go on two layers each way at 15% to 20% utilization
+  (`syn/pnr/tcj_egc_rest.mk`, `syn/pnr/tcj_sum_rest.mk`). Any module with
+  sub-modules can be cut this way, for example `tcj_jet_eta_rest`.
 
 | Command | What it does |
 | --- | --- |
@@ -399,7 +402,10 @@ The reorderer repairs hold to 0.1 ns instead of 0.2 ns
 (`syn/pnr/tcj_perm.mk`), because after the clock tree its 13,000
 shift-register links have 0.10 to 0.15 ns of hold slack at the fast corner,
 and a buffer on each of them reached the repair's limit of 20% added cells
-before the real violations were fixed.
+before the real violations were fixed. The sums remainder does the same
+(`syn/pnr/tcj_sum_rest.mk`), because its few hundred cells are mostly the
+output registers of the sums, whose 388 inputs come straight from the
+sub-modules' flops, and a buffer on each passes the same limit.
 
 ### Results
 
