@@ -215,70 +215,68 @@ the same configuration and constraints, in `build/synth/<build>/`, with its
 report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
 reports a build that is already synthesized. The report lists every distinct
 module once, with its instance count and its cells, flops and area per
-instance. The smallest build of the tested range (`SYNTH_BUILD=small`) was
-synthesized from the RTL before the timing-pin capture, the registered unit
-outputs and the copies described above, so the figures of `tcj_rx`,
-`tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal` and `tcj_jet` are of
-that RTL. `tcj_egc`, the sorters, `tcj_sum` and `tcj_tx` have not changed
-since. The synthesis took 22 minutes with a peak of 2.4 GB, and the timing 15
-and 14 minutes at the slow and fast corners.
+instance. The figures below are from `make synth SYNTH_BUILD=small` on the
+RTL of this release. The synthesis took 20 minutes with a peak of 1.8 GB on
+a loaded machine.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
 | --- | --- | --- | --- |
-| u_cal (tcj_cal) | 133,759 | 10,882 | 2.22 |
-| u_csr (tcj_csr) | 15,615 | 1,889 | 0.22 |
-| u_ctl (tcj_ctl) | 5,810 | 848 | 0.08 |
-| u_egc (tcj_egc) | 267,124 | 26,115 | 3.80 |
-| u_jet (tcj_jet) | 437,396 | 43,582 | 5.91 |
-| u_perm (tcj_perm) | 5,205 | 3,417 | 0.18 |
-| u_rx (tcj_rx) | 17,012 | 2,185 | 0.26 |
-| u_sort_eg (tcj_sort_1) | 77,185 | 5,481 | 1.03 |
-| u_sort_jet (tcj_sort_2) | 22,498 | 1,883 | 0.30 |
-| u_sort_tau (tcj_sort_0) | 48,942 | 4,425 | 0.69 |
-| u_spy (tcj_spy) | 18,208 | 2,612 | 1.38 (12 macros) |
-| u_sum (tcj_sum) | 79,191 | 7,649 | 1.02 |
-| u_tx (tcj_tx) | 11,008 | 1,505 | 0.18 |
-| total | 1,138,953 | 112,473 | 17.27 |
+| u_cal (tcj_cal) | 58,704 | 4,564 | 1.19 (8 macros) |
+| u_csr (tcj_csr) | 16,029 | 1,955 | 0.22 |
+| u_ctl (tcj_ctl) | 5,547 | 853 | 0.08 |
+| u_egc (tcj_egc) | 234,439 | 26,339 | 3.11 |
+| u_jet (tcj_jet) | 250,807 | 38,716 | 4.24 (6 macros) |
+| u_perm (tcj_perm) | 5,246 | 3,425 | 0.19 |
+| u_rx (tcj_rx) | 18,672 | 2,903 | 0.29 |
+| u_sort_eg (tcj_sort_1) | 77,059 | 5,481 | 1.03 |
+| u_sort_jet (tcj_sort_2) | 22,492 | 1,883 | 0.30 |
+| u_sort_tau (tcj_sort_0) | 48,939 | 4,425 | 0.68 |
+| u_spy (tcj_spy) | 19,354 | 2,759 | 1.40 (12 macros) |
+| u_sum (tcj_sum) | 78,849 | 7,630 | 1.02 |
+| u_tx (tcj_tx) | 11,023 | 1,505 | 0.18 |
+| total | 847,160 | 102,438 | 13.92 (26 macros) |
 
 The distinct sub-modules of the larger units, per instance and with their
 own sub-modules included, are below. A unit's own logic is its total less
-its sub-modules (`tcj_egc` 28,160 cells, `tcj_sum` 778). At 16 rows in eta
-the RAM wrapper keeps the calibration and jet gain banks in flops, because
-they fill a quarter of a macro's rows.
+its sub-modules (for example 28,209 cells in `tcj_egc` and 476 in
+`tcj_sum`). At 16 rows in eta the LUT banks take quarter-full 64-word macros.
 
 | Module | In | Instances | Cells | Flops | Area (µm²) |
 | --- | --- | --- | --- | --- | --- |
-| tcj_lut_banks_1 | tcj_cal | 1 | 87,320 | 7,252 | 1,611,289 |
-| tcj_csr_cfg | tcj_csr | 1 | 8,540 | 1,080 | 123,065 |
-| tcj_csr_status | tcj_csr | 1 | 3,711 | 699 | 61,185 |
-| tcj_egc_slot | tcj_egc | 16 | 9,064 | 866 | 115,209 |
-| tcj_egc_box | tcj_egc | 1 | 93,940 | 7,264 | 1,495,728 |
-| tcj_jet_cal | tcj_jet | 1 | 18,960 | 1,576 | 242,792 |
-| tcj_jet_eta | tcj_jet | 1 | 224,675 | 19,296 | 2,634,896 |
-| tcj_lut_banks_0 | tcj_jet | 1 | 51,719 | 6,064 | 818,258 |
-| tcj_jet_pu | tcj_jet | 1 | 22,170 | 3,284 | 326,278 |
-| tcj_jet_ring | tcj_jet | 1 | 34,631 | 3,334 | 548,352 |
-| tcj_jet_seed | tcj_jet | 1 | 84,946 | 9,808 | 1,327,224 |
-| tcj_perm_sp | tcj_perm | 1 | 5,087 | 3,328 | 180,096 |
-| tcj_rx_lane | tcj_rx | 8 | 2,049 | 269 | 30,861 |
-| tcj_sort_net_1 | tcj_sort_1 | 1 | 29,323 | 3,996 | 486,325 |
-| tcj_sort_merge_1 | tcj_sort_1 | 1 | 42,495 | 312 | 458,948 |
-| tcj_sort_net_2 | tcj_sort_2 | 1 | 8,597 | 1,188 | 139,024 |
-| tcj_sort_merge_2 | tcj_sort_2 | 1 | 11,172 | 84 | 113,400 |
-| tcj_sort_net_0 | tcj_sort_0 | 1 | 25,585 | 3,456 | 418,719 |
-| tcj_sort_merge_0 | tcj_sort_0 | 1 | 19,424 | 144 | 201,712 |
-| tcj_spy_frame | tcj_spy | 1 | 3,891 | 563 | 427,758 (4 macros) |
-| tcj_spy_in | tcj_spy | 1 | 4,549 | 517 | 806,152 (8 macros) |
-| tcj_spy_record | tcj_spy | 1 | 6,526 | 1,105 | 99,772 |
-| tcj_cordic | tcj_sum | 1 | 6,747 | 1,024 | 101,667 |
-| tcj_sum_met | tcj_sum | 1 | 32,508 | 3,438 | 423,471 |
-| tcj_sum_mht | tcj_sum | 1 | 39,158 | 3,077 | 487,428 |
+| tcj_lut_banks_1 | tcj_cal | 1 | 5,745 | 454 | 474,543 (8 macros) |
+| tcj_csr_cfg | tcj_csr | 1 | 8,545 | 987 | 119,062 |
+| tcj_csr_status | tcj_csr | 1 | 3,866 | 716 | 62,743 |
+| tcj_egc_slot | tcj_egc | 16 | 9,050 | 866 | 114,282 |
+| tcj_egc_box | tcj_egc | 1 | 61,400 | 7,488 | 833,152 |
+| tcj_egc_box_slice | tcj_egc_box | 4 | 15,350 | 1,872 | 208,288 |
+| tcj_jet_cal | tcj_jet | 1 | 19,444 | 1,664 | 248,380 |
+| tcj_jet_eta | tcj_jet | 1 | 118,725 | 19,744 | 1,863,248 |
+| tcj_jet_eta_slice | tcj_jet_eta | 8 | 14,834 | 2,468 | 232,852 |
+| tcj_lut_banks_0 | tcj_jet | 1 | 3,636 | 363 | 350,673 (6 macros) |
+| tcj_jet_pu | tcj_jet | 1 | 22,093 | 3,284 | 325,991 |
+| tcj_jet_ring | tcj_jet | 1 | 34,578 | 3,336 | 549,676 |
+| tcj_jet_seed | tcj_jet | 1 | 52,035 | 10,103 | 887,428 |
+| tcj_jet_seed_slice | tcj_jet_seed | 8 | 6,487 | 1,262 | 110,694 |
+| tcj_perm_sp | tcj_perm | 1 | 5,089 | 3,328 | 181,418 |
+| tcj_rx_lane | tcj_rx | 8 | 2,313 | 357 | 35,660 |
+| tcj_sort_net_1 | tcj_sort_1 | 1 | 29,301 | 3,996 | 484,732 |
+| tcj_sort_merge_1 | tcj_sort_1 | 1 | 42,391 | 312 | 453,236 |
+| tcj_sort_net_2 | tcj_sort_2 | 1 | 8,595 | 1,188 | 138,868 |
+| tcj_sort_merge_2 | tcj_sort_2 | 1 | 11,168 | 84 | 114,269 |
+| tcj_sort_net_0 | tcj_sort_0 | 1 | 25,586 | 3,456 | 412,833 |
+| tcj_sort_merge_0 | tcj_sort_0 | 1 | 19,420 | 144 | 201,452 |
+| tcj_spy_frame | tcj_spy | 1 | 3,952 | 583 | 431,548 (4 macros) |
+| tcj_spy_in | tcj_spy | 1 | 5,311 | 594 | 817,523 (8 macros) |
+| tcj_spy_record | tcj_spy | 1 | 6,538 | 1,105 | 99,932 |
+| tcj_cordic | tcj_sum | 1 | 6,875 | 1,005 | 103,217 |
+| tcj_sum_met | tcj_sum | 1 | 32,364 | 3,438 | 425,210 |
+| tcj_sum_mht | tcj_sum | 1 | 39,134 | 3,077 | 479,904 |
 
-Timed the same way as the default build, the smallest build of that RTL gave
-a worst setup slack of −0.199 ns at the slow corner, on the same path from
-`orbit_marker` to `prdata` that the timing-pin capture removes, and
-+1.379 ns at the fast corner, with 31,925 endpoints over the reference stage.
-It was not synthesized again on the current RTL.
+Timed the same way as the default build, the smallest build meets the clock
+with a worst setup slack of +2.836 ns at the slow corner and +5.537 ns at the
+fast corner, both on the path from `pstrb` to the csr's answer register. Hold
+before the clock tree is −0.553 ns and −0.197 ns at the SRAM macros' data
+pins. 9,415 endpoints are slower than the reference stage.
 
 ## Layout
 
