@@ -238,7 +238,7 @@ a loaded machine.
 
 The distinct sub-modules of the larger units, per instance and with their
 own sub-modules included, are below. A unit's own logic is its total less
-its sub-modules (for example 28,209 cells in `tcj_egc` and 476 in
+its sub-modules (for example 28,239 cells in `tcj_egc` and 476 in
 `tcj_sum`). At 16 rows in eta the LUT banks take quarter-full 64-word macros.
 
 | Module | In | Instances | Cells | Flops | Area (µm²) |
