@@ -398,13 +398,26 @@ shift-register links have 0.10 to 0.15 ns of hold slack at the fast corner,
 and a buffer on each of them reached the repair's limit of 20% added cells
 before the real violations were fixed.
 
+The reorderer's outputs are driven by delay cells (`sg13g2_dlygate4sd3_1`)
+instead of port buffers, which `syn/pnr/tcj_perm_ports.tcl` swaps in after
+global placement. The last hold repair runs on estimated wires, and at the
+smallest build the estimate put the fast corner's clock at the leaves at
+0.54 ns, where the routed and extracted tree takes 0.31 ns, because it
+overstates the resistance of the long clock trunks. A register path sees
+the difference at both ends, but an output is timed against the clock pin
+alone, so with port buffers the flop-to-port paths left the repair at 0.21 ns
+and ended at −0.008 ns. The delay cell adds about 0.2 ns at the fast corner
+and about 0.6 ns at the slow corner, where the worst setup path, from
+`arrival.tower` through the exchange mux to `strip.tower`, keeps 1.393 ns.
+
 ### Results
 
 The blocks below were laid out with `make pnr` while other work loaded the
 machine. The smallest build's blocks were cut from, or synthesized alone
 from, the RTL before the timing-pin capture and the registered unit outputs,
 whose units (`tcj_rx`, `tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`,
-`tcj_jet`) are therefore not in this table but for the earlier `tcj_ctl` run.
+`tcj_jet`) are therefore not in this table but for the earlier `tcj_ctl` run
+and `tcj_perm`, which was synthesized alone from the current RTL.
 `tcj_tx`, `tcj_egc` and the sorters have not changed since. `tcj_egc_slot`
 ran before the track and layer settings above.
 
@@ -413,6 +426,7 @@ ran before the track and layer settings above.
 | `tcj_ctl` | default | synthesized alone, RTL before the timing-pin capture | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes | 49 min |
 | `tcj_tx` | small | synthesized alone | 15,458 | 222,297 | 51% | 2.049 / 3.164 | 0.281 / 0.002 | 0 | passes | 37 min |
 | `tcj_egc_slot` | small | full netlist | 10,417 | 126,981 | 44% | 5.720 / 6.880 | 0.454 / 0.174 | 0 | passes | 73 min |
+| `tcj_perm` | small | synthesized alone | 9,928 | 235,994 | 51% | 1.393 / 2.633 | 0.263 / 0.116 | 0 | passes | 19 min |
 
 These blocks did not reach the final report. The three in detailed routing
 were stopped for time at this landing, so only the worst slack over both
@@ -430,7 +444,7 @@ Not laid out at the smallest build: `tcj_egc_box` (93,940 cells, past the
 `tcj_sum_mht`, `tcj_cordic`, the sorter sub-modules of the e/γ and tau
 sorters and the sorters' own logic, the jet finder's sub-modules, the
 calibration and its banks, and the units whose RTL changed in this release
-(`tcj_rx`, `tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`, `tcj_jet`).
+(`tcj_rx`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`, `tcj_jet`).
 The earlier default-build attempts at `tcj_rx`, `tcj_perm` and `tcj_csr`
 missed on the paths that the registered unit outputs now remove.
 
@@ -514,16 +528,16 @@ are not yet laid out.
   through from the arrival stream without a register. No shipped build has
   such a map.
 - `make pnr` passes for `tcj_ctl` at the default build (RTL before the
-  timing-pin capture) and for `tcj_tx` and `tcj_egc_slot` at the smallest
-  build (figures in Layout). `tcj_sort_2`, `tcj_egc_rest` and `tcj_spy` at
-  the smallest build were stopped for time in detailed routing, and
-  `tcj_sum_rest` stopped with Metal3 spacing violations at its clock pin
+  timing-pin capture) and for `tcj_tx`, `tcj_egc_slot` and `tcj_perm` at the
+  smallest build (figures in Layout). `tcj_sort_2`, `tcj_egc_rest` and
+  `tcj_spy` at the smallest build were stopped for time in detailed routing,
+  and `tcj_sum_rest` stopped with Metal3 spacing violations at its clock pin
   when its pins were one track apart. Every other block of the smallest
   build is not laid out: `tcj_egc_box` (93,940 cells, to be split in the
   RTL), `tcj_sum_met`, `tcj_sum_mht`, `tcj_cordic`, the other sorters'
   sub-modules and own logic, the jet finder, the calibration, and the units
-  whose RTL changed in this release (`tcj_rx`, `tcj_perm`, `tcj_ctl`,
-  `tcj_csr`, `tcj_spy`). The smallest build was synthesized from the RTL
+  whose RTL changed in this release (`tcj_rx`, `tcj_ctl`, `tcj_csr`,
+  `tcj_spy`). The smallest build was synthesized from the RTL
   before those changes, and its timing then missed by 0.199 ns on the
   `orbit_marker` to `prdata` path that the timing-pin capture removes.
 - `tcj_spy` at the smallest build misses setup by 0.091 ns after global
@@ -540,6 +554,12 @@ are not yet laid out.
   slack at the fast corner is only 0.002 ns. `tcj_egc_slot`'s is 0.174 ns,
   below the 0.2 ns repair margin. The reorderer repairs hold to 0.1 ns
   instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
+- The last hold repair of the layout flow runs on estimated wires, which
+  make the fast corner's clock tree about 0.23 ns slower than it is once
+  routed (at the smallest build's `tcj_perm`). Paths from a flop to an
+  output port lose that much hold slack after the repair. Only `tcj_perm`
+  puts delay cells on its outputs so far, and other blocks can end with
+  negative hold slack at their outputs in the same way.
 - The remainder blocks (`<unit>_rest`) keep pass-through ports for
   sub-module outputs that go straight to unit outputs (2,689 of 13,725 port
   bits in `tcj_egc_rest` have no sink inside the block).
