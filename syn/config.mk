@@ -68,6 +68,11 @@ export PDN_TCL = $(SRC)/syn/pnr/pdn.tcl
 export MAKE_TRACKS = $(SRC)/syn/pnr/tracks.tcl
 export FASTROUTE_TCL = $(SRC)/syn/pnr/routing.tcl
 
+# Drive every block output through a delay cell, because the last hold repair
+# sees the clock tree slower than it is once routed, and an output is timed
+# against the clock pin alone (syn/pnr/output_ports.tcl)
+export POST_GLOBAL_PLACE_TCL = $(SRC)/syn/pnr/output_ports.tcl
+
 # Spread the cells over the whole core instead of packing them to 65% and
 # leaving the rest empty, because the dense clusters left more Metal2 pin
 # pads than the detailed router could place

@@ -5,7 +5,3 @@
 # slack at the fast corner, and a buffer on each of them passes the repair's
 # limit of 20% added cells before the real violations are fixed.
 export HOLD_SLACK_MARGIN = 0.1
-
-# Drive every output through a delay cell, because the last hold repair sees
-# the clock tree slower than it is once routed (syn/pnr/tcj_perm_ports.tcl)
-export POST_GLOBAL_PLACE_TCL = $(SRC)/syn/pnr/tcj_perm_ports.tcl

@@ -1,4 +1,4 @@
-# Reorderer output delay cells
+# Output port delay cells
 
 # Drive every output through a delay cell instead of the port buffer. Once
 # routed and extracted, the clock tree reaches the leaves about 0.23 ns sooner

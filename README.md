@@ -405,17 +405,18 @@ before the real violations were fixed. The sums remainder does the same
 output registers of the sums, whose 388 inputs come straight from the
 sub-modules' flops, and a buffer on each passes the same limit.
 
-The reorderer's outputs are driven by delay cells (`sg13g2_dlygate4sd3_1`)
-instead of port buffers, which `syn/pnr/tcj_perm_ports.tcl` swaps in after
-global placement. The last hold repair runs on estimated wires, and at the
-smallest build the estimate put the fast corner's clock at the leaves at
-0.54 ns, where the routed and extracted tree takes 0.31 ns, because it
-overstates the resistance of the long clock trunks. A register path sees
-the difference at both ends, but an output is timed against the clock pin
-alone, so with port buffers the flop-to-port paths left the repair at 0.21 ns
-and ended at −0.008 ns. The delay cell adds about 0.2 ns at the fast corner
-and about 0.6 ns at the slow corner, where the worst setup path, from
-`arrival.tower` through the exchange mux to `strip.tower`, keeps 1.393 ns.
+Every block's outputs are driven by delay cells (`sg13g2_dlygate4sd3_1`)
+instead of port buffers, which `syn/pnr/output_ports.tcl` swaps in after
+global placement. The last hold repair runs on estimated wires, and on the
+reorderer at the smallest build the estimate put the fast corner's clock at
+the leaves at 0.54 ns, where the routed and extracted tree takes 0.31 ns,
+because it overstates the resistance of the long clock trunks. A register
+path sees the difference at both ends, but an output is timed against the
+clock pin alone, so with port buffers the flop-to-port paths left the repair
+at 0.21 ns and ended at −0.008 ns. The delay cell adds about 0.2 ns at the
+fast corner and about 0.6 ns at the slow corner. The reorderer was the first
+block laid out this way, and the setting became the default for every block
+after `tcj_egc_box_slice` ended at −0.015 ns on the same kind of path.
 
 ### Results
 
