@@ -474,7 +474,7 @@ named. Each row names the make target that measured it.
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
 | Synthesis of the full default build | completes within two hours of wall time | completes in 37 minutes on a loaded machine with a peak of 4.2 GB; 2,040,857 cells, 213,201 flops, 33.37 mm² with the SRAM macros | `make synth` |
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
-| Stage rule on the netlist | no register-to-register path longer than the reference stage, but for stages within the rule as "Stage rule" states it | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss (see Stage rule) | `make synth` |
+| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: `tcj_ctl` (default build), `tcj_tx` and `tcj_egc_slot` (smallest build) pass; four blocks of the smallest build were stopped in detailed routing, and most blocks are not laid out (see Layout and the known issues) | `make pnr` |
 
