@@ -95,9 +95,8 @@ The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
 with `N passed, N failed`. Every step, all ten builds included, runs in CI.
-On an 8-core machine `.ci/run` took 43 minutes on a fresh clone with an
-empty HOME, while a layout ran beside it. It takes its job counts from
-`nproc`, so a 2-core machine takes longer.
+Its last run on an 8-core machine is described in the known issues. It takes
+its job counts from `nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
@@ -419,41 +418,59 @@ after `tcj_egc_box_slice` ended at −0.015 ns on the same kind of path.
 
 ### Results
 
-The blocks below were laid out with `make pnr` while other work loaded the
-machine. The smallest build's blocks were cut from, or synthesized alone
-from, the RTL before the timing-pin capture and the registered unit outputs,
-whose units (`tcj_rx`, `tcj_perm`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`,
-`tcj_jet`) are therefore not in this table but for the earlier `tcj_ctl` run
-and `tcj_perm`, which was synthesized alone from the current RTL.
-`tcj_tx`, `tcj_egc` and the sorters have not changed since. `tcj_egc_slot`
-ran before the track and layer settings above.
+The blocks below were laid out with `make pnr` at the smallest build while
+CI, synthesis and other layouts loaded the machine, so their run times are
+long. Each was cut from `make synth SYNTH_BUILD=small` or synthesized alone
+from the RTL of this release, or from an earlier netlist whose RTL for the
+block's units did not change since. `tcj_ctl`'s pass at the default build is
+from the RTL before the timing-pin capture, and `tcj_tx`'s pass from the
+release before, whose framer RTL is unchanged. `tcj_perm` and the second `tcj_egc_box_slice` run drive their
+outputs through delay cells. The other blocks kept port buffers, because they
+were started before that setting.
 
 | Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tcj_ctl` | default | synthesized alone, RTL before the timing-pin capture | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes | 49 min |
+| `tcj_ctl` | small | full netlist | 6,878 | 94,839 | 47% | 1.858 / 3.090 | 0.467 / 0.144 | 0 | passes | 63 min |
 | `tcj_tx` | small | synthesized alone | 15,458 | 222,297 | 51% | 2.049 / 3.164 | 0.281 / 0.002 | 0 | passes | 37 min |
-| `tcj_egc_slot` | small | full netlist | 10,417 | 126,981 | 44% | 5.720 / 6.880 | 0.454 / 0.174 | 0 | passes | 73 min |
 | `tcj_perm` | small | synthesized alone | 9,928 | 235,994 | 51% | 1.393 / 2.633 | 0.263 / 0.116 | 0 | passes | 19 min |
+| `tcj_csr` | small | synthesized alone | 19,261 | 249,917 | 45% | 0.581 / 2.938 | 0.277 / 0.006 | 0 | passes | 115 min |
+| `tcj_rx` | small | full netlist | 24,875 | 350,246 | 49% | 0.587 / 2.300 | 0.335 / 0.001 | 0 | passes | 118 min |
+| `tcj_egc_box_slice` | small | full netlist, second run | 18,539 | 243,621 | 47% | 1.890 / 3.105 | 0.329 / 0.186 | 0 | passes | 58 min |
+| `tcj_egc_box_slice` | small | full netlist, first run with port buffers | 18,773 | 242,083 | 47% | 2.240 / 3.240 | 0.360 / −0.015 | 0 | misses hold at `box5[29]` | 117 min |
+| `tcj_jet_eta_slice` | small | full netlist, port buffers | 18,691 | 278,059 | 48% | 1.673 / 3.021 | 0.235 / −0.002 | 0 | misses hold at an output | 130 min |
+| `tcj_jet_seed_slice` | small | full netlist | 9,285 | 142,037 | 52% | 1.911 / 3.113 | 0.268 / 0.044 | 0 | passes | 55 min |
+| `tcj_cordic` | small | full netlist | 8,514 | 121,523 | 47% | 0.539 / 2.602 | 0.292 / 0.105 | 0 | passes | 68 min |
+| `tcj_sum_rest` | small | full netlist, remainder | 924 | 13,125 | 31% | 0.071 / 0.324 | 0.305 / 0.130 | 0 | passes | 5 min |
 
-These blocks did not reach the final report. The three in detailed routing
-were stopped for time at this landing, so only the worst slack over both
-corners of the last finished stage is known.
+`tcj_perm` at the smallest build first ran cut from the full netlist with
+port buffers and missed hold by 0.008 ns at the fast corner on its outputs
+(setup 2.052 / 2.912 ns), which led to the delay cells. `tcj_sum_rest` first
+missed setup by 2.328 ns on the CORDIC's request select, which the sums'
+own logic formed between two sub-modules and which now sits in the CORDIC,
+then stopped at clock tree synthesis when the hold repair reached its limit
+of 20% added cells at the 0.2 ns margin.
+
+These blocks did not reach the final report. The ones still running were
+stopped for time, so only the slack of the last finished stage is known.
 
 | Block | Build | Source | Reached | Worst setup (ns) | Worst hold (ns) | State |
 | --- | --- | --- | --- | --- | --- | --- |
-| `tcj_sort_2` (jet sorter, whole) | small | full netlist | detailed routing, 0 violations after six passes, antenna repair | 1.958 after global routing | 0.201 | stopped for time, 2 violations in the pass after the antenna repair |
-| `tcj_egc_rest` | small | full netlist, remainder | detailed routing | 0.373 after global routing | 0.197 | stopped for time in pin access |
-| `tcj_spy` (12 macros) | small | synthesized alone | detailed routing, 24,233 violations after the first pass | −0.091 at the slow corner after global routing, on the window read from `u_in/read_lane` to `bus.rdata` | 0.128 | stopped for time in the second pass |
-| `tcj_sum_rest` | small | full netlist, remainder | detailed routing, 2 to 3 Metal3 spacing violations at the clock pin | 0.904 after global routing | 0.357 | stopped; its pins were one track apart, and it was not run again with the two-track setting now committed |
+| `tcj_spy` (12 macros) | small | synthesized alone | global routing | −1.233 after the clock tree, on the window read from `u_in`'s column read selects to `bus.rdata` | 0.200 | fails: global routing ends with 2 overflows on Metal4 |
+| `tcj_egc_rest` | small | full netlist, remainder, before the sub-module wires were dropped | global routing | −2.463 after the clock tree | 0.009 | stopped for time |
+| `tcj_sort_2` (jet sorter, whole) | small | full netlist | detailed routing, 5,851 violations after two passes | 1.865 after global routing | 0.200 | stopped for time |
+| `tcj_egc_slot` | small | full netlist | detailed routing, first pass | 2.166 after global routing | 0.208 | stopped for time |
+| `tcj_jet_cal` | small | full netlist | detailed routing, first pass | 1.373 after global routing | 0.201 | stopped for time |
 
-Not laid out at the smallest build: `tcj_egc_box` (93,940 cells, past the
-60,000 that one layout takes, to be split in the RTL), `tcj_sum_met`,
-`tcj_sum_mht`, `tcj_cordic`, the sorter sub-modules of the e/γ and tau
-sorters and the sorters' own logic, the jet finder's sub-modules, the
-calibration and its banks, and the units whose RTL changed in this release
-(`tcj_rx`, `tcj_ctl`, `tcj_csr`, `tcj_spy`, `tcj_cal`, `tcj_jet`).
-The earlier default-build attempts at `tcj_rx`, `tcj_perm` and `tcj_csr`
-missed on the paths that the registered unit outputs now remove.
+Not laid out at the smallest build: `tcj_lut_banks_1` and the calibration's
+own logic (`tcj_cal_rest`), `tcj_lut_banks_0`, `tcj_jet_pu`, `tcj_jet_ring`,
+the jet finder's own logic and that of its eta-sum and seed modules
+(`tcj_jet_rest`, `tcj_jet_eta_rest`, `tcj_jet_seed_rest`), the e/γ box
+modules' own logic (`tcj_egc_box_rest`), `tcj_sum_met`, `tcj_sum_mht`, and
+the e/γ and tau sorters' sub-modules and own logic (`tcj_sort_net_0`,
+`tcj_sort_merge_0`, `tcj_sort_0_rest`, `tcj_sort_net_1`,
+`tcj_sort_merge_1`, `tcj_sort_1_rest`). They were queued behind the blocks
+above.
 
 ## Measured results
 
@@ -467,8 +484,8 @@ named. Each row names the make target that measured it.
 | Latency on the corner builds, nominal and early lanes | at most D_MIN + 48 | N_ETA 16: 54 and 55 (limit 56); N_ETA 64: 78 and 79 (limit 80); N_PHI 32 and 128: 62 and 63; JET_WIN 7: 61 and 62; JET_WIN 11: 63 and 64; N_JET 6 and 16: 62 and 63 (limit 64); smallest build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6): 53 and 54 (limit 56) | `make test-corners` |
 | Zero dead time | 10,000 consecutive events with every tower saturated, no candidate dropped, every frame at E_k + L | 10,000 events, every frame on its slot, 250,075 of 250,075 objects delivered, no mismatch | `make test-top` (test `dead_time`) |
 | Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 158,750 of 158,750 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
-| Missing ET accuracy | within 1 GeV and 0.03 rad for 99.5% of events above 20 GeV | 100% of 1,982 events (worst 0.497 GeV, 0.0100 rad) | `make accuracy` (2,000 generated events) |
-| Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.65% of 11,272 jets | `make accuracy` |
+| Missing ET accuracy | within 1 GeV and 0.03 rad for 99.5% of events above 20 GeV | 100% of 1,981 events (worst 0.497 GeV, 0.0130 rad) | `make accuracy` (2,000 generated events) |
+| Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.68% of 11,316 jets | `make accuracy` |
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
@@ -476,7 +493,7 @@ named. Each row names the make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: `tcj_ctl` (default build), `tcj_tx` and `tcj_egc_slot` (smallest build) pass; four blocks of the smallest build were stopped in detailed routing, and most blocks are not laid out (see Layout and the known issues) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_rx` pass, and `tcj_ctl` at the default build; `tcj_jet_eta_slice` misses hold by 0.002 ns on its first run; `tcj_spy` fails setup and global routing, and the other blocks were stopped for time or not laid out (see Layout and the known issues) | `make pnr` |
 
 Other checks:
 
@@ -485,97 +502,102 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
-| Coverage | measured on the RTL before the timing-pin capture and the registered unit outputs (not yet on this RTL): line 98.3% and branch 98.2% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (90.2% and 92.8% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
-| Planted faults | 42 rows, run in full on the RTL before the timing-pin capture (on this RTL only M02, M04, M06, M09, M10, M12, M13, M20, M24, M27, M29, M32, M36, M40 and M42 were rerun, all killed, and M34 and M41 proved equivalent again): 38 killed by their tests, three proved equivalent with eqy, one waived as equivalent (reasons in the table). Five earlier rows left the table because their lines are gone, and so did M04, M12 and M24 after that run, when the csr answer moved into flops | `make mutants` |
+| Coverage | not measured on this RTL: the CI run at landing had not finished its coverage step. On the RTL before the timing-pin capture and the registered unit outputs: line 98.3% and branch 98.2% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (90.2% and 92.8% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
+| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests (M34, proved equivalent on the RTL before, is now killed by `test-spy`), M08 and M41 survive as proved equivalent with eqy on the RTL before (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this RTL (544,073 cells once 267,723 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this RTL (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of this RTL (2,441,022 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 81 s. The 17 large modules were built by `make netlist-test` in 3,179 s on a loaded machine. That run linked a bench from before the timing-pin rule and failed on every frame (one edge late) and on the ARM writes, so the bench was rebuilt by hand with the current sources against the same module libraries (264 s) and run again | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | not run on this RTL. On the RTL before the registered unit outputs' last changes, the `random` test (seed 1, 25 events) on the default build's netlist (2,441,022 cells besides the SRAM macros) checked 149 frames against the model with no mismatch | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
 Each line is a feature not built, a missed target or a weakness found by a
 test, a probe or by reasoning. Release 1.0 is not made, because a release
-must pass `make pnr` for every block with no negative slack, and most blocks
-are not yet laid out.
+must pass `make pnr` for every block of the layout table with no negative
+slack, and several blocks miss or are not laid out.
 
-- The stage rule does not hold. At the slow corner 60,505 endpoints are
-  slower than the reference stage, 2.344 ns by the same timing (table in
-  "Stage rule" above), against 60,885 before the registered unit outputs.
-  Four rows are misses. `u_spy/req_addr` still steers the capture, playback
-  and early window read selects in front of the spy macros' pins (5.55 ns),
-  because only the window writes were given registered copies per macro.
-  Each of `tcj_rx`'s lane-pair sequence copies steers the deskew, mask and
-  playback selects of two lanes' 128 bits (5.48 ns). `u_cal/in_bank`
-  selects the gains of every tower ahead of the Booth digit select and one
-  carry-save level (5.36 ns, 4.72 ns before the Booth rows). `tcj_csr`'s
-  registered byte strobe drives about a thousand configuration copy inputs
-  (4.79 ns).
+- `make pnr` does not pass for every block of the smallest build, so the
+  layout target is not met (figures in Layout). `tcj_ctl`, `tcj_tx`,
+  `tcj_perm`, `tcj_csr`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`,
+  `tcj_cordic`, `tcj_sum_rest` and `tcj_rx` pass. `tcj_jet_eta_slice`
+  misses hold by 0.002 ns at the fast corner on an output, on its first
+  run, which still had port buffers. `tcj_spy` fails on its second
+  attempt: after the clock tree its window read from the input buffers'
+  column read selects through the answer select to `bus.rdata` misses setup
+  by 1.233 ns against the 4.0 ns output budget, because the spy's own clock
+  tree takes 1.5 ns and the select crosses both macro columns, and global
+  routing ends with 2 overflows on Metal4. The answer must leave the spy
+  from a flop, which costs a wait state unless the window read is issued
+  one cycle earlier still. `tcj_egc_rest` missed setup by 2.463 ns after the clock tree when it still
+  carried the sub-module wires that the extraction now drops, and was
+  stopped. `tcj_sort_2`, `tcj_egc_slot` and `tcj_jet_cal` were stopped for
+  time in detailed routing, and the calibration's and jet finder's banks
+  and own logic, the jet pile-up and ring sums, the MET and MHT sums and
+  the e/γ and tau sorters' parts were not laid out in this release.
 - The calibration gain is selected in the stage where its row leaves the RAM
   output register, not a stage earlier, because the first two strips of an
   event cannot be read two strips ahead. The product stage instead uses
   three radix-16 Booth rows (5 · E and 7 · E formed in the first stage), so
-  it holds one carry-save level, at a cost of about 580 flops and 128 12-bit
-  adders.
-- The jet calibration digit stage forms E + 16, a 20-bit increment, beside
-  the bin select. The jet gain row's bank bit drives about 170 row and parity
-  selects inside `tcj_lut_banks` through its single `data_bank` input.
-- Some unit outputs still leave through logic: `tcj_spy`'s `tmr_mismatch`
-  (the OR of its copy compares, which `tcj_csr` registers, so that a spy
-  upset counts at the same edge as a csr one), `tcj_lut_banks`' row outputs
-  behind `data_bank`, and the csr's APB outputs behind the `rst_n` gate
-  (listed with reasons in the design description). `tcj_rx` takes the lane
-  pins through the deskew, mask and playback selects into its tower
-  register, which the board budget's 7.5 ns covers.
-- The timing-pin capture, the registered APB answer and the registered unit
-  outputs were not given a design review by reviewers outside the change.
-  Two faults found while designing and testing them are in
-  `doc/design_review.rst`.
+  it holds one carry-save level behind three selects (4.54 ns in the stage
+  table), at a cost of about 580 flops and 128 12-bit adders.
+- The csr's ARM check is decided in the setup cycle of the access, with the
+  answer, so its 32-bit subtract (two 16-bit halves with a carry select), the
+  zero compare and the read select share one stage (4.83 ns in the stage
+  table). It is within the stage rule, and the longest stage of logic in the
+  design.
+- The configuration outputs of `tcj_csr` are the majority votes of their
+  three copies, so they leave the unit through one gate of logic after the
+  flops. `make check-ports` accepts exactly this form, and a register after
+  the vote would bring back a single point of failure.
+- A double upset that puts the one-hot bank lock into an unused code raises
+  ARM_PENDING or the refill request for one cycle before the lock opens, so
+  it can start a refill in the calibration or jet banks. The specification
+  states it. Only the csr unit test covers these codes, not the top-level
+  suite.
+- A SPY_IN window write whose acting edge is the first edge with `rst_n` low
+  is dropped, because the write is registered at its acting edge and written
+  one edge later. The transfer is abandoned without an answer either way, and
+  the specification does not say whether its write lands.
+- The output framer keeps each result only as long as the neighbours' fixed
+  timing needs. Its unit test bounds the random arrival of the lists and
+  sums by that timing, and a list that arrives two edges before the previous
+  frame ends trips its hold assertion. No unit sends one that early.
+- Some sub-module outputs pass logic after their flops (the CORDIC's
+  magnitude through its scaling shift and saturation, its angle through a
+  zero gate, and the MHT's HT through its saturation). They feed only
+  `tcj_sum`'s output flops, so `make check-ports` on the units does not see
+  them, but a sub-module block laid out alone is timed as if they left from
+  flops.
+- This release's timing changes (the registered rx word selects, the csr answer from
+  flops, the spy copies and lane hold, the one-hot bank lock, the LUT bank
+  copies, the jet and e/γ slices and the CORDIC request select) were not
+  given a design review by reviewers outside the change. Earlier faults and
+  their tests are in the design review (`doc/design_review.rst`).
 - A link map with no exchange stage (D_MIN 0) passes the reorderer's markers
   through from the arrival stream without a register. No shipped build has
   such a map.
-- `make pnr` passes for `tcj_ctl` at the default build (RTL before the
-  timing-pin capture) and for `tcj_tx`, `tcj_egc_slot` and `tcj_perm` at the
-  smallest build (figures in Layout). `tcj_sort_2`, `tcj_egc_rest` and
-  `tcj_spy` at the smallest build were stopped for time in detailed routing,
-  and `tcj_sum_rest` stopped with Metal3 spacing violations at its clock pin
-  when its pins were one track apart. Every other block of the smallest
-  build is not laid out: `tcj_egc_box` (93,940 cells, to be split in the
-  RTL), `tcj_sum_met`, `tcj_sum_mht`, `tcj_cordic`, the other sorters'
-  sub-modules and own logic, the jet finder, the calibration, and the units
-  whose RTL changed in this release (`tcj_rx`, `tcj_ctl`, `tcj_csr`,
-  `tcj_spy`). The smallest build was synthesized from the RTL
-  before those changes, and its timing then missed by 0.199 ns on the
-  `orbit_marker` to `prdata` path that the timing-pin capture removes.
-- `tcj_spy` at the smallest build misses setup by 0.091 ns after global
-  routing on the window read, from `u_in/read_lane` through the lane select
-  to `bus.rdata`, which crosses both macro columns. It needs a register or a
-  preselect per column, which costs a read cycle. Its first detailed routing
-  pass left 24,233 violations, mostly on Metal2.
-- At 16 rows in eta the RAM wrapper keeps the LUT banks in flops (87,320 and
-  51,719 cells for the calibration and jet gain banks), which is about twice
-  the area of macros. A wrapper parameter that takes a quarter-full macro for
-  the banks would remove them from the smallest build's cell count.
 - The unit budgets' 0.5 ns minimum input delay puts a hold buffer on most
   unit inputs (1,421 in `tcj_tx` at the smallest build), and `tcj_tx`'s hold
-  slack at the fast corner is only 0.002 ns. `tcj_egc_slot`'s is 0.174 ns,
-  below the 0.2 ns repair margin. The reorderer repairs hold to 0.1 ns
-  instead of 0.2 ns (`syn/pnr/tcj_perm.mk`).
+  slack at the fast corner is only 0.002 ns. The reorderer and the sums
+  remainder repair hold to 0.1 ns instead of 0.2 ns (`syn/pnr/tcj_perm.mk`,
+  `syn/pnr/tcj_sum_rest.mk`).
 - The last hold repair of the layout flow runs on estimated wires, which
   make the fast corner's clock tree about 0.23 ns slower than it is once
-  routed (at the smallest build's `tcj_perm`). Paths from a flop to an
-  output port lose that much hold slack after the repair. Only `tcj_perm`
-  puts delay cells on its outputs so far, and other blocks can end with
-  negative hold slack at their outputs in the same way.
-- The remainder blocks (`<unit>_rest`) keep pass-through ports for
-  sub-module outputs that go straight to unit outputs (2,689 of 13,725 port
-  bits in `tcj_egc_rest` have no sink inside the block).
+  routed (at the smallest build's `tcj_perm`). Every block now drives its
+  outputs through delay cells for this, but the blocks laid out before that
+  setting (all but `tcj_perm` and the second `tcj_egc_box_slice` run in the
+  layout table) kept port buffers.
+- The Verilator `random` test on the default build's netlist was not run
+  on this release's RTL, because its 17 large modules take about an hour to
+  build and the machine was running CI and layouts. Its last pass was on
+  the netlist of the RTL before this release's timing changes. The Icarus
+  tests and the SRAM model test were run on this RTL.
 - The Icarus netlist tests (reset from unknown values and the one-copy
   upset) run on the netlist of the N_PHI 32 build, not on the default
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
-  default build's 1.44 million cells after buffer merging would need about
-  14 GB. The N_PHI 32 build contains every unit with half the phi columns
-  and lanes, and nothing of it is emptied.
+  default build's cells after buffer merging would need over 10 GB. The
+  N_PHI 32 build contains every unit with half the phi columns and lanes,
+  and nothing of it is emptied.
 - The Verilator netlist test reads the cells as assignments written from the
   Liberty functions, not the PDK's Verilog models, and Verilator holds no
   unknown values, so unknown-value checks on the netlist rest on the Icarus
@@ -583,20 +605,26 @@ are not yet laid out.
 - Hold before the clock tree is negative at the SRAM macros' data pins
   (a hold time of 0.99 ns), which the layout flow repairs after clock tree
   synthesis. It is not a sign-off figure.
-- The block is large: 37.65 mm² of cells and macros in `make synth`. Most of it
-  is the jet finder's eta sums and seed test, the clusterer and the sums.
+- The block is large: 33.37 mm² of cells and macros in `make synth`. Most of
+  it is the jet finder's eta sums and seed test, the clusterer and the
+  sorters.
 - `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
   one window whose towers are not pairwise within h in eta and phi (a U) gives
   two seeds where the requirement asks for one, because each seed is compared
   only within its own window (examples in the specification, section "Windows
   and the tie rule").
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
-  52,126 of them, against 46,962 before its seed compares, cluster member
+  52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI takes longer than the aim of half an hour. It was not measured on an
-  idle machine: its last runs took 43 minutes on 8 cores beside a layout,
-  and longer on 6 cores beside a synthesis, its timing and three layouts.
-  The coverage step and the planted faults take about half an hour each.
+- CI takes longer than the aim of half an hour, and its last run was not
+  measured on an idle machine. On 8 cores beside a synthesis, its timing and
+  up to nine layouts, `.ci/run` on a fresh clone with an empty HOME passed
+  22 of its 24 steps in the first 136 minutes and failed none, with
+  `test-top-known` failing as listed. Its coverage step was still building
+  the coverage top when this version landed, so the run's total time and the
+  coverage figures on this RTL are not known. Over two hours, even on a
+  loaded machine, is past the limit CI must keep. The planted faults took
+  44 minutes, because each of the 39 rows rebuilds a unit testbench.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
