@@ -507,7 +507,7 @@ Other checks:
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this RTL (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | not run on this RTL. On the RTL before the registered unit outputs' last changes, the `random` test (seed 1, 25 events) on the default build's netlist (2,441,022 cells besides the SRAM macros) checked 149 frames against the model with no mismatch | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of this RTL (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
@@ -587,11 +587,6 @@ slack, and several blocks miss or are not laid out.
   outputs through delay cells for this, but the blocks laid out before that
   setting (all but `tcj_perm` and the second `tcj_egc_box_slice` run in the
   layout table) kept port buffers.
-- The Verilator `random` test on the default build's netlist was not run
-  on this release's RTL, because its 17 large modules take about an hour to
-  build and the machine was running CI and layouts. Its last pass was on
-  the netlist of the RTL before this release's timing changes. The Icarus
-  tests and the SRAM model test were run on this RTL.
 - The Icarus netlist tests (reset from unknown values and the one-copy
   upset) run on the netlist of the N_PHI 32 build, not on the default
   build's. Icarus needs about 9.6 kB for every cell it compiles, and the
