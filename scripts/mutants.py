@@ -204,6 +204,12 @@ def run(args):
         code = result.returncode
     except subprocess.TimeoutExpired:
         print(f"mutant {row['id']}: TIMEOUT after {args.timeout} s, not a kill")
+        code = None
+
+    # Drop the copy's testbench build and keep its log
+    if not getattr(args, "keep", False):
+        shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
+    if code is None:
         return 1
     with open(log, encoding="utf-8") as handle:
         text = handle.read()
@@ -291,6 +297,7 @@ def main():
     p_run.add_argument("id")
     p_run.add_argument("--build", default="build")
     p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--keep", action="store_true", help="keep the copy's build folder")
     p_run.set_defaults(func=run)
     p_prove = sub.add_parser("prove", help="prove a row equivalent with eqy")
     p_prove.add_argument("id")
