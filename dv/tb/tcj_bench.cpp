@@ -754,6 +754,20 @@ void Bench::process_edge() {
     swap_edge_ = t;
   }
 
+  // Resolve a lock code voted by a double upset as the code after a cancel
+  if (lock_upset_edge_ != 0 && t == lock_upset_edge_) {
+    lock_upset_edge_ = 0;
+    arm_pending_ = false;
+    cancel_unlock_edge_ = 0;
+    if (swap_edge_ + 1 != t) {
+      irq_status_ |= TCJ_IRQ_UNLOCK;
+      // A swap let through at this edge by the voted ARM_PENDING still takes its refill
+      idle_locked_ = swap_edge_ == t;
+      copy_pending_ = idle_locked_;
+      if (!copy_pending_) copy_event_ = -1;
+    }
+  }
+
   // Start the event of this edge
   if (timing.event >= 0) {
     Event* e = event_mut(timing.event);
@@ -892,6 +906,7 @@ void Bench::hard_reset_now(uint64_t t) {
   copy_pending_ = false;
   copy_event_ = -1;
   cancel_unlock_edge_ = 0;
+  lock_upset_edge_ = 0;
   reset_bank_thresholds();
   reg_ctrl_ = 0;
   reg_orbit_length_ = TCJ_ORBIT_LENGTH_RESET;
@@ -1685,6 +1700,20 @@ uint32_t Bench::arm_ahead(int orbits) {
   }
   check(false, "ARM write accepted");
   return 0;
+}
+
+void Bench::upset_bank_lock(int code) {
+  if (code < 3 || code > 7)
+    throw std::runtime_error("bank lock code " + std::to_string(code) + " is not one of 3 to 7");
+  arm_pending_ = (code & 1) != 0;
+  idle_locked_ = true;
+  lock_upset_edge_ = edge_;
+
+  // A read set up at the edge to come sees the voted code
+  if (!visible_.empty()) {
+    uint32_t& status = visible_.back().status;
+    status = (status & ~TCJ_STATUS_ARM_PENDING) | (arm_pending_ ? TCJ_STATUS_ARM_PENDING : 0) | TCJ_STATUS_IDLE_LOCKED;
+  }
 }
 
 void Bench::wait_unlock() {

@@ -216,6 +216,9 @@ class Bench {
   void upset_threshold(int bank, int word, uint32_t bits) { banks_[bank].thr[word] ^= bits; }
   void upset_irq_enable(uint32_t bits) { reg_irq_enable_ ^= bits; }
   void upset_arm_pending() { arm_pending_ = idle_locked_ = true; }
+  void upset_bank_lock(int code);  // a code of 3 to 7 voted until the edge to come
+  const BankState& bank_state(int bank) const { return banks_[bank]; }
+  void set_bank_state(int bank, const BankState& state) { banks_[bank] = state; }
   std::function<void(uint64_t)> before_edge;  // called between edges, with the edge to come
   uint32_t irq_status() const { return irq_status_; }
   uint32_t irq_enable() const { return reg_irq_enable_; }
@@ -360,6 +363,7 @@ class Bench {
   long copy_event_ = -1;
   uint64_t swap_edge_ = 0;
   uint64_t cancel_unlock_edge_ = 0;
+  uint64_t lock_upset_edge_ = 0;
   BankState banks_[2];
   uint32_t reg_ctrl_ = 0;
   uint32_t reg_orbit_length_ = 3564;
