@@ -1474,6 +1474,11 @@ void test_tmr_upset(Bench& b);
 void test_tmr_two_copies(Bench& b);
 void test_tmr_double_upset(Bench& b);
 void test_tmr_swap_edge(Bench& b);
+void test_tmr_lock_open(Bench& b);
+void test_tmr_lock_armed(Bench& b);
+void test_tmr_lock_refill(Bench& b);
+void test_tmr_lock_swap_edge(Bench& b);
+void test_tmr_lock_advance(Bench& b);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1515,6 +1520,11 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tmr_two_copies", test_tmr_two_copies},
       {"tmr_double_upset", test_tmr_double_upset},
       {"tmr_swap_edge", test_tmr_swap_edge},
+      {"tmr_lock_open", test_tmr_lock_open},
+      {"tmr_lock_armed", test_tmr_lock_armed},
+      {"tmr_lock_refill", test_tmr_lock_refill},
+      {"tmr_lock_swap_edge", test_tmr_lock_swap_edge},
+      {"tmr_lock_advance", test_tmr_lock_advance},
   };
   return table;
 }
