@@ -111,7 +111,9 @@ carries its fix. The last column names the test or run that covers it.
      - high
      - Every unused code of the one-hot lock opens it at the next edge, or
        starts the refill if the swap is taken at that edge.
-     - csr unit test
+     - csr unit test, ``tmr_lock_open``, ``tmr_lock_armed``,
+       ``tmr_lock_swap_edge``, and ``tmr_lock_refill`` and
+       ``tmr_lock_advance`` (``make test-top-known``, fail as listed)
    * - A plateau that fits in one window but whose towers do not all lie
        within h of each other (a U) gives two seeds, because neither seed
        sees the other.

@@ -216,6 +216,22 @@ throughout.
      - ``tmr_double_upset``
    * - one copy of the bank pointer or ARM_PENDING flipped at the swap
      - ``tmr_swap_edge``
+   * - the same bank lock bit in two copies making code 4 with the lock open,
+       and codes 5, 3 and 7 while armed: one cycle locked, then open with
+       UNLOCK, no swap, idle rows as written or copied from the live bank
+     - ``tmr_lock_open``, ``tmr_lock_armed``
+   * - codes 5, 3 and 7 in the cycle after the swap edge, which refill as
+       after a late cancel, and code 6 in the cycle before it, which swaps
+       nothing
+     - ``tmr_lock_swap_edge``
+   * - codes 6 and 3 in the copy event, which end the refill, with idle rows
+       written while the copy event still runs
+     - ``tmr_lock_refill``, run by ``make test-top-known`` as a listed known
+       issue
+   * - code 5 in the cycle before the swap edge, whose ARM_PENDING still
+       swaps the banks
+     - ``tmr_lock_advance``, run by ``make test-top-known`` as a listed known
+       issue
    * - the same bit of SPY_LANE in two copies two edges before, one edge
        before, at and one edge after the acting edge of a SPY_IN read, and
        of SPY_IN reads and writes in the unit testbench
