@@ -2,6 +2,7 @@
 
 package egc_model_pkg;
   import tcj_pkg::*;
+  import tb_xorshift_pkg::*;
 
   typedef struct {
     int tag;
@@ -140,14 +141,9 @@ package egc_model_pkg;
   endclass
 
   // Stimulus generator, methods out of line
-  class egc_gen;
-    int unsigned rng_state = 32'h2468_ace1;
-
-    function int unsigned rnd();
-      rng_state ^= rng_state << 13;
-      rng_state ^= rng_state >> 17;
-      rng_state ^= rng_state << 5;
-      return rng_state;
+  class egc_gen extends tb_xorshift;
+    function new();
+      super.new(32'h2468_ace1);
     endfunction
 
     function int below(input int limit);

@@ -16,14 +16,6 @@ module tb_egc
   tcj_cand_if #(.N_SLOT(N_EG_SLOTS)) eg ();
   tcj_cand_if #(.N_SLOT(N_TAU_SLOTS)) tau ();
 
-  assign cfg.live_bank = 1'b0;
-  assign cfg.orbit_length = '0;
-  assign cfg.slot = '0;
-  assign cfg.arm_pending = 1'b0;
-  assign cfg.arm_orbit = '0;
-  assign cfg.refill_req = 1'b0;
-  assign cfg.parity_test = 1'b0;
-
   tcj_egc dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -33,41 +25,17 @@ module tb_egc
       .tau  (tau.source)
   );
 
-  // Planned events and resets
-  event_t events[MaxEvents];
-  int start_cycle[MaxEvents];
-  string kind_of[MaxEvents];
-  int n_events = 0;
-  int soft_reset_cycle[$];
-  int hard_reset_from[$];
-  int hard_reset_to[$];
-  int next_start;
-  thr_t [N_BANKS-1:0] thr_now;
   egc_gen gen = new;
 
-  assign cfg.thr = thr_now;
+`include "tb_strip_plan.svh"
 
   function automatic void plan(input string kind, input int gap);
     event_t ev;
     int bank;
     bank = gen.below(2);
     gen.fill(kind, thr_now[bank], ev);
-    ev.tag  = n_events % N_TAGS;
     ev.bank = bank;
-    next_start += gap;
-    events[n_events] = ev;
-    start_cycle[n_events] = next_start;
-    kind_of[n_events] = kind;
-    n_events++;
-    next_start += N_ETA;
-  endfunction
-
-  function automatic int strip_event_at(input int at, input int last_reset);
-    for (int k = 0; k < n_events; k++) begin
-      if (start_cycle[k] > last_reset && at >= start_cycle[k] && at < start_cycle[k] + N_ETA)
-        return k;
-    end
-    return -1;
+    place(kind, gap, ev);
   endfunction
 
   // Expected centres, due at the strip edge plus the latency
@@ -80,21 +48,12 @@ module tb_egc
   } pending_t;
 
   pending_t queue[$];
-  int cycle = 0;
-  int last_reset = -1;
-  int errors = 0;
   int centres_checked = 0;
   int eg_seen = 0;
   int tau_seen = 0;
   int iso_seen = 0;
-  bit in_reset = 1'b1;
   int plateau_seen[int];
   int plateau_expected[int];
-
-  function automatic void fail(input string what);
-    errors++;
-    if (errors <= 20) $display("  FAIL cycle %0d: %s", cycle, what);
-  endfunction
 
   function automatic void expect_event(input int k);
     pending_t   entry;
@@ -140,7 +99,6 @@ module tb_egc
 
   always @(posedge clk) begin
     int k;
-    int c;
     pending_t entry;
 
     // Check the centre due at this edge
@@ -185,56 +143,14 @@ module tb_egc
     // Centres in flight at a reset edge are lost
     if (last_reset == cycle) queue.delete();
 
-    // Resets planned for the next edge
-    in_reset = 1'b0;
-    rst_n <= 1'b1;
-    cfg.soft_rst <= 1'b0;
-    foreach (soft_reset_cycle[i]) begin
-      if (soft_reset_cycle[i] == cycle + 1) begin
-        cfg.soft_rst <= 1'b1;
-        last_reset = cycle + 1;
-      end
-    end
-    foreach (hard_reset_from[i]) begin
-      if (cycle + 1 >= hard_reset_from[i] && cycle + 1 <= hard_reset_to[i]) begin
-        rst_n <= 1'b0;
-        last_reset = cycle + 1;
-      end
-      if (cycle >= hard_reset_from[i] && cycle <= hard_reset_to[i]) in_reset = 1'b1;
-    end
-
-    // Strip for the next edge
-    k = strip_event_at(cycle + 1, last_reset);
-    strip.valid <= (k >= 0);
-    strip.first <= 1'bx;
-    strip.last  <= 1'bx;
-    strip.tag   <= 'x;
-    strip.bank  <= 1'bx;
-    strip.eta   <= 'x;
-    strip.tower <= 'x;
-    if (k >= 0) begin
-      c = cycle + 1 - start_cycle[k];
-      strip.first <= (c == 0);
-      strip.last  <= (c == N_ETA - 1);
-      strip.tag   <= TAG_W'(events[k].tag);
-      strip.bank  <= events[k].bank[0];
-      strip.eta   <= ETA_BITS'(c);
-      strip.tower <= gen.towers(events[k], c);
-      if (c == 0) expect_event(k);
-    end
+    // Resets and strip for the next edge
+    drive_resets();
+    k = strip_event_at(cycle + 1);
+    drive_strip(k, 1'bx);
+    if (k >= 0 && start_cycle[k] == cycle + 1) expect_event(k);
 
     cycle++;
   end
-
-  // Scenario steps: an event shape and the gap before it, or a reset
-  string step_kind[$];
-  int step_gap[$];
-  int runs;
-
-  function automatic void add_step(input string kind, input int gap);
-    step_kind.push_back(kind);
-    step_gap.push_back(gap);
-  endfunction
 
   initial begin
     $display("tb_egc: N_ETA %0d N_PHI %0d, centres %0d edges after their strip", N_ETA, N_PHI,
@@ -243,33 +159,14 @@ module tb_egc
     // Reset thresholds in bank 0, tighter cuts in bank 1. The bank 1 e/gamma
     // cluster threshold is above the seed threshold, so a seed below it must
     // still be counted in its own cluster.
-    thr_now[0] = '0;
-    thr_now[0].eg_seed_thr = 16'd128;
-    thr_now[0].eg_clus_thr = 16'd32;
-    thr_now[0].eg_hoe_max = 3'd2;
-    thr_now[0].eg_shape_en = 1'b0;
-    thr_now[0].eg_iso_base = 16'd256;
-    thr_now[0].eg_iso_slope = 8'd26;
-    thr_now[0].tau_clus_thr = 16'd32;
-    thr_now[0].tau_iso_base = 16'd512;
-    thr_now[0].tau_iso_slope = 8'd26;
-    thr_now[1] = thr_now[0];
-    thr_now[1].eg_seed_thr = 16'd1500;
-    thr_now[1].eg_clus_thr = 16'd1700;
-    thr_now[1].eg_hoe_max = 3'd1;
-    thr_now[1].eg_shape_en = 1'b1;
-    thr_now[1].eg_iso_base = 16'd40;
-    thr_now[1].eg_iso_slope = 8'd255;
-    thr_now[1].tau_clus_thr = 16'd250;
-    thr_now[1].tau_iso_base = 16'd0;
-    thr_now[1].tau_iso_slope = 8'd77;
+    thr_now[0] = '{eg_seed_thr: 16'd128, eg_clus_thr: 16'd32, eg_hoe_max: 3'd2, eg_shape_en: 1'b0,
+                   eg_iso_base: 16'd256, eg_iso_slope: 8'd26, tau_clus_thr: 16'd32,
+                   tau_iso_base: 16'd512, tau_iso_slope: 8'd26, default: '0};
+    thr_now[1] = '{eg_seed_thr: 16'd1500, eg_clus_thr: 16'd1700, eg_hoe_max: 3'd1, eg_shape_en: 1'b1,
+                   eg_iso_base: 16'd40, eg_iso_slope: 8'd255, tau_clus_thr: 16'd250,
+                   tau_iso_base: 16'd0, tau_iso_slope: 8'd77, default: '0};
 
-    rst_n = 1'b0;
-    cfg.soft_rst = 1'b0;
-    strip.valid = 1'b0;
-    hard_reset_from.push_back(0);
-    hard_reset_to.push_back(4);
-    next_start = 8;
+    open_plan();
 
     // Back-to-back events, then gaps and resets in mid-traffic
     repeat (24) add_step("random", 0);
@@ -290,16 +187,7 @@ module tb_egc
     repeat (3) add_step("random", 2);
     add_step("plateau", 0);
 
-    foreach (step_kind[n]) begin
-      if (step_kind[n] == "soft_reset") begin
-        soft_reset_cycle.push_back(next_start - step_gap[n]);
-      end else if (step_kind[n] == "reset") begin
-        hard_reset_from.push_back(next_start - step_gap[n]);
-        hard_reset_to.push_back(next_start - step_gap[n] + 2);
-      end else begin
-        plan(step_kind[n], step_gap[n]);
-      end
-    end
+    plan_steps(2);
     runs = next_start + EGC_LAT + 20;
     $display("tb_egc: %0d events planned over %0d cycles", n_events, runs);
   end

@@ -15,10 +15,9 @@ EGC_SOURCES := \
 	rtl/units/tcj_egc_slot.sv \
 	rtl/units/tcj_egc.sv \
 	rtl/units/tcj_egc_chk.sv \
+	dv/unit/common/tb_xorshift_pkg.sv \
 	dv/unit/egc/egc_model_pkg.sv \
 	dv/unit/egc/tb_egc.sv
-
-EGC_MAIN := dv/unit/egc/tb_egc_main.cpp
 
 # Builds and their defines: the shapes of the shipped corner builds, and the
 # smallest event of the tested range
@@ -32,16 +31,7 @@ EGC_DEFS_eta16_phi32 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32
 
 .PHONY: test-egc
 test-egc: $(foreach c,$(EGC_CONFIGS),$(EGC_BUILD)/$(c)/Vtb_egc)
-	@for c in $(EGC_CONFIGS); do \
-		echo "test-egc: build $$c"; \
-		$(EGC_BUILD)/$$c/Vtb_egc +verilator+rand+reset+2 +verilator+seed+5 || exit 1; \
-	done
+	$(call UNIT_RUN_BUILDS,test-egc,$(EGC_BUILD),Vtb_egc,$(EGC_CONFIGS),5)
 
-# The model runs for well under a second, so the C++ is built without optimisation
-$(EGC_BUILD)/%/Vtb_egc: $(EGC_SOURCES) $(EGC_MAIN) dv/unit/egc/test.mk
-	mkdir -p $(EGC_BUILD)/$*
-	verilator --cc --exe --build --assert -O1 --build-jobs 2 \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		--x-assign unique --x-initial unique -Wno-fatal \
-		$(EGC_DEFS_$*) +incdir+rtl --top-module tb_egc --Mdir $(EGC_BUILD)/$* \
-		$(EGC_SOURCES) $(abspath $(EGC_MAIN))
+$(EGC_BUILD)/%/Vtb_egc: $(EGC_SOURCES) $(UNIT_STRIP_HARNESS) dv/unit/egc/test.mk
+	$(call UNIT_CLOCKED_BUILD,$(EGC_BUILD)/$*,tb_egc,$(EGC_SOURCES),$(EGC_DEFS_$*))

@@ -2,6 +2,7 @@
 
 package sum_model_pkg;
   import tcj_pkg::*;
+  import tb_xorshift_pkg::*;
 
   localparam int CordicIter = 11;
   localparam longint FieldMax = 64'(24'hFFFFFF);
@@ -151,14 +152,9 @@ package sum_model_pkg;
   endclass
 
   // Stimulus generator, methods out of line
-  class sum_gen;
-    int unsigned rng_state = 32'h1234_5678;
-
-    function int unsigned rnd();
-      rng_state ^= rng_state << 13;
-      rng_state ^= rng_state >> 17;
-      rng_state ^= rng_state << 5;
-      return rng_state;
+  class sum_gen extends tb_xorshift;
+    function new();
+      super.new(32'h1234_5678);
     endfunction
 
     function int unsigned below(input int unsigned limit);

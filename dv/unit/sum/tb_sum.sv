@@ -16,14 +16,6 @@ module tb_sum
   tcj_cand_if #(.N_SLOT(N_JET_SLOTS)) jet ();
   tcj_sums_if sums ();
 
-  assign cfg.live_bank = 1'b0;
-  assign cfg.orbit_length = '0;
-  assign cfg.slot = '0;
-  assign cfg.arm_pending = 1'b0;
-  assign cfg.arm_orbit = '0;
-  assign cfg.refill_req = 1'b0;
-  assign cfg.parity_test = 1'b0;
-
   tcj_sum dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -33,41 +25,15 @@ module tb_sum
       .sums (sums.source)
   );
 
-  // Planned events and resets
-  event_t events[MaxEvents];
-  int start_cycle[MaxEvents];
-  string kind_of[MaxEvents];
-  int n_events = 0;
-  int soft_reset_cycle[$];
-  int hard_reset_from[$];
-  int hard_reset_to[$];
-  int next_start;
-  thr_t [N_BANKS-1:0] thr_now;
   sum_gen gen = new;
+
+`include "tb_strip_plan.svh"
 
   function automatic void plan(input string kind, input int gap);
     event_t ev;
     gen.fill(kind, ev);
-    ev.tag  = n_events % N_TAGS;
     ev.bank = int'(gen.below(2));
-    next_start += gap;
-    events[n_events] = ev;
-    start_cycle[n_events] = next_start;
-    kind_of[n_events] = kind;
-    n_events++;
-    next_start += N_ETA;
-  endfunction
-
-  // Stimulus by cycle
-  int cycle = 0;
-  int last_reset = -1;
-
-  function automatic int strip_event_at(input int at);
-    for (int k = 0; k < n_events; k++) begin
-      if (start_cycle[k] > last_reset && at >= start_cycle[k] && at < start_cycle[k] + N_ETA)
-        return k;
-    end
-    return -1;
+    place(kind, gap, ev);
   endfunction
 
   function automatic int jet_event_at(input int at);
@@ -89,19 +55,11 @@ module tb_sum
 
   pending_t met_queue[$];
   pending_t mht_queue[$];
-  int errors = 0;
   int met_checked = 0;
   int mht_checked = 0;
   bit met_seen[MaxEvents];
 
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 20) $display("  FAIL cycle %0d: %s", cycle, what);
-  endtask
-
-  // Drive one edge ahead and check what the unit presents at this edge
-  bit in_reset = 1'b1;
-
+  // Check what the unit presents at this edge and drive one edge ahead
   always @(posedge clk) begin
     int k;
     int c;
@@ -176,48 +134,17 @@ module tb_sum
       mht_queue.delete();
     end
 
-    // Resets planned for the next edge
-    in_reset = 1'b0;
-    rst_n <= 1'b1;
-    cfg.soft_rst <= 1'b0;
-    foreach (soft_reset_cycle[i]) begin
-      if (soft_reset_cycle[i] == cycle + 1) begin
-        cfg.soft_rst <= 1'b1;
-        last_reset = cycle + 1;
-      end
-    end
-    foreach (hard_reset_from[i]) begin
-      if (cycle + 1 >= hard_reset_from[i] && cycle + 1 <= hard_reset_to[i]) begin
-        rst_n <= 1'b0;
-        last_reset = cycle + 1;
-      end
-      if (cycle >= hard_reset_from[i] && cycle <= hard_reset_to[i]) in_reset = 1'b1;
-    end
-    // Strip for the next edge. Idle cycles carry both markers, so a unit
-    // that takes an idle cycle opens and closes an event of its own.
+    // Resets and strip for the next edge. Idle cycles carry both markers, so a
+    // unit that takes an idle cycle opens and closes an event of its own.
+    drive_resets();
     k = strip_event_at(cycle + 1);
-    strip.valid <= (k >= 0);
-    strip.first <= 1'b1;
-    strip.last  <= 1'b1;
-    strip.tag   <= 'x;
-    strip.bank  <= 1'bx;
-    strip.eta   <= 'x;
-    strip.tower <= 'x;
-    if (k >= 0) begin
-      c = cycle + 1 - start_cycle[k];
-      strip.first <= (c == 0);
-      strip.last  <= (c == N_ETA - 1);
-      strip.tag   <= TAG_W'(events[k].tag);
-      strip.bank  <= events[k].bank[0];
-      strip.eta   <= ETA_BITS'(c);
-      strip.tower <= gen.towers(events[k], c);
-      if (c == 0) begin
-        entry.index = k;
-        entry.result = sum_ref::expect_sums(events[k], int'(thr_now[events[k].bank].ht_thr));
-        entry.due = start_cycle[k] + N_ETA - 1 + JET_LAT + MHT_LAT;
-        met_queue.push_back(entry);
-        mht_queue.push_back(entry);
-      end
+    drive_strip(k, 1'b1);
+    if (k >= 0 && start_cycle[k] == cycle + 1) begin
+      entry.index = k;
+      entry.result = sum_ref::expect_sums(events[k], int'(thr_now[events[k].bank].ht_thr));
+      entry.due = start_cycle[k] + N_ETA - 1 + JET_LAT + MHT_LAT;
+      met_queue.push_back(entry);
+      mht_queue.push_back(entry);
     end
 
     // Jet centre for the next edge, idle cycles again with both markers
@@ -242,17 +169,6 @@ module tb_sum
     cycle++;
   end
 
-  assign cfg.thr = thr_now;
-
-  // Scenario steps: an event shape and the gap before it, or a reset
-  string step_kind[$];
-  int step_gap[$];
-
-  function automatic void add_step(input string kind, input int gap);
-    step_kind.push_back(kind);
-    step_gap.push_back(gap);
-  endfunction
-
   // Scenario
   initial begin
     string kinds[6];
@@ -265,13 +181,8 @@ module tb_sum
     end
     thr_now[0].ht_thr = 16'd120;
     thr_now[1].ht_thr = 16'd2500;
-    rst_n = 1'b0;
-    cfg.soft_rst = 1'b0;
-    strip.valid = 1'b0;
+    open_plan();
     jet.valid = 1'b0;
-    hard_reset_from.push_back(0);
-    hard_reset_to.push_back(4);
-    next_start = 8;
 
     // Back-to-back random events from both banks, then directed shapes
     repeat (40) add_step("random", 0);
@@ -302,16 +213,7 @@ module tb_sum
     foreach (kinds[n]) add_step(kinds[n], 1);
     add_step("random", 0);
 
-    foreach (step_kind[n]) begin
-      if (step_kind[n] == "soft_reset") begin
-        soft_reset_cycle.push_back(next_start - step_gap[n]);
-      end else if (step_kind[n] == "reset") begin
-        hard_reset_from.push_back(next_start - step_gap[n]);
-        hard_reset_to.push_back(next_start - step_gap[n] + 3);
-      end else begin
-        plan(step_kind[n], step_gap[n]);
-      end
-    end
+    plan_steps(3);
 
     runs = next_start + JET_LAT + MHT_LAT + N_ETA + 40;
     $display("tb_sum: %0d events planned over %0d cycles", n_events, runs);
@@ -321,8 +223,6 @@ module tb_sum
   end
 
   // Progress and the end of the run
-  int runs;
-
   always @(posedge clk) begin
     if (cycle % 1000 == 999) begin
       $display("tb_sum: cycle %0d, %0d MET and %0d MHT groups checked, %0d errors", cycle,

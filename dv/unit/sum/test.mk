@@ -18,10 +18,9 @@ SUM_SOURCES := \
 	rtl/units/tcj_sum.sv \
 	rtl/units/tcj_sum_chk.sv \
 	rtl/units/tcj_cordic_chk.sv \
+	dv/unit/common/tb_xorshift_pkg.sv \
 	dv/unit/sum/sum_model_pkg.sv \
 	dv/unit/sum/tb_sum.sv
-
-SUM_MAIN := dv/unit/sum/tb_sum_main.cpp
 
 # Builds and their defines. The small build also has the closest CORDIC
 # entries, N_ETA 16 with the widest jet window.
@@ -33,16 +32,7 @@ SUM_DEFS_eta16 := +define+TCJ_N_ETA=16 +define+TCJ_N_PHI=32 +define+TCJ_JET_WIN=
 .PHONY: test-sum
 test-sum: $(foreach c,$(SUM_CONFIGS),$(SUM_BUILD)/$(c)/Vtb_sum)
 	@$(PYTHON) dv/unit/sum/cordic_bound.py
-	@for c in $(SUM_CONFIGS); do \
-		echo "test-sum: build $$c"; \
-		$(SUM_BUILD)/$$c/Vtb_sum +verilator+rand+reset+2 +verilator+seed+7 || exit 1; \
-	done
+	$(call UNIT_RUN_BUILDS,test-sum,$(SUM_BUILD),Vtb_sum,$(SUM_CONFIGS),7)
 
-# The model runs for well under a second, so the C++ is built without optimisation
-$(SUM_BUILD)/%/Vtb_sum: $(SUM_SOURCES) $(SUM_MAIN) rtl/tcj_trig_tables.svh dv/unit/sum/test.mk
-	mkdir -p $(SUM_BUILD)/$*
-	verilator --cc --exe --build --assert -O1 --build-jobs 2 \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		--x-assign unique --x-initial unique -Wno-fatal \
-		$(SUM_DEFS_$*) +incdir+rtl --top-module tb_sum --Mdir $(SUM_BUILD)/$* \
-		$(SUM_SOURCES) $(abspath $(SUM_MAIN))
+$(SUM_BUILD)/%/Vtb_sum: $(SUM_SOURCES) $(UNIT_STRIP_HARNESS) rtl/tcj_trig_tables.svh dv/unit/sum/test.mk
+	$(call UNIT_CLOCKED_BUILD,$(SUM_BUILD)/$*,tb_sum,$(SUM_SOURCES),$(SUM_DEFS_$*))

@@ -1,14 +1,14 @@
-// Clock driver for the energy sums testbench
+// Clock driver for the unit testbenches
 
 #include <memory>
 
-#include "Vtb_sum.h"
+#include "Vtb_unit.h"
 #include "verilated.h"
 
 int main(int argc, char** argv) {
     const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
     context->commandArgs(argc, argv);
-    const std::unique_ptr<Vtb_sum> top{new Vtb_sum{context.get()}};
+    const std::unique_ptr<Vtb_unit> top{new Vtb_unit{context.get()}};
 
     // Toggle the clock until the testbench finishes
     top->clk = 0;
