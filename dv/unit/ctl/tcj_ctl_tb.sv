@@ -2,6 +2,7 @@
 
 module tcj_ctl_tb;
   import tcj_pkg::*;
+  import tb_map_pkg::*;
 
   localparam int Period = 10;
   localparam int StartLag = FRAME_L - TX_LAT;
@@ -122,25 +123,13 @@ module tcj_ctl_tb;
 
   // Forget the pulses due after this edge, the counter pulses only at rst_n
   function automatic void drop_after(input longint limit, input bit all_pulses);
-    longint keys[$];
-    foreach (exp_ev_start[k]) if (k > limit) keys.push_back(k);
-    foreach (keys[i]) exp_ev_start.delete(keys[i]);
-    keys.delete();
-    foreach (exp_frame_start[k]) if (k > limit) keys.push_back(k);
-    foreach (keys[i]) exp_frame_start.delete(keys[i]);
-    keys.delete();
-    foreach (exp_frame_done[k]) if (k > limit) keys.push_back(k);
-    foreach (keys[i]) exp_frame_done.delete(keys[i]);
-    keys.delete();
+    tb_map#(int, longint)::drop_after(exp_ev_start, limit);
+    tb_map#(int, longint)::drop_after(exp_frame_start, limit);
+    tb_map#(int, longint)::drop_after(exp_frame_done, limit);
     if (!all_pulses) return;
-    foreach (exp_marker[k]) if (k > limit) keys.push_back(k);
-    foreach (keys[i]) exp_marker.delete(keys[i]);
-    keys.delete();
-    foreach (exp_marker_err[k]) if (k > limit) keys.push_back(k);
-    foreach (keys[i]) exp_marker_err.delete(keys[i]);
-    keys.delete();
-    foreach (exp_slot_drop[k]) if (k > limit) keys.push_back(k);
-    foreach (keys[i]) exp_slot_drop.delete(keys[i]);
+    tb_map#(bit, longint)::drop_after(exp_marker, limit);
+    tb_map#(bit, longint)::drop_after(exp_marker_err, limit);
+    tb_map#(bit, longint)::drop_after(exp_slot_drop, limit);
   endfunction
 
   // Pins driven before this edge, and the captured values the rules act on at it
@@ -345,6 +334,14 @@ module tcj_ctl_tb;
     return hit;
   endfunction
 
+  // Post one random flag of an event on a flag port
+  function automatic void post_flag(virtual tcj_flag_if port, input int pick);
+    port.valid = 1;
+    port.tag   = TAG_W'(events[pick].tag);
+    port.flags = 16'(1 << $urandom_range(15));
+    events[pick].flags |= port.flags;
+  endfunction
+
   // Drive random flag posts into open records
   task automatic drive_posts();
     int open [$];
@@ -362,25 +359,16 @@ module tcj_ctl_tb;
     pick = open[$urandom_range(open.size()-1)];
     same = 0;
     if ($urandom_range(1)) begin
-      rx_flag.valid = 1;
-      rx_flag.tag   = TAG_W'(events[pick].tag);
-      rx_flag.flags = 16'(1 << $urandom_range(15));
-      events[pick].flags |= rx_flag.flags;
+      post_flag(rx_flag, pick);
       same++;
     end
     if ($urandom_range(1)) begin
-      cal_flag.valid = 1;
-      cal_flag.tag   = TAG_W'(events[pick].tag);
-      cal_flag.flags = 16'(1 << $urandom_range(15));
-      events[pick].flags |= cal_flag.flags;
+      post_flag(cal_flag, pick);
       same++;
     end
     if ($urandom_range(1)) begin
       pick = open[$urandom_range(open.size()-1)];
-      jet_flag.valid = 1;
-      jet_flag.tag = TAG_W'(events[pick].tag);
-      jet_flag.flags = 16'(1 << $urandom_range(15));
-      events[pick].flags |= jet_flag.flags;
+      post_flag(jet_flag, pick);
       same++;
     end
     if (same >= 2) n_posts_same_cycle++;
