@@ -1,5 +1,7 @@
 // Calibration testbench top
 
+`include "tb_top_ports.svh"
+
 module tb_cal_top
   import tcj_pkg::*;
 (
@@ -9,37 +11,18 @@ module tb_cal_top
     output logic [7:0] build_n_phi,
 
     // Configuration
-    input  logic live_bank,
-    input  logic soft_rst,
-    input  logic refill_req,
-    input  logic parity_test,
+    `TB_CFG_PORTS,
     output logic cal_refill_done,
 
     // Calibration RAM window
-    input logic ram_req,
-    input logic ram_we,
-    input logic [5:0] ram_row,
-    input logic [3:0] ram_word,
-    input logic [31:0] ram_wdata,
-    output logic ram_ack,
-    output logic [31:0] ram_rdata,
+    `TB_RAM_WINDOW_PORTS,
 
     // Raw strips
-    input logic raw_valid,
-    input logic raw_first,
-    input logic raw_last,
-    input logic [ETA_BITS-1:0] raw_eta,
-    input logic [TAG_W-1:0] raw_tag,
-    input logic raw_bank,
+    `TB_STRIP_PORTS(input, raw),
     input logic [N_PHI*$bits(raw_tower_t)-1:0] raw_tower,
 
     // Calibrated strips
-    output logic strip_valid,
-    output logic strip_first,
-    output logic strip_last,
-    output logic [ETA_BITS-1:0] strip_eta,
-    output logic [TAG_W-1:0] strip_tag,
-    output logic strip_bank,
+    `TB_STRIP_PORTS(output, strip),
     output logic [N_PHI*$bits(cal_tower_t)-1:0] strip_tower,
 
     // Flags and status
@@ -75,27 +58,13 @@ module tb_cal_top
   tcj_flag_if flag ();
   tcj_status_if status ();
 
-  assign cfg.live_bank = live_bank;
-  assign cfg.soft_rst = soft_rst;
-  assign cfg.refill_req = refill_req;
-  assign cfg.parity_test = parity_test;
+  `TB_CFG_WIRES(cfg)
   assign cfg.thr = '0;
   assign cal_refill_done = cfg.cal_refill_done;
 
-  assign ram.req = ram_req;
-  assign ram.we = ram_we;
-  assign ram.row = ram_row;
-  assign ram.word = ram_word;
-  assign ram.wdata = ram_wdata;
-  assign ram_ack = ram.ack;
-  assign ram_rdata = ram.rdata;
+  `TB_RAM_WINDOW_WIRES(ram)
 
-  assign raw.valid = raw_valid;
-  assign raw.first = raw_first;
-  assign raw.last = raw_last;
-  assign raw.eta = raw_eta;
-  assign raw.tag = raw_tag;
-  assign raw.bank = raw_bank;
+  `TB_STRIP_DRIVE_WIRES(raw, raw)
   assign raw.tower = raw_tower;
 
   assign strip_valid = strip.valid;

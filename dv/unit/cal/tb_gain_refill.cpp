@@ -8,7 +8,7 @@
 #include <random>
 #include <vector>
 
-#include "Vtb_gain_refill_top.h"
+#include "Vtb_jet_top.h"
 #include "verilated.h"
 
 namespace {
@@ -19,7 +19,7 @@ constexpr uint32_t kWordMask = 0x03FF03FFu;
 constexpr uint32_t kSeed = 20261221;
 
 std::unique_ptr<VerilatedContext> context;
-std::unique_ptr<Vtb_gain_refill_top> top;
+std::unique_ptr<Vtb_jet_top> top;
 std::mt19937 rng(kSeed);
 uint64_t cycle = 0;
 int errors = 0;
@@ -182,9 +182,15 @@ int main(int argc, char** argv) {
   context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  top = std::make_unique<Vtb_gain_refill_top>(context.get());
+  top = std::make_unique<Vtb_jet_top>(context.get());
   top->clk = 0;
   top->rst_n = 0;
+
+  // Hold the thresholds, parity test and towers at zero, so only the markers move
+  top->seed_thr_0 = 0;
+  top->seed_thr_1 = 0;
+  top->parity_test = 0;
+  for (size_t word = 0; word < top->strip_tower.Words; word++) top->strip_tower[word] = 0;
   top->eval();
   n_eta = top->build_n_eta;
   std::printf("[gain_refill] build N_ETA %d, seed %u\n", n_eta, kSeed);

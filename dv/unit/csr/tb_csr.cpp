@@ -616,7 +616,7 @@ void tick() {
   bool jet_req = top->jet_req;
   uint32_t cal_key = (top->cal_row << 4) | top->cal_word;
   uint32_t jet_key = (top->jet_row << 4) | top->jet_word;
-  bool cal_we = top->ram_we;
+  bool cal_we = top->cal_we;
   bool jet_we = top->jet_we;
   uint32_t cal_wdata = top->cal_wdata;
   uint32_t jet_wdata = top->jet_wdata;

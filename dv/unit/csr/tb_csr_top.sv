@@ -1,5 +1,7 @@
 // Register block testbench top
 
+`include "tb_top_ports.svh"
+
 module tb_csr_top
   import tcj_pkg::*;
 (
@@ -42,20 +44,8 @@ module tb_csr_top
     input logic jet_refill_done,
 
     // RAM windows
-    output logic cal_req,
-    output logic jet_req,
-    output logic ram_we,
-    output logic [5:0] cal_row,
-    output logic [3:0] cal_word,
-    output logic [5:0] jet_row,
-    output logic [3:0] jet_word,
-    output logic [31:0] cal_wdata,
-    output logic [31:0] jet_wdata,
-    output logic jet_we,
-    input logic cal_ack,
-    input logic [31:0] cal_rdata,
-    input logic jet_ack,
-    input logic [31:0] jet_rdata,
+    `TB_RAM_OWNER_PORTS(cal),
+    `TB_RAM_OWNER_PORTS(jet),
 
     // Spy bus
     output logic spy_req,
@@ -111,20 +101,8 @@ module tb_csr_top
   assign cfg.cal_refill_done = cal_refill_done;
   assign cfg.jet_refill_done = jet_refill_done;
 
-  assign cal_req = cal_ram.req;
-  assign ram_we = cal_ram.we;
-  assign cal_row = cal_ram.row;
-  assign cal_word = cal_ram.word;
-  assign cal_wdata = cal_ram.wdata;
-  assign cal_ram.ack = cal_ack;
-  assign cal_ram.rdata = cal_rdata;
-  assign jet_req = jet_ram.req;
-  assign jet_we = jet_ram.we;
-  assign jet_row = jet_ram.row;
-  assign jet_word = jet_ram.word;
-  assign jet_wdata = jet_ram.wdata;
-  assign jet_ram.ack = jet_ack;
-  assign jet_ram.rdata = jet_rdata;
+  `TB_RAM_OWNER_WIRES(cal_ram, cal)
+  `TB_RAM_OWNER_WIRES(jet_ram, jet)
 
   assign spy_req = spy.req;
   assign spy_we = spy.we;

@@ -14,7 +14,7 @@ test-csr:
 	@mkdir -p $(CSR_BUILD)
 	@echo "test-csr: building"
 	@$(VERILATOR) --cc --exe --build -O2 --build-jobs 2 --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -Irtl --top-module tb_csr_top -Mdir $(CSR_BUILD) -o Vtb_csr dv/unit/csr/tb_csr.vlt \
+	  -Irtl -Idv/unit/common --top-module tb_csr_top -Mdir $(CSR_BUILD) -o Vtb_csr dv/unit/csr/tb_csr.vlt \
 	  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/sw/include" $(CSR_RTL) dv/unit/csr/tb_csr.cpp \
 	  > $(CSR_BUILD)/build.log 2>&1 || { tail -40 $(CSR_BUILD)/build.log; exit 1; }
 	@echo "test-csr: running"

@@ -1,37 +1,26 @@
 // Jet finder testbench wrapper
 
+`include "tb_top_ports.svh"
+
 module tb_jet_top
   import tcj_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    output logic [7:0] build_n_eta,
 
     // Strip stream
-    input logic strip_valid,
-    input logic strip_first,
-    input logic strip_last,
-    input logic [ETA_BITS-1:0] strip_eta,
-    input logic [TAG_W-1:0] strip_tag,
-    input logic strip_bank,
+    `TB_STRIP_PORTS(input, strip),
     input logic [N_PHI*$bits(cal_tower_t)-1:0] strip_tower,
 
     // Configuration
     input logic [15:0] seed_thr_0,
     input logic [15:0] seed_thr_1,
-    input logic live_bank,
-    input logic soft_rst,
-    input logic refill_req,
-    input logic parity_test,
+    `TB_CFG_PORTS,
     output logic refill_done,
 
     // Gain window
-    input logic ram_req,
-    input logic ram_we,
-    input logic [5:0] ram_row,
-    input logic [3:0] ram_word,
-    input logic [31:0] ram_wdata,
-    output logic ram_ack,
-    output logic [31:0] ram_rdata,
+    `TB_RAM_WINDOW_PORTS,
 
     // Centre stream
     output logic cand_valid,
@@ -49,6 +38,8 @@ module tb_jet_top
     output logic jet_parity
 );
 
+  assign build_n_eta = 8'(N_ETA);
+
   tcj_cfg_if cfg ();
   tcj_ram_if ram ();
   tcj_cal_strip_if strip ();
@@ -63,26 +54,12 @@ module tb_jet_top
     cfg.thr[1].jet_seed_thr = seed_thr_1;
   end
 
-  assign cfg.live_bank = live_bank;
-  assign cfg.soft_rst = soft_rst;
-  assign cfg.refill_req = refill_req;
-  assign cfg.parity_test = parity_test;
+  `TB_CFG_WIRES(cfg)
   assign refill_done = cfg.jet_refill_done;
 
-  assign ram.req = ram_req;
-  assign ram.we = ram_we;
-  assign ram.row = ram_row;
-  assign ram.word = ram_word;
-  assign ram.wdata = ram_wdata;
-  assign ram_ack = ram.ack;
-  assign ram_rdata = ram.rdata;
+  `TB_RAM_WINDOW_WIRES(ram)
 
-  assign strip.valid = strip_valid;
-  assign strip.first = strip_first;
-  assign strip.last = strip_last;
-  assign strip.eta = strip_eta;
-  assign strip.tag = strip_tag;
-  assign strip.bank = strip_bank;
+  `TB_STRIP_DRIVE_WIRES(strip, strip)
   assign strip.tower = strip_tower;
 
   assign cand_valid = cand.valid;

@@ -39,7 +39,8 @@ JET_SOURCES := \
 VERILATOR ?= verilator
 JET_VERILATOR_FLAGS := --cc --exe --build --assert -O2 --build-jobs 2 \
 	--unroll-count 4 --output-split 40000 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb_jet_top +incdir+rtl
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb_jet_top +incdir+rtl \
+	+incdir+dv/unit/common
 
 UNIT_TESTS += test-jet
 
@@ -56,7 +57,8 @@ test-jet:
 
 # Build name, then N_ETA, N_PHI and JET_WIN
 define JET_BUILD_RULE
-$(BUILD)/jet/$(1)/Vtb_jet_top: $(JET_SOURCES) $(JET_TB_DIR)/tb_jet.cpp $(JET_TB_DIR)/test.mk
+$(BUILD)/jet/$(1)/Vtb_jet_top: $(JET_SOURCES) $(JET_TB_DIR)/tb_jet.cpp \
+		dv/unit/common/tb_top_ports.svh $(JET_TB_DIR)/test.mk
 	@echo "test-jet-$(1): building N_ETA $(2) N_PHI $(3) JET_WIN $(4)"
 	@mkdir -p $(BUILD)/jet/$(1)
 	$(VERILATOR) $(JET_VERILATOR_FLAGS) -Mdir $(BUILD)/jet/$(1) \
