@@ -2,6 +2,7 @@
 
 module tcj_tx_tb;
   import tcj_pkg::*;
+  import tb_map_pkg::*;
 
   localparam int Period = 10;
   localparam int F = FRAME_WORDS;
@@ -216,6 +217,7 @@ module tcj_tx_tb;
   function automatic event_t make_event(int e_ref, logic [TAG_W-1:0] tag, string mode);
     event_t ev;
     slot_t entries[$];
+    bit full;
     ev.e_ref = e_ref;
     ev.tag = tag;
     ev.bank = rand32() % 2 == 1;
@@ -229,34 +231,22 @@ module tcj_tx_tb;
     for (int i = 0; i < N_JET; i++) ev.jet[i] = entries[i];
 
     case (mode)
-      "saturated": begin
-        ev.et_total = '1;
-        ev.et_sat = 1'b1;
-        ev.met = '1;
-        ev.met_phi = '1;
-        ev.ht = '1;
-        ev.ht_sat = 1'b1;
-        ev.mht = '1;
-        ev.mht_phi = '1;
-        ev.bunch = '1;
-        ev.orbit = '1;
+      "saturated", "empty": begin
+        full = mode == "saturated";
+        ev.et_total = {SUM_ET_W{full}};
+        ev.et_sat = full;
+        ev.met = {MISS_W{full}};
+        ev.met_phi = {ANGLE_W{full}};
+        ev.ht = {SUM_HT_W{full}};
+        ev.ht_sat = full;
+        ev.mht = {MISS_W{full}};
+        ev.mht_phi = {ANGLE_W{full}};
+        ev.bunch = {BUNCH_W{full}};
+        ev.orbit = {ORBIT_W{full}};
         ev.flags = '0;
         for (int b = 0; b <= FLAG_PLAYBACK; b++) begin
-          if (b != FLAG_ET_SAT && b != FLAG_HT_SAT) ev.flags[b] = 1'b1;
+          if (b != FLAG_ET_SAT && b != FLAG_HT_SAT) ev.flags[b] = full;
         end
-      end
-      "empty": begin
-        ev.et_total = '0;
-        ev.et_sat = 1'b0;
-        ev.met = '0;
-        ev.met_phi = '0;
-        ev.ht = '0;
-        ev.ht_sat = 1'b0;
-        ev.mht = '0;
-        ev.mht_phi = '0;
-        ev.bunch = '0;
-        ev.orbit = '0;
-        ev.flags = '0;
       end
       default: begin
         ev.et_total = SUM_ET_W'(rand32());
@@ -347,18 +337,12 @@ module tcj_tx_tb;
   endfunction
 
   // Drop everything planned after a reset edge
-  function automatic void purge_map(ref int map[int], input int limit);
-    int keys[$];
-    foreach (map[t]) if (t > limit) keys.push_back(t);
-    foreach (keys[i]) map.delete(keys[i]);
-  endfunction
-
   function automatic void purge_after(int limit);
-    purge_map(ev_start_at, limit);
-    purge_map(frame_at, limit);
-    for (int kind = 0; kind < N_RES; kind++) purge_map(result_at[kind], limit);
-    purge_map(expect_event, limit);
-    purge_map(expect_word, limit);
+    tb_map#(int, int)::drop_after(ev_start_at, limit);
+    tb_map#(int, int)::drop_after(frame_at, limit);
+    for (int kind = 0; kind < N_RES; kind++) tb_map#(int, int)::drop_after(result_at[kind], limit);
+    tb_map#(int, int)::drop_after(expect_event, limit);
+    tb_map#(int, int)::drop_after(expect_word, limit);
   endfunction
 
   function automatic string pick_mode(int saturated_percent, int empty_percent);
@@ -433,6 +417,18 @@ module tcj_tx_tb;
     plan_end += 8;
   endfunction
 
+  // Drive one list for an edge, with random fields between its valid edges
+`define TCJ_TX_DRIVE_LIST(list, kind, words) \
+    list.valid = result_at[kind].exists(t); \
+    if (list.valid) begin \
+      ev = events[result_at[kind][t]]; \
+      list.tag = ev.tag; \
+      list.entry = ev.list; \
+    end else begin \
+      list.tag = TAG_W'(rand32()); \
+      list.entry = ($bits(list.entry))'({words{rand32()}}); \
+    end
+
   // Drive the inputs for one edge as the neighbours would
   function automatic void drive(int t);
     event_t ev;
@@ -464,33 +460,9 @@ module tcj_tx_tb;
     end
 
     // Lists change between their valid edges, as the running lists do
-    eg.valid = result_at[RES_EG].exists(t);
-    if (eg.valid) begin
-      ev = events[result_at[RES_EG][t]];
-      eg.tag = ev.tag;
-      eg.entry = ev.eg;
-    end else begin
-      eg.tag = TAG_W'(rand32());
-      eg.entry = ($bits(eg.entry))'({12{rand32()}});
-    end
-    tau.valid = result_at[RES_TAU].exists(t);
-    if (tau.valid) begin
-      ev = events[result_at[RES_TAU][t]];
-      tau.tag = ev.tag;
-      tau.entry = ev.tau;
-    end else begin
-      tau.tag = TAG_W'(rand32());
-      tau.entry = ($bits(tau.entry))'({12{rand32()}});
-    end
-    jet.valid = result_at[RES_JET].exists(t);
-    if (jet.valid) begin
-      ev = events[result_at[RES_JET][t]];
-      jet.tag = ev.tag;
-      jet.entry = ev.jet;
-    end else begin
-      jet.tag = TAG_W'(rand32());
-      jet.entry = ($bits(jet.entry))'({18{rand32()}});
-    end
+    `TCJ_TX_DRIVE_LIST(eg, RES_EG, 12)
+    `TCJ_TX_DRIVE_LIST(tau, RES_TAU, 12)
+    `TCJ_TX_DRIVE_LIST(jet, RES_JET, 18)
 
     // Sums hold between their valid edges
     sums.met_valid = result_at[RES_MET].exists(t);
@@ -512,6 +484,8 @@ module tcj_tx_tb;
       sums.mht_phi = ev.mht_phi;
     end
   endfunction
+
+`undef TCJ_TX_DRIVE_LIST
 
   // Compare the outputs at one edge with the plan
   int frames_checked;

@@ -7,7 +7,7 @@ TX_SEED ?= 1
 TX_DEFINES = $(filter +define+%,$(file <rtl/tcj_$(1).f))
 TX_SOURCES := rtl/tcj_pkg.sv rtl/tcj_crc_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_timing_if.sv \
   rtl/if/tcj_list_if.sv rtl/if/tcj_sums_if.sv rtl/units/tcj_tx.sv rtl/units/tcj_tx_chk.sv \
-  rtl/units/tcj_tx_bind.sv dv/unit/tx/tcj_tx_tb.sv
+  rtl/units/tcj_tx_bind.sv dv/unit/common/tb_map_pkg.sv dv/unit/tx/tcj_tx_tb.sv
 
 .PHONY: test-tx
 test-tx: $(foreach b,$(TX_BUILDS),$(BUILD)/tx/$(b)/Vtcj_tx_tb)
