@@ -84,8 +84,11 @@ MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
-# Run every CI step in parallel, keep going, and print the totals
-CI_STEPS = lint elab check-ports-selftest check-ports $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
+# Run every CI step in parallel, keep going, and print the totals. Make starts
+# the steps in list order, so the longest go first.
+CI_FIRST_STEPS := coverage mutants test-corners-eta test-corners-other test-top
+CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),lint elab check-ports-selftest check-ports \
+	$(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) formal)
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 
