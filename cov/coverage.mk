@@ -6,7 +6,9 @@ COV_JOBS ?= 4
 COV_DEAD_TIME_EVENTS ?= 1000
 COV_VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
-COV_FLAGS := --coverage-line --coverage-user --build-jobs $(COV_JOBS)
+# Compile the cold code without optimisation. Its coverage setup is one function
+# with a call per point, which takes gcc over twenty minutes at -O1 and runs once.
+COV_FLAGS := --coverage-line --coverage-user --build-jobs $(COV_JOBS) -MAKEFLAGS "OPT_SLOW=-O0"
 COV_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv) \
 	$(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/tb.mk dv/model/*.cpp dv/model/*.h) \
 	cov/tcj_cov_dump.sv cov/tcj_cov_points.sv cov/tcj_cov_dump.cpp cov/coverage.mk
