@@ -8,6 +8,15 @@ YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
+# Cache Verilator's C++ compiles when ccache is installed. The cache is kept in
+# the build folder so that an empty HOME works, and paths below the base folder
+# are made relative so that every planted fault's copy of the tree shares it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 LINT_WAIVERS := rtl/lint/waivers.vlt
 

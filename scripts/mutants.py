@@ -194,13 +194,17 @@ def run(args):
     if getattr(args, "apply_only", False):
         return 0
 
+    # Share one compiler cache between rows, because the copy's build folder is dropped
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
+
     print(f"mutant {row['id']}: {row['file']}:{row['line']} running {row['test']}")
     log = os.path.join(work, "run.log")
     try:
         with open(log, "w", encoding="utf-8") as handle:
             result = subprocess.run(["make", "--no-print-directory", "BUILD=build", row["test"]],
                                     cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout)
+                                    timeout=args.timeout, env=environment)
         code = result.returncode
     except subprocess.TimeoutExpired:
         print(f"mutant {row['id']}: TIMEOUT after {args.timeout} s, not a kill")
