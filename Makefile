@@ -121,11 +121,21 @@ ci:
 # The accuracy run reuses the default top that test-top builds
 ci-step-accuracy: ci-step-test-top
 
+# Build folders that no other step reads, emptied when their step ends, pass or
+# fail. Logs and case results stay. The default top is kept for the accuracy run.
+CI_DROP_coverage = $(COV_DIR)/obj $(COV_BINARY)
+CI_DROP_test-corners-eta = $(addprefix $(BUILD)/top-,$(TB_ETA_CORNERS))
+CI_DROP_test-corners-other = $(addprefix $(BUILD)/top-,$(filter-out $(TB_ETA_CORNERS),$(TB_CORNERS)))
+CI_DROP_UNITS := cal csr ctl egc jet perm rx sort spy sum tx
+$(foreach unit,$(CI_DROP_UNITS),$(eval CI_DROP_test-$(unit) = $(BUILD)/$(unit)))
+
 ci-step-%:
 	@echo "ci: $* started"
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then echo pass > $(CI_DIR)/$*.result; \
 	else echo fail > $(CI_DIR)/$*.result; fi; \
+	$(if $(CI_DROP_$*),find $(CI_DROP_$*) -type f ! -name '*.log' ! -name '*.result' -delete 2>/dev/null; \
+	find $(CI_DROP_$*) -depth -type d -empty -delete 2>/dev/null;) \
 	echo "ci: $* $$(cat $(CI_DIR)/$*.result) after $$(( $$(date +%s) - start )) s"
 
 clean:
