@@ -95,8 +95,12 @@ The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
 with `N passed, N failed`. Every step, all ten builds included, runs in CI.
-Its last run on an 8-core machine is described in the known issues. It takes
-its job counts from `nproc`, so a 2-core machine takes longer.
+The longest steps start first (`coverage`, `mutants`, the two corner steps and
+`test-top`). When a step ends, pass or fail, it deletes its own build folders
+and keeps its logs and case results. Only the default top outlives its step,
+because `accuracy` and `test-top-known` run on it. Its last run on an 8-core
+machine is described in the known issues. It takes its job counts from
+`nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
@@ -118,12 +122,52 @@ its job counts from `nproc`, so a 2-core machine takes longer.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
-and SciPy, and a C++17 compiler. `.ci/run` installs NumPy and SciPy into a
-virtual environment under `build/` and passes its interpreter to `make ci` as
-`PYTHON`. `make synth`, `make pnr` and `make netlist-test` also need
-OpenROAD-flow-scripts with the ihp-sg13g2 platform (its flow folder in
-`FLOW_HOME`), OpenROAD, Icarus Verilog and the IHP SG13G2 PDK (in
-`PDK_ROOT`).
+and SciPy, and a C++17 compiler. ccache is optional. `.ci/run` installs
+NumPy and SciPy into a virtual environment under `build/` and passes its
+interpreter to `make ci` as `PYTHON`. `make synth`, `make pnr` and
+`make netlist-test` also need OpenROAD-flow-scripts with the ihp-sg13g2
+platform (its flow folder in `FLOW_HOME`), OpenROAD, Icarus Verilog and the
+IHP SG13G2 PDK (in `PDK_ROOT`).
+
+### Build time and disk
+
+Every Verilator C++ compile goes through ccache when it is on the `PATH`, and
+`.ci/run` installs it. The cache is kept in `build/ccache`, so an empty HOME
+works. It pays off in `make mutants`, where each planted fault rebuilds a unit
+testbench in its own copy of the tree and most of the Verilated files are the
+same as in the row before. The coverage top compiles its cold code at `-O0`,
+because at `-O1` gcc spends over twenty minutes on the one function that
+registers every coverage point. The Verilated C++ is the same either way, so
+the report is too.
+
+The times below were measured on the 8-core machine while synthesis and
+layout jobs ran beside them (a load average of about 20), so an idle machine
+will be faster.
+
+| Run | Time | Notes |
+| --- | --- | --- |
+| `make coverage`, cold code at `-O1` | not finished | stopped after 21 minutes in the file that holds the coverage setup, when the other C++ files had taken 222 s |
+| `make coverage`, cold code at `-O0` | 655 s | 53 s to verilate, 306 s of C++ with 4 jobs (1,150 s of CPU, the largest file 230 s), 294 s for the 52 cases and the report |
+| `make coverage`, `-O0` through ccache, with no entries for this top | 748 s | the same report, line for line |
+| `scripts/mutants.py run M31` (`test-spy`, three builds) | 396 s | ccache off |
+| `scripts/mutants.py run M31` | 305 s | empty cache |
+| `scripts/mutants.py run M32` (`test-spy`) | 137 s | after M31, 30 of its 33 compiles hit the cache |
+| `scripts/mutants.py run M33` (`test-spy`) | 351 s | after M32, 9 of its 33 compiles hit the cache (its fault is in `tcj_spy.sv`) |
+| `scripts/mutants.py run M27`, then `M29` (`test-csr`) | 26 s, then 13 s | the second with 3 of 5 compiles from the cache |
+
+Verilator's `--verilate-jobs 4` did not shorten the verilation of the coverage
+top (60 s against 62 s), so it is not used. The coverage top still builds with
+4 jobs (`COV_JOBS`). More jobs could only help on an idle machine, because in
+CI the other steps hold the remaining cores, and this was not measured.
+
+A Verilator build keeps two precompiled headers of about 75 MB each. The two
+`test-rx` builds take 306 MB, the three `test-spy` builds 489 MB and the
+coverage top 289 MB. `make ci` makes 56 builds, so keeping them all would take
+an estimated 10 GB, and the planted faults once kept another 15 GB. After the
+runs above `build/ccache` held 225 MB, and ccache caps it at 5 GB by default. The peak
+of a whole `make ci` has not been measured. From these sizes it is estimated
+at under 10 GB, because only the builds of the steps that run at the same time
+and the rows in flight are held at once.
 
 ## Synthesis
 
@@ -611,15 +655,15 @@ slack, and several blocks miss or are not laid out.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI takes longer than the aim of half an hour, and its last run was not
-  measured on an idle machine. On 8 cores beside a synthesis, its timing and
-  up to nine layouts, `.ci/run` on a fresh clone with an empty HOME passed
-  22 of its 24 steps in the first 136 minutes and failed none, with
-  `test-top-known` failing as listed. Its coverage step was still building
-  the coverage top when this version landed, so the run's total time and the
-  coverage figures on this RTL are not known. Over two hours, even on a
-  loaded machine, is past the limit CI must keep. The planted faults took
-  44 minutes, because each of the 39 rows rebuilds a unit testbench.
+- CI has not been run since its longest steps were moved to the front, the
+  coverage top's cold code was built at `-O0`, ccache was added and each step
+  began to delete its builds, so its time against the aim of half an hour is
+  not known. The last run on record, on 8 cores beside synthesis and layouts,
+  failed after 3,281 s. Its coverage step ran out of disk while compiling
+  after 2,627 s, because every planted fault kept its testbench build (about
+  15 GB for 39 rows). In that run the planted faults took 1,809 s,
+  `test-corners-eta` 1,141 s and `test-corners-other` 1,163 s. `make coverage`
+  alone now takes 11 to 13 minutes on the same loaded machine.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
