@@ -154,7 +154,13 @@ will be faster.
 | `scripts/mutants.py run M32` (`test-spy`) | 137 s | after M31, 30 of its 33 compiles hit the cache |
 | `scripts/mutants.py run M33` (`test-spy`) | 351 s | after M32, 9 of its 33 compiles hit the cache (its fault is in `tcj_spy.sv`) |
 | `scripts/mutants.py run M27`, then `M29` (`test-csr`) | 26 s, then 13 s | the second with 3 of 5 compiles from the cache |
+| `make build/top-default/Vtcj_tb` | 219 s | 14 of 23 compiles from the cache of the runs above |
+| the same top with the fault of M07 (`test-top`) | 205 s | 20 of 23 compiles hit, but the 3 that miss are the large grouped files |
+| both tops with `--output-groups 0` | 482 s, then 363 s | the first with an empty cache, the second with 4 of 109 compiles from it |
 
+A fault in a unit of the default top changes most of its Verilated files, so
+the cache saves little on the `test-top` rows, and turning Verilator's output
+grouping off makes those builds slower, not faster. The grouping is kept.
 Verilator's `--verilate-jobs 4` did not shorten the verilation of the coverage
 top (60 s against 62 s), so it is not used. The coverage top still builds with
 4 jobs (`COV_JOBS`). More jobs could only help on an idle machine, because in
