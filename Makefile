@@ -8,6 +8,15 @@ YOSYS ?= yosys
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
+# Cache Verilator's C++ compiles when ccache is installed. The cache is kept in
+# the build folder so that an empty HOME works, and paths below the base folder
+# are made relative so that every planted fault's copy of the tree shares it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
@@ -84,8 +93,11 @@ MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
-# Run every CI step in parallel, keep going, and print the totals
-CI_STEPS = lint elab check-ports-selftest check-ports $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) coverage formal mutants
+# Run every CI step in parallel, keep going, and print the totals. Make starts
+# the steps in list order, so the longest go first.
+CI_FIRST_STEPS := coverage mutants test-corners-eta test-corners-other test-top
+CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),lint elab check-ports-selftest check-ports \
+	$(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) formal)
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 
@@ -109,11 +121,21 @@ ci:
 # The accuracy run reuses the default top that test-top builds
 ci-step-accuracy: ci-step-test-top
 
+# Build folders that no other step reads, emptied when their step ends, pass or
+# fail. Logs and case results stay. The default top is kept for the accuracy run.
+CI_DROP_coverage = $(COV_DIR)/obj $(COV_BINARY)
+CI_DROP_test-corners-eta = $(addprefix $(BUILD)/top-,$(TB_ETA_CORNERS))
+CI_DROP_test-corners-other = $(addprefix $(BUILD)/top-,$(filter-out $(TB_ETA_CORNERS),$(TB_CORNERS)))
+CI_DROP_UNITS := cal csr ctl egc jet perm rx sort spy sum tx
+$(foreach unit,$(CI_DROP_UNITS),$(eval CI_DROP_test-$(unit) = $(BUILD)/$(unit)))
+
 ci-step-%:
 	@echo "ci: $* started"
 	@start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then echo pass > $(CI_DIR)/$*.result; \
 	else echo fail > $(CI_DIR)/$*.result; fi; \
+	$(if $(CI_DROP_$*),find $(CI_DROP_$*) -type f ! -name '*.log' ! -name '*.result' -delete 2>/dev/null; \
+	find $(CI_DROP_$*) -depth -type d -empty -delete 2>/dev/null;) \
 	echo "ci: $* $$(cat $(CI_DIR)/$*.result) after $$(( $$(date +%s) - start )) s"
 
 clean:
