@@ -59,8 +59,8 @@ module tcj_jet_cal
   ) u_bad_copies (
       .clk(clk),
       .clear(1'b0),
-      .d  (gain_bad),
-      .q  (row_bad)
+      .d(gain_bad),
+      .q(row_bad)
   );
 
   // Select the gain of each slot's bin

@@ -22,24 +22,6 @@ module tcj_jet_eta
     $error("tcj_jet_eta: N_PHI must be a multiple of SLICE_COLS");
   end
 
-  function automatic logic owned(input strip_ctl_t record, input logic sel);
-    // verilator lint_off UNUSEDSIGNAL
-    // Ownership reads the valid and select fields only
-    strip_ctl_t copy;
-    // verilator lint_on UNUSEDSIGNAL
-    copy = record;
-    return copy.valid && (copy.sel == sel);
-  endfunction
-
-  function automatic logic clears(input strip_ctl_t record, input logic sel);
-    // verilator lint_off UNUSEDSIGNAL
-    // Clearing reads the valid, first and select fields only
-    strip_ctl_t copy;
-    // verilator lint_on UNUSEDSIGNAL
-    copy = record;
-    return copy.valid && copy.first && (copy.sel == sel);
-  endfunction
-
   // Decode the selects a cycle ahead
   // The selects are decoded here from the strip record one age younger, and every
   // slice registers one copy of each group per SUM_COPY_COLS columns. A copy then

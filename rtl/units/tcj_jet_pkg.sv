@@ -32,6 +32,25 @@ package tcj_jet_pkg;
     logic [ETA_BITS-1:0] eta;
   } strip_ctl_t;
 
+  // Strip ownership and clearing by the window's select bit
+  function automatic logic owned(input strip_ctl_t record, input logic sel);
+    // verilator lint_off UNUSEDSIGNAL
+    // Ownership reads the valid and select fields only
+    strip_ctl_t copy;
+    // verilator lint_on UNUSEDSIGNAL
+    copy = record;
+    return copy.valid && (copy.sel == sel);
+  endfunction
+
+  function automatic logic clears(input strip_ctl_t record, input logic sel);
+    // verilator lint_off UNUSEDSIGNAL
+    // Clearing reads the valid, first and select fields only
+    strip_ctl_t copy;
+    // verilator lint_on UNUSEDSIGNAL
+    copy = record;
+    return copy.valid && copy.first && (copy.sel == sel);
+  endfunction
+
   // Phi columns of one eta-sum or seed slice, one group of jet slots
   localparam int SLICE_COLS = 4;
   localparam int N_SLICES = N_PHI / SLICE_COLS;

@@ -22,15 +22,6 @@ module tcj_jet_seed
 
   typedef logic [CET_W-1:0] et_t;
 
-  function automatic logic owned(input strip_ctl_t record, input logic sel);
-    // verilator lint_off UNUSEDSIGNAL
-    // Ownership reads the valid and select fields only
-    strip_ctl_t copy;
-    // verilator lint_on UNUSEDSIGNAL
-    copy = record;
-    return copy.valid && (copy.sel == sel);
-  endfunction
-
   // Decode the selects a cycle ahead
   // The threshold, the centre valid and the strip ownership are registered in one
   // copy per slice to bound their fanout.

@@ -150,7 +150,7 @@ module tcj_rx_lane
   logic read_valid;
   logic read_first;
 
-  assign lock_now = reading_next && first_next && try_lock_now && (state_now != LOCKED) && found;
+  assign lock_now   = reading_next && first_next && try_lock_now && (state_now != LOCKED) && found;
   assign read_valid = window_valid[position];
   assign read_first = window_first[position];
 
@@ -186,8 +186,7 @@ module tcj_rx_lane
 
   // A failure read in the marker cycle happened before the marker unless the
   // lane is one word late
-  assign missed_marker = (state_seen != LOCKED && !lock_seen) ||
-      (fail && position != LateLead);
+  assign missed_marker = (state_seen != LOCKED && !lock_seen) || (fail && position != LateLead);
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
@@ -253,7 +252,7 @@ module tcj_rx_lane
   pick_t pick_kept;
   pick_t pick_next;
 
-  assign later_next = reading_next && !last_next;
+  assign later_next  = reading_next && !last_next;
   assign starts_next = starts[Depth-2:0];
 
   function automatic pick_t pick_for(input logic later, input logic [Depth-1:1] older_starts,
@@ -264,10 +263,10 @@ module tcj_rx_lane
       choice.hot = Depth'(1) << lane_position;
     end else if (older_starts[2]) begin
       choice.hot[2] = 1'b1;
-      choice.guard = lane_position == '0;
+      choice.guard  = lane_position == '0;
     end else if (older_starts[1]) begin
       choice.hot[1] = 1'b1;
-      choice.guard = lane_position == '0;
+      choice.guard  = lane_position == '0;
     end else begin
       choice.hot[0] = 1'b1;
     end

@@ -110,11 +110,11 @@ module tcj_rx_lane_chk
   logic [CRC_W-1:0] side_ref;
 
   always_ff @(posedge clk) begin
-    read_now <= reading_next;
+    read_now  <= reading_next;
     first_now <= first_next;
-    last_now <= last_next;
+    last_now  <= last_next;
     delivered <= delivering && rst_n && !soft_rst;
-    side_ref <= window_crc[read_position];
+    side_ref  <= window_crc[read_position];
     if (read_now) crc_ref <= crc_ref_next;
   end
 
