@@ -466,9 +466,14 @@ Configuration lives in ``tcj_csr_cfg``. Each setting is a ``tcj_tmr``: three
 drives the block and is loaded back into every copy at every edge, unless a
 write, a swap, an unlock or the lock logic loads a new value computed from the
 voted one. The bank lock is a three-bit state with one bit per phase (armed,
-refilling, cancelling), so ARM_PENDING and the refill request leave as voted
-bits with no decode after the vote. Its next value comes from the voted
-state, and the soft reset request is a ``tcj_tmr`` loaded every cycle.
+refilling, cancelling), so ARM_PENDING leaves as a voted bit with no decode
+after the vote. Its next value comes from the voted state. The refill request
+is a ``tcj_tmr`` of its own, set at the swap and cleared at the unlock, and
+while it is set the lock returns to the refill code at every edge, so a double
+upset of the lock can neither open it early nor start a copy. The registers
+take a swap from ARM_PENDING as the event schedule saw it, which one more
+``tcj_tmr`` keeps for a cycle. The soft reset request is a ``tcj_tmr`` loaded
+every cycle.
 The counter clear is registered in one ``tcj_copy`` per counter group, so
 no flop drives more than 48 clear loads, and the counters clear one edge
 after the write. Each copy keeps its hierarchy, because Yosys would merge
@@ -476,7 +481,7 @@ flops with one driver and rebuild the wide net.
 ``tcj_ctl`` keeps the live orbit length and slot the same way. The mismatch
 outputs of the csr's copies and the spy unit's are ORed, sampled like a unit
 event and counted in CNT_TMR. In the default build the triplicated state is
-453 bits held in 1,359 flip-flops, 95 of the bits in the spy settings. The
+455 bits held in 1,365 flip-flops, 95 of the bits in the spy settings. The
 ``tmr_spy_settings`` test of ``make test-top`` finds every copy instance and
 checks its width against the specification.
 

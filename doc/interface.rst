@@ -1495,6 +1495,14 @@ same reset value.
      - ``u_csr.u_cfg.u_tmr_refill_seen``
      - 2
      - [0] calibration refill done, [1] jet refill done, since the swap
+   * - ARM_PENDING seen by the event schedule
+     - ``u_csr.u_cfg.u_tmr_schedule_armed``
+     - 1
+     - ARM_PENDING of the previous cycle
+   * - refill request
+     - ``u_csr.u_cfg.u_tmr_refill_req``
+     - 1
+     - high from the swap to the end of the refill
    * - soft reset request
      - ``u_csr.u_tmr_soft_reset``
      - 1
@@ -1538,15 +1546,24 @@ EG_SHAPE_EN [64], EG_ISO_BASE [63:48], EG_ISO_SLOPE [47:40], TAU_CLUS_THR
 [39:24], TAU_ISO_BASE [23:8] and TAU_ISO_SLOPE [7:0]. The bank lock has one
 bit per phase. It is 0 when open, 1 while armed, 2 while the idle bank is
 refilled and 4 for the one cycle after an accepted cancel. Bit 0 is
-ARM_PENDING and bit 1 is the refill request, and IDLE_LOCKED is set while any
-bit is. The value 4 reads as IDLE_LOCKED without ARM_PENDING. At the next edge
-it becomes 2 if the swap was taken at the cancel edge, and otherwise 0 with
-IRQ_STATUS.UNLOCK set. An upset of the same bit in two copies that makes it 4
-acts the same way.
+ARM_PENDING. The value 4 reads as IDLE_LOCKED without ARM_PENDING. At the next
+edge it becomes 2 if the swap was taken at the cancel edge, and otherwise 0
+with IRQ_STATUS.UNLOCK set.
 
-The values 3, 5, 6 and 7 come only from such an upset, and the lock treats
-them as 4. For that one cycle, bit 0 still reads as ARM_PENDING and reaches
-the event schedule, and bit 1 still requests the refill.
+The refill request to the datapath is held in a register of its own. It is set
+together with the lock value 2 when the registers take a swap, and cleared when
+the refill ends. The registers take a swap one edge after the event schedule
+took it, and they test the ARM_PENDING that the schedule saw before that edge,
+which is also held on its own. IDLE_LOCKED is set while any bit of the lock or
+the refill request is set, and in the cycle in which the registers take a swap.
+
+An upset of the same bit in two copies of the lock acts for one cycle, and
+STATUS reads the upset value in that cycle. While the refill is requested, the
+lock is 2 again at the next edge, so the refill goes on and no UNLOCK is set.
+Otherwise the values 0 and 1 are taken as they are, and every other value acts
+as 4. Bit 0 still reaches the event schedule for that cycle, and a swap that
+the schedule takes at the next edge is taken by the registers one edge later,
+with SWAP and the refill, after the UNLOCK of that value.
 
 Note that SPY_COND and PLAY_CFG are packed in their copies, so the bit
 positions of ``q`` differ from the register's. Everything else is held once.

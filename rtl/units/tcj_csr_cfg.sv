@@ -51,15 +51,15 @@ module tcj_csr_cfg
 );
 
   localparam int ThrW = $bits(thr_t);
-  localparam int PlainRegs = 8;
+  localparam int PlainRegs = 10;
 
   // Bank lock from ARM to the end of the refill
   localparam int LockArmed = 0;
   localparam int LockRefill = 1;
   localparam int LockCancel = 2;
 
-  // Give each lock phase a bit of its own, so arm_pending and refill_req
-  // leave as voted flops with no decode after the vote
+  // Give each lock phase a bit of its own, so arm_pending leaves as a voted
+  // flop with no decode after the vote
   typedef enum logic [2:0] {
     BANK_OPEN   = 3'b000,
     BANK_ARMED  = 3'b001,
@@ -68,11 +68,13 @@ module tcj_csr_cfg
   } bank_state_e;
 
   logic [2:0] bank_state_bits;
+  logic schedule_armed;
   bank_state_e bank_state;
   bank_state_e bank_state_next;
   logic cancelling;
   logic cancel;
   logic cancel_done;
+  logic refill_req_next;
   logic [1:0] refill_seen;
   logic [1:0] refill_seen_next;
   logic cal_seen;
@@ -80,20 +82,22 @@ module tcj_csr_cfg
 
   assign bank_state = bank_state_e'(bank_state_bits);
   assign arm_pending = bank_state_bits[LockArmed];
-  assign refill_req = bank_state_bits[LockRefill];
-  assign idle_locked = |bank_state_bits;
+  assign idle_locked = |bank_state_bits || refill_req || swap;
   assign cal_seen = refill_seen[0];
   assign jet_seen = refill_seen[1];
 
-  // Treat every code other than OPEN, ARMED and REFILL as a cancel in
-  // progress. Only a double upset makes the unused codes.
-  assign cancelling = bank_state_bits[LockCancel] || (arm_pending && refill_req);
+  // Treat every code other than OPEN and ARMED as a cancel in progress while
+  // no refill is requested. Only a double upset makes the unused codes, or a
+  // refill code without the request.
+  assign cancelling = !refill_req && (bank_state_bits[LockRefill] || bank_state_bits[LockCancel]);
 
   // Follow the swap one edge after the event schedule took it, when the
   // registered advance shows the orbit counter on the armed orbit. Test the
-  // armed bit itself, as the event schedule does.
-  assign swap = (arm_pending || bank_state_bits[LockCancel]) && orbit_advance && (orbit == arm_orbit);
-  assign unlock = (bank_state == BANK_REFILL) && frame_done && (frame_done_bank == live_bank)
+  // ARM_PENDING that the schedule saw before that edge, because a double
+  // upset can leave the lock with neither its armed nor its cancel bit in the
+  // cycle after. Hold the lock in the cycle of the swap for the same reason.
+  assign swap = schedule_armed && orbit_advance && (orbit == arm_orbit);
+  assign unlock = refill_req && frame_done && (frame_done_bank == live_bank)
       && (cal_seen || cal_refill_done) && (jet_seen || jet_refill_done);
 
   // A cancel withdraws the arm from the event schedule at once, but opens the
@@ -104,27 +108,24 @@ module tcj_csr_cfg
   assign lock_end = unlock || cancel_done;
 
   // Step the bank lock
+  // The refill request is held apart from the lock, so a double upset of the
+  // lock during the refill neither opens it nor reaches the datapath, and the
+  // lock takes the refill code again at the next edge.
   always_comb begin
-    bank_state_next = bank_state;
-    case (bank_state)
-      BANK_OPEN: begin
-        if (wr_arm) bank_state_next = BANK_ARMED;
-      end
-      BANK_ARMED: begin
-        if (swap) begin
-          bank_state_next = BANK_REFILL;
-        end else if (cancel) begin
-          bank_state_next = BANK_CANCEL;
-        end
-      end
-      BANK_REFILL: begin
-        if (unlock) bank_state_next = BANK_OPEN;
-      end
-      default: begin
-        bank_state_next = swap ? BANK_REFILL : BANK_OPEN;
-      end
-    endcase
+    if (swap) begin
+      bank_state_next = BANK_REFILL;
+    end else if (refill_req) begin
+      bank_state_next = unlock ? BANK_OPEN : BANK_REFILL;
+    end else begin
+      case (bank_state)
+        BANK_OPEN: bank_state_next = wr_arm ? BANK_ARMED : BANK_OPEN;
+        BANK_ARMED: bank_state_next = cancel ? BANK_CANCEL : BANK_ARMED;
+        default: bank_state_next = BANK_OPEN;
+      endcase
+    end
   end
+
+  assign refill_req_next = swap || (refill_req && !unlock);
 
   // Collect refill completions since the swap, forgotten at a soft reset
   always_comb begin
@@ -250,6 +251,31 @@ module tcj_csr_cfg
       .load_value(refill_seen_next),
       .value(refill_seen),
       .mismatch(copy_mismatch[7])
+  );
+
+  // Keep the ARM_PENDING that the event schedule saw before this edge
+  tcj_tmr #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_tmr_schedule_armed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(1'b1),
+      .load_value(arm_pending),
+      .value(schedule_armed),
+      .mismatch(copy_mismatch[8])
+  );
+
+  tcj_tmr #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_tmr_refill_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(1'b1),
+      .load_value(refill_req_next),
+      .value(refill_req),
+      .mismatch(copy_mismatch[9])
   );
 
   // Write the idle thresholds, or refill them from the live bank at unlock

@@ -26,6 +26,7 @@ module tcj_csr_chk (
     input logic jet_ack,
     input logic idle_locked,
     input logic arm_pending,
+    input logic [2:0] lock,
     input logic refill_req,
     input logic soft_rst,
     input logic swap,
@@ -152,9 +153,15 @@ module tcj_csr_chk (
   a_lock_one_phase :
   assert property (@(posedge clk) disable iff (!rst_n) (arm_pending && refill_req) |-> own_mismatch);
 
+  // The lock can have lost its armed and cancel bits only by a double upset in
+  // the cycle of the swap or the one before
   a_swap_when_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    swap |-> idle_locked && (!refill_req || own_mismatch));
+    swap |-> (arm_pending || lock[2] || own_mismatch || $past(own_mismatch)) && !refill_req);
+
+  // The lock shows the refill phase exactly while the refill is requested
+  a_refill_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_req == lock[1] || own_mismatch);
 
   a_unlock_after_refill :
   assert property (@(posedge clk) disable iff (!rst_n) unlock |-> refill_req);
@@ -219,6 +226,7 @@ bind tcj_csr tcj_csr_chk u_csr_chk (
     .jet_ack(jet_ram.ack),
     .idle_locked(idle_locked),
     .arm_pending(arm_pending),
+    .lock(u_cfg.bank_state_bits),
     .refill_req(cfg.refill_req),
     .soft_rst(cfg.soft_rst),
     .swap(swap),

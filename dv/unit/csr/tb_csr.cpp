@@ -90,6 +90,9 @@ struct Model {
   std::array<std::array<uint32_t, kThrWords>, 2> thr{};
   int live = 0;
   Lock lock = Lock::kOpen;
+  bool armed_bit_voted = false;  // an unused lock code with the armed bit, for this cycle only
+  bool schedule_armed = false;   // ARM_PENDING as the event schedule saw it before the last edge
+  bool swapping = false;         // the registers take a swap in this cycle
   uint32_t arm = 0;
   bool cal_seen = false;
   bool jet_seen = false;
@@ -244,7 +247,7 @@ struct Expect {
 
 Expect model_register(const Model& model, bool write, uint32_t addr, uint32_t data, uint32_t strb) {
   Expect e;
-  bool locked = model.lock != Lock::kOpen;
+  bool locked = model.lock != Lock::kOpen || model.swapping;
   if (addr & 3u) return {true, 0};
   if (ram_page(addr)) return {true, 0};
   if (idle_thr_addr(addr)) {
@@ -304,9 +307,11 @@ Expect model_register(const Model& model, bool write, uint32_t addr, uint32_t da
 uint64_t saturate(uint64_t value, uint64_t limit) { return value > limit ? limit : value; }
 
 // Model of one edge: APB write, swap, unlock, soft reset and unit events
+bool model_swaps(const Model& m, uint64_t edge) { return m.schedule_armed && adv_now(edge - 1) && env_orbit == m.arm; }
+
 void model_edge(uint64_t edge) {
-  bool armed = model.lock == Lock::kArmed || model.lock == Lock::kCancel;
-  bool swap_now = armed && adv_now(edge - 1) && env_orbit == model.arm;
+  bool swap_now = model_swaps(model, edge);
+  bool armed_bit = model.lock == Lock::kArmed || model.armed_bit_voted;
   bool cal_done = pulse.cal_refill_done;
   bool jet_done = pulse.jet_refill_done;
   bool unlock_now = model.lock == Lock::kRefill && pulse.frame_done &&
@@ -359,6 +364,8 @@ void model_edge(uint64_t edge) {
     lock_next = Lock::kOpen;
     irq_set |= TCJ_IRQ_UNLOCK;
   }
+  model.schedule_armed = armed_bit;
+  model.armed_bit_voted = false;
   if (swap_now) {
     lock_next = Lock::kRefill;
     live_next ^= 1;
@@ -540,6 +547,8 @@ void find_copies() {
       CSR_COPIES("bank lock", u_cfg__DOT__u_tmr_bank_state, 3),
       CSR_COPIES("ARM", u_cfg__DOT__u_tmr_arm_orbit, 32),
       CSR_COPIES("refill progress", u_cfg__DOT__u_tmr_refill_seen, 2),
+      CSR_COPIES("schedule arm", u_cfg__DOT__u_tmr_schedule_armed, 1),
+      CSR_COPIES("refill request", u_cfg__DOT__u_tmr_refill_req, 1),
       CSR_COPIES("soft reset request", u_tmr_soft_reset, 1),
   };
 }
@@ -688,6 +697,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
   top->pstrb = write ? strb : 0u;
   top->pprot = rand_below(8);
   setup_model = model;
+  setup_model.swapping = model_swaps(model, cycle + 1);
   tick();
   top->penable = 1;
   for (;;) {
@@ -707,7 +717,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
         check("spy request direction", write, spy_slave.last_we);
         check("spy request strobes", write ? strb : 0u, spy_slave.last_strb);
       } else if (ram_page(addr)) {
-        bool locked = setup_model.lock != Lock::kOpen;
+        bool locked = setup_model.lock != Lock::kOpen || setup_model.swapping;
         bool err = !(cal_window(addr) || jet_window(addr)) || locked || (write && strb != 0xFu);
         check("window pslverr", err, r.err);
         if (err) check("window error wait states", 0, r.waits);
@@ -793,6 +803,7 @@ Response apb_status_moves(bool write, uint32_t addr, uint32_t data, int orbit_st
   top->pwdata = data;
   top->pstrb = write ? 0xFu : 0u;
   setup_model = model;
+  setup_model.swapping = model_swaps(model, cycle + 1);
   tick();
   top->penable = 1;
   env_orbit += static_cast<uint32_t>(orbit_step);
@@ -1475,11 +1486,12 @@ int main(int argc, char** argv) {
     upset_now(lock, 1, {extra});
     std::printf("[csr]   lock code %d voted\n", 1 | (1 << extra));
 
-    // The model takes every unused code as the cancel code
+    // The model takes every unused code as the cancel code, with the armed bit for this cycle
     model.lock = Lock::kCancel;
+    model.armed_bit_voted = true;
     drive_env(cycle + 1);
     check("arm_pending still the voted armed bit", 1, top->arm_pending);
-    check("refill_req the voted refill bit", extra == kLockRefill, top->refill_req);
+    check("no refill request from the lock code", 0, top->refill_req);
     tick();
     check("lock copies agree", 1, copies_agree(lock));
     check("lock open at the next edge", 0,
@@ -1490,6 +1502,124 @@ int main(int argc, char** argv) {
   }
   phase_end();
 
+  phase("lock code 5 before the swap edge: the registers take the swap the event schedule took");
+  {
+    Copies& lock = tmr_reg("bank lock");
+    random_thresholds_to_idle();
+    std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
+    arm_next();
+    uint64_t advance_edge = advance_in(3);
+    int live_before = model.live;
+    uint32_t irq_before = model.irq_status;
+    while (cycle + 1 < advance_edge) tick();
+    flip_bit(lock, 0, kLockCancel);
+    upset_now(lock, 1, {kLockCancel});
+    std::printf("[csr]   lock code 5 voted before the advance at edge %llu\n",
+                static_cast<unsigned long long>(advance_edge));
+    model.lock = Lock::kCancel;
+    model.armed_bit_voted = true;
+    drive_env(cycle + 1);
+    check("arm_pending reaches the event schedule", 1, top->arm_pending);
+    tick();
+    check("lock copies agree", 1, copies_agree(lock));
+    check("lock open at the swap edge", 0,
+          copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
+
+    // An idle write set up in the cycle the registers take the swap is refused
+    top->psel = 1;
+    top->penable = 0;
+    top->paddr = TCJ_THR_IDLE + 8;
+    top->pwrite = 1;
+    top->pwdata = 0x2468u;
+    top->pstrb = 0xFu;
+    tick();
+    check("banks swapped one edge after the event schedule", live_before ^ 1, top->live_bank);
+    check("refill requested", 1, top->refill_req);
+    top->penable = 1;
+    drive_env(cycle + 1);
+    check("idle write answered at once", 1, top->pready);
+    check("idle write set up in the swap cycle refused", 1, top->pslverr);
+    completion = {true, true, TCJ_THR_IDLE + 8, 0x2468u, 0xFu, true};
+    tick();
+    top->psel = 0;
+    top->penable = 0;
+    check("locked for the refill", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+    check("UNLOCK from the code and SWAP from the swap", TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP,
+          read_reg(TCJ_IRQ_STATUS) & (TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP));
+
+    // The refill ends the lock as usual
+    pulse.cal_refill_done = true;
+    pulse.jet_refill_done = true;
+    pulse.frame_done = true;
+    pulse.frame_done_bank = model.live;
+    idle(2);
+    check("unlocked after the refill", 0, read_reg(TCJ_STATUS) & 0x6u);
+    for (int w = 0; w < kThrWords; w++) {
+      check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
+    }
+    apb(true, TCJ_IRQ_STATUS, (TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP) & ~irq_before);
+  }
+  phase_end();
+
+  phase("lock codes during the refill: the refill goes on and the lock takes its code again");
+  {
+    Copies& lock = tmr_reg("bank lock");
+    random_thresholds_to_idle();
+    std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
+    arm_next();
+    advance_in(3);
+    idle(4);
+    check("refilling before the upsets", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+    uint32_t irq_before = model.irq_status;
+    for (int bit : {kLockCancel, kLockArmed, kLockRefill}) {
+      int code = (1 << kLockRefill) ^ (1 << bit);
+      std::printf("[csr]   lock code %d voted\n", code);
+      top->psel = 1;
+      top->penable = 0;
+      top->paddr = TCJ_THR_IDLE + 4;
+      top->pwrite = 1;
+      top->pwdata = 0x1357u;
+      top->pstrb = 0xFu;
+      flip_bit(lock, 0, bit);
+      upset_now(lock, 2, {bit});
+      model.armed_bit_voted = bit == kLockArmed;
+      drive_env(cycle + 1);
+      check("arm_pending the voted armed bit", bit == kLockArmed, top->arm_pending);
+      check("refill request held", 1, top->refill_req);
+      tick();
+      check("lock copies agree", 1, copies_agree(lock));
+      check("refill request held after the edge", 1, top->refill_req);
+      check("lock copy refilling", 1, copy_bit(lock, 0, kLockRefill));
+      check("lock copy not armed", 0, copy_bit(lock, 0, kLockArmed));
+      check("lock copy not cancelling", 0, copy_bit(lock, 0, kLockCancel));
+      top->penable = 1;
+      drive_env(cycle + 1);
+      check("idle write answered at once", 1, top->pready);
+      check("idle write set up with the code refused", 1, top->pslverr);
+      completion = {true, true, TCJ_THR_IDLE + 4, 0x1357u, 0xFu, true};
+      tick();
+      top->psel = 0;
+      top->penable = 0;
+      check("still refilling", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
+      check("no UNLOCK from the code", 0, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+    }
+
+    // The refill ends the lock as usual
+    pulse.cal_refill_done = true;
+    pulse.jet_refill_done = true;
+    pulse.frame_done = true;
+    pulse.frame_done_bank = model.live;
+    idle(2);
+    check("unlocked after the refill", 0, read_reg(TCJ_STATUS) & 0x6u);
+    check("UNLOCK at the end of the refill", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
+    for (int w = 0; w < kThrWords; w++) {
+      check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
+      check("live thresholds copied to the idle bank", written[w], read_reg(TCJ_THR_IDLE + 4 * w));
+    }
+    apb(true, TCJ_IRQ_STATUS, (TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP) & ~irq_before);
+  }
+  phase_end();
+
   phase("armed update with one copy of the bank pointer, lock or orbit upset at the swap edge");
   for (int copy = 0; copy < 3; copy++) {
     for (bool after : {false, true}) {
@@ -1497,6 +1627,8 @@ int main(int argc, char** argv) {
       swap_with_upset("bank lock", copy, after);
       swap_with_upset("ARM", copy, after);
       swap_with_upset("refill progress", copy, after);
+      swap_with_upset("schedule arm", copy, after);
+      swap_with_upset("refill request", copy, after);
     }
   }
   phase_end();
