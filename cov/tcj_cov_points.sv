@@ -4,7 +4,7 @@
 module tcj_cov_tmr (
     input logic clk,
     input logic rst_n,
-    input logic [18:0] mismatch
+    input logic [20:0] mismatch
 );
 
   default clocking @(posedge clk);
@@ -48,6 +48,10 @@ module tcj_cov_tmr (
   cover property (rst_n && mismatch[17]);
   c_tmr_play_cfg :
   cover property (rst_n && mismatch[18]);
+  c_tmr_schedule_armed :
+  cover property (rst_n && mismatch[19]);
+  c_tmr_refill_req :
+  cover property (rst_n && mismatch[20]);
 
 endmodule
 
@@ -184,6 +188,8 @@ bind tcj_top tcj_cov_tmr cov_tmr (
     .clk(clk),
     .rst_n(rst_n),
     .mismatch({
+        u_csr.u_cfg.u_tmr_refill_req.mismatch,
+        u_csr.u_cfg.u_tmr_schedule_armed.mismatch,
         u_spy.u_play_cfg.mismatch,
         u_spy.u_flag_mask.mismatch,
         u_spy.u_cond_orbit.mismatch,

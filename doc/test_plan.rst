@@ -218,20 +218,18 @@ throughout.
      - ``tmr_swap_edge``
    * - the same bank lock bit in two copies making code 4 with the lock open,
        and codes 5, 3 and 7 while armed: one cycle locked, then open with
-       UNLOCK, no swap, idle rows as written or copied from the live bank
+       UNLOCK, no swap, idle rows and thresholds as written
      - ``tmr_lock_open``, ``tmr_lock_armed``
    * - codes 5, 3 and 7 in the cycle after the swap edge, which refill as
        after a late cancel, and code 6 in the cycle before it, which swaps
        nothing
      - ``tmr_lock_swap_edge``
-   * - codes 6 and 3 in the copy event, which end the refill, with idle rows
-       written while the copy event still runs
-     - ``tmr_lock_refill``, run by ``make test-top-known`` as a listed known
-       issue
+   * - codes 6 and 3 in the copy event, after which the lock is 2 again,
+       idle writes are refused and the refill ends as usual
+     - ``tmr_lock_refill``
    * - code 5 in the cycle before the swap edge, whose ARM_PENDING still
-       swaps the banks
-     - ``tmr_lock_advance``, run by ``make test-top-known`` as a listed known
-       issue
+       swaps the banks, and the registers with them
+     - ``tmr_lock_advance``
    * - the same bit of SPY_LANE in two copies two edges before, one edge
        before, at and one edge after the acting edge of a SPY_IN read, and
        of SPY_IN reads and writes in the unit testbench
@@ -277,9 +275,9 @@ while playing, START while the frame spy alone is armed, a freeze during
 playback, and the end of playback with the frame spy still armed.
 
 ``cov/tcj_cov_points.sv`` adds the spy, timing and triplication points. One
-point per triplicated register (``c_tmr_parity_test`` to ``c_tmr_play_cfg``)
+point per triplicated register (``c_tmr_parity_test`` to ``c_tmr_refill_req``)
 covers a copy mismatch of that register, reached by its path in the
-specification's table, so each of the 19 registers must be upset by some test.
+specification's table, so each of the 21 registers must be upset by some test.
 A point bound inside ``tcj_tmr`` would not do, because Verilator merges the
 points of every instance of a module into one. The other points watch the APB
 and timing pins:

@@ -36,7 +36,7 @@ TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtc
 TB_SRCS += $(TB_DIR)/tcj_tests_jet.cpp $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj_tests_lock.cpp $(TB_DIR)/tcj_upset.cpp
 TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
-TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_swap_edge
+TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_lock_advance
 
 # The N_ETA corners carry the spy tests, so CI runs them as a step of their own. The smallest build
 # joins them there, because it builds fastest and the other step already holds six builds
@@ -86,7 +86,7 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*: PASS"
 
 # Known issues: tests of a listed fault, run in CI as a step of their own that is not counted
-TB_KNOWN_TESTS := plateau_u tmr_lock_refill tmr_lock_advance
+TB_KNOWN_TESTS := plateau_u
 KNOWN_STEPS += test-top-known
 KNOWN_ISSUES += test-top-known
 .PHONY: test-top-known

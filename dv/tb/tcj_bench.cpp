@@ -754,12 +754,13 @@ void Bench::process_edge() {
     swap_edge_ = t;
   }
 
-  // Resolve a lock code voted by a double upset as the code after a cancel
+  // Resolve a lock code voted by a double upset: the refill goes on, or else the code acts as after a cancel
   if (lock_upset_edge_ != 0 && t == lock_upset_edge_) {
     lock_upset_edge_ = 0;
     arm_pending_ = false;
     cancel_unlock_edge_ = 0;
-    if (swap_edge_ + 1 != t) {
+    bool refilling = copy_pending_ && swap_edge_ + 1 < t;
+    if (swap_edge_ + 1 != t && !refilling) {
       irq_status_ |= TCJ_IRQ_UNLOCK;
       // A swap let through at this edge by the voted ARM_PENDING still takes its refill
       idle_locked_ = swap_edge_ == t;

@@ -278,7 +278,7 @@ void tmr_lock_armed(Bench& b) {
     b.check(b.live_bank() == live, what + ": no swap at the armed orbit");
     expect_status(b, false, what + ", after the armed orbit");
     expect_idle_thresholds(b, written);
-    read_idle_rows(b, (code & kLockRefill) != 0, late_words, what);
+    read_idle_rows(b, false, late_words, what);
     expect_irq(b, false, false, what + ", after the read-back");
   }
 
@@ -288,11 +288,13 @@ void tmr_lock_armed(Bench& b) {
   finish(b, 4);
 }
 
-// Codes 6 and 3 during the refill end it early
+// Codes 6 and 3 during the refill: the refill goes on and the lock takes code 2 again
 
 void tmr_lock_refill(Bench& b) {
   start(b);
   Triplicated lock(kBankState);
+  const int mask_words = b.build.n_phi / 32;
+  const int last = b.build.n_eta - 1;
   for (int code : {6, 3}) {
     const std::string what = "code " + std::to_string(code) + " during the refill";
     write_update(b);
@@ -301,11 +303,10 @@ void tmr_lock_refill(Bench& b) {
     while (b.unlock_edge_prediction() == 0) b.step();
     const uint64_t unlock = b.unlock_edge_prediction();
     b.check(b.live_bank() != live, what + ": banks swapped at orbit " + std::to_string(target));
-    const std::array<uint32_t, 8> old_live = b.bank_state(b.live_bank() ^ 1).thr;
-    b.note("%s: copy event running, its lock would end at edge %llu", what.c_str(),
+    b.note("%s: copy event running, its lock ends at edge %llu", what.c_str(),
            static_cast<unsigned long long>(unlock));
     b.run(4);
-    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP);
+    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
     expect_lock(b, lock, kLockRefill, what + ", before the upset");
 
     // Upset in the copy event, with STATUS read in the cycle of the code
@@ -316,19 +317,29 @@ void tmr_lock_refill(Bench& b) {
     uint32_t expected = TCJ_STATUS_IDLE_LOCKED | ((code & 1) ? TCJ_STATUS_ARM_PENDING : 0u);
     b.check(!status.error && (status.rdata & kLockBits) == expected,
             what + ": STATUS in the cycle of the code, seen " + std::to_string(status.rdata));
-    expect_lock(b, lock, kLockOpen, what);
-    b.run(4);
-    b.check(b.edge() + 20 < unlock, what + ": rows written while the copy event runs");
-    std::map<uint32_t, uint32_t> late_words = write_after_unlock(b, 320);
-    expect_irq(b, true, false, what);
+    expect_lock(b, lock, kLockRefill, what + ", at the next edge");
 
-    // The copy event ends with no second UNLOCK and no threshold copy
-    b.check(b.edge() < unlock, what + ": UNLOCK cleared before the copy event ends");
+    // Idle writes are still refused, and no UNLOCK comes before the copy event ends
+    b.run(4);
+    b.check(b.edge() + 20 < unlock, what + ": writes tried while the copy event runs");
+    b.expect_error(true, TCJ_CAL_ROW(last, mask_words), 0x01230123u);
+    b.expect_error(true, TCJ_JET_ROW(last, 7), 0x01240124u);
+    b.expect_error(true, TCJ_THR_IDLE + TCJ_HT_THR, 100);
+    expect_irq(b, false, false, what);
+    b.check(b.edge() < unlock, what + ": UNLOCK checked before the copy event ends");
+
+    // The copy event ends the lock with UNLOCK, the thresholds and the rows copied
     b.run_until_edge(unlock + 8);
+    expect_lock(b, lock, kLockOpen, what + ", after the copy event");
     expect_status(b, false, what + ", after the copy event");
-    expect_irq(b, false, false, what + ", at the end of the copy event");
-    expect_idle_thresholds(b, old_live);
-    read_idle_rows(b, true, late_words, what);
+    expect_irq(b, true, false, what + ", at the end of the copy event");
+    expect_idle_thresholds(b, b.bank_state(b.live_bank()).thr);
+    read_idle_rows(b, false, {}, what);
+
+    // Rows written once the lock has opened keep their values
+    std::map<uint32_t, uint32_t> late_words = write_after_unlock(b, 320);
+    b.run_events(2);
+    read_idle_rows(b, false, late_words, what + ", after the writes");
     swap_to_idle(b, what + ", next update");
   }
   finish(b, 4);
@@ -385,7 +396,7 @@ void tmr_lock_swap_edge(Bench& b) {
     expect_status(b, false, what);
     expect_irq(b, true, false, what);
     expect_idle_thresholds(b, written);
-    read_idle_rows(b, true, {}, what);
+    read_idle_rows(b, false, {}, what);
     swap_to_idle(b, what + ", next update");
   }
   finish(b, 4);

@@ -2100,6 +2100,8 @@ std::vector<TableEntry> specified_registers(const Bench& b) {
           {"u_csr.u_cfg.u_tmr_bank_state", 0, 3},
           {"u_csr.u_cfg.u_tmr_arm_orbit", TCJ_ARM, 32},
           {"u_csr.u_cfg.u_tmr_refill_seen", 0, 2},
+          {"u_csr.u_cfg.u_tmr_schedule_armed", 0, 1},
+          {"u_csr.u_cfg.u_tmr_refill_req", 0, 1},
           {"u_csr.u_tmr_soft_reset", 0, 1},
           {"u_ctl.u_tmr_last_bunch", 0, 12},
           {"u_ctl.u_tmr_half_bunch", 0, 12},

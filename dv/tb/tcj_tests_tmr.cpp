@@ -19,7 +19,8 @@ const char* const kCsrCopies[] = {
     "u_csr.u_cfg.u_tmr_parity_test", "u_csr.u_cfg.u_tmr_orbit_length", "u_csr.u_cfg.u_tmr_slot",
     "u_csr.u_cfg.u_tmr_irq_enable",  "u_csr.u_cfg.g_bank[0].u_tmr_thr", "u_csr.u_cfg.g_bank[1].u_tmr_thr",
     "u_csr.u_cfg.u_tmr_live_bank",   "u_csr.u_cfg.u_tmr_bank_state",    "u_csr.u_cfg.u_tmr_arm_orbit",
-    "u_csr.u_cfg.u_tmr_refill_seen", "u_csr.u_tmr_soft_reset"};
+    "u_csr.u_cfg.u_tmr_refill_seen", "u_csr.u_cfg.u_tmr_schedule_armed", "u_csr.u_cfg.u_tmr_refill_req",
+    "u_csr.u_tmr_soft_reset"};
 
 // Live timing settings in the timing unit, counted like the others
 const char* const kCtlCopies[] = {"u_ctl.u_tmr_last_bunch", "u_ctl.u_tmr_half_bunch", "u_ctl.u_tmr_slot"};
