@@ -112,8 +112,18 @@ carries its fix. The last column names the test or run that covers it.
      - Every unused code of the one-hot lock opens it at the next edge, or
        starts the refill if the swap is taken at that edge.
      - csr unit test, ``tmr_lock_open``, ``tmr_lock_armed``,
-       ``tmr_lock_swap_edge``, and ``tmr_lock_refill`` and
-       ``tmr_lock_advance`` (``make test-top-known``, fail as listed)
+       ``tmr_lock_swap_edge``
+   * - A double upset of the lock in the copy event opened it while the
+       copy and the old bank's events still used the idle bank, so an idle
+       row write answered OKAY and was lost. Code 5 before the swap edge let
+       the event schedule swap, but the registers, which tested the lock
+       after that edge, did not.
+     - high
+     - The refill request is held in a triplicated register of its own, and
+       the lock returns to the refill code while it is set. The registers
+       test ARM_PENDING as the schedule saw it before the swap edge, also
+       held on its own, and the lock holds in the cycle of the swap.
+     - csr unit test, ``tmr_lock_refill``, ``tmr_lock_advance``
    * - A plateau that fits in one window but whose towers do not all lie
        within h of each other (a U) gives two seeds, because neither seed
        sees the other.

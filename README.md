@@ -549,26 +549,14 @@ slack, and several blocks miss or are not laid out.
   three copies, so they leave the unit through one gate of logic after the
   flops. `make check-ports` accepts exactly this form, and a register after
   the vote would bring back a single point of failure.
-- A double upset that puts the one-hot bank lock into an unused code raises
-  ARM_PENDING or the refill request for one cycle before the lock opens, so
-  it can start a refill in the calibration or jet banks. The specification
-  states it. The top-level tests `tmr_lock_open`, `tmr_lock_armed` and
-  `tmr_lock_swap_edge` pass, and two fail as listed below.
-- `tmr_lock_refill` fails (`make test-top-known`): when codes 6 or 3 open the
-  lock in the copy event, an idle row write that completes with OKAY while
-  the copy event still runs can be lost, and the bank checkers of the
-  calibration and jet gains raise `a_apb_not_blocked`. In seed 1, with code 6
-  voted before edge 6275, calibration row 31 gain word 0 (0x17C8) written
-  with 0x015F015F reads back 0x02200217, its value before the write, and jet
-  row 31 words 0 and 7 fail the same way. The other five of the eight words
-  written hold, and no idle word takes the live value.
-- `tmr_lock_advance` fails (`make test-top-known`): with code 5 voted in the
-  cycle before the swap edge, the event that starts at the swap edge runs on
-  the new bank, but the registers do not take the swap. Later events return
-  to the old bank, LIVE_BANK does not flip, SWAP is not set, the idle bank is
-  not refilled, and the csr checker raises `a_ctl_swap_matches`. In seed 1
-  (swap edge 6266), word 0 of event 196 on lane 0 is 0x2ddc014e2d530223,
-  where the new bank gives 0x2ddc013e2d5301de.
+- A double upset of the one-hot bank lock outside the refill can still
+  raise ARM_PENDING for one cycle, and the event schedule then swaps if that
+  cycle ends at the armed orbit's advance. The registers take that swap too,
+  because they test ARM_PENDING as the schedule saw it, and the refill
+  request is a register of its own that a lock upset does not reach. A
+  double upset of the refill request itself or of the refill progress still
+  wins, as for any triplicated register, and can end the lock while the
+  copy event runs.
 - A SPY_IN window write whose acting edge is the first edge with `rst_n` low
   is dropped, because the write is registered at its acting edge and written
   one edge later. The transfer is abandoned without an answer either way, and
