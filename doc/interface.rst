@@ -718,8 +718,8 @@ edge after the RAM owner or the spy unit answers.
 
 Every access at 0x3000 or above goes to the spy unit, aligned or not, with
 its address, direction, write data and pstrb unchanged. The spy unit decides
-the read data and PSLVERR, and every such access has three wait states, as its
-own section specifies. A read that the spy unit refuses returns zero. These pages stay
+the read data and PSLVERR, and every such access has three or more wait
+states, as its own section specifies. A read that the spy unit refuses returns zero. These pages stay
 open while STATUS.IDLE_LOCKED is set and during a soft reset. An access whose
 setup phase is at edge R, the first edge after rst_n, is forwarded like any
 other.
@@ -1179,17 +1179,19 @@ Spy registers
 ~~~~~~~~~~~~~
 
 The spy answers every access at 0x3000 and above, served or refused, with
-three wait states. It acts on the access at edge a − 2, two edges before the
-edge a that completes it. A write changes the spy's state at edge a − 2. A
-read returns, and the refusal rules below test, the state held just before
-edge a − 2. For registers, pstrb selects the bytes written.
+three wait states, except a served read of SPY_IN or SPY_FRAME, which has
+four. An access acts at edge t, which is a − 3 for a served window read and
+a − 2 for any other access, where a is the edge that completes it. A write
+changes the spy's state at edge t. A read returns, and the refusal
+rules below test, the state held just before edge t. For registers, pstrb
+selects the bytes written.
 
-A served SPY_IN access can take more wait states. Let t be the edge it would
-act at. When the voted SPY_LANE changes without a write between edges t − 2
-and t (two copies upset, see `Triplicated configuration`_), the access is held
-and acts at edge t + 2 instead, with two more wait states. The rule is then
-applied again at the new edge. The access therefore reads or writes the row
-of the lane held just before the edge it finally acts at, and no other lane.
+A served SPY_IN access can take more wait states. When the voted SPY_LANE
+changes without a write between edges t − 2 and t (two copies upset, see
+`Triplicated configuration`_), the access is held and acts at edge t + 2
+instead, with two more wait states. The rule is then applied again at the new
+edge. The access therefore reads or writes the row of the lane held just
+before the edge it finally acts at, and no other lane.
 
 .. list-table:: Spy registers
    :header-rows: 1

@@ -20,6 +20,8 @@ namespace {
 constexpr int kNoLead = -9;
 constexpr int kApbTimeout = 16;
 constexpr uint32_t kSpyBase = 0x3000;
+constexpr uint32_t kSpyInBase = 0x4000;
+constexpr uint32_t kSpyEnd = 0x6000;
 
 const uint32_t kThrMask[8] = {0xFFFFu, 0xFFFFu, 0xFFFFu, 0xFFFFu, 0x107u, 0xFFFFFFu, 0xFFFFu, 0xFFFFFFu};
 const uint32_t kThrReset[8] = {TCJ_JET_SEED_THR_RESET, TCJ_HT_THR_RESET,  TCJ_EG_SEED_THR_RESET,
@@ -1630,9 +1632,12 @@ void Bench::apb_complete(const ApbRequest& request, const ApbResult& result) {
   bool window = target.kind == Kind::CalRow || target.kind == Kind::JetRow;
   const char* direction = request.write ? "write" : "read";
 
-  // Check the wait states: three on every spy access, three on a served RAM window access, none otherwise
+  // Check the wait states: three on every spy access and one more on a served spy window read, three on a
+  // served RAM window access, none otherwise
   bool spy = request.addr >= kSpyBase && spy_predict;
-  int waits = spy ? SPY_WAITS + request.held_waits : (window && !error ? WINDOW_WAITS : 0);
+  bool spy_window_read = spy && !request.write && !error && request.addr >= kSpyInBase && request.addr < kSpyEnd;
+  int waits = spy ? SPY_WAITS + request.held_waits + (spy_window_read ? SPY_READ_EXTRA_WAITS : 0)
+                  : (window && !error ? WINDOW_WAITS : 0);
   if ((spy || target.kind != Kind::Unmapped) && result.waits != waits) {
     Mismatch m;
     m.what = std::string(spy ? "spy " : (window ? "RAM window " : "register ")) + direction + " wait states at " +

@@ -593,33 +593,49 @@ module tcj_spy
       .write_data(req_wdata)
   );
 
-  // Answer one edge after acting, from flops only
+  // Answer from flops only
+  // A served window read is answered one edge later than other accesses,
+  // because its lane, half and word selects work on the flops that took the
+  // macro output at the acting edge, and they must end in a flop before the
+  // answer leaves the unit.
   logic ack;
   logic ack_error;
-  logic [31:0] ack_rdata;
-  logic from_in;
-  logic from_frame;
+  logic window_read;
+  logic window_answer;
+  logic window_from_frame;
+  logic [31:0] answer;
+
+  assign window_read = !req_we && ((in_access && !in_hold) || frame_access);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ack <= 1'b0;
+      window_answer <= 1'b0;
     end else begin
-      ack <= (pending || in_access) && !in_hold;
+      ack <= ((pending || in_access) && !in_hold && !window_read) || window_answer;
+      window_answer <= window_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pending) begin
-      ack_error <= error;
-      ack_rdata <= (req_we || error) ? '0 : reg_rdata;
-      from_in <= in_access && !req_we;
-      from_frame <= frame_access && !req_we;
+    if (pending) ack_error <= error;
+    if (window_read) window_from_frame <= frame_access;
+  end
+
+  // Load the answer at the acknowledge edge, and zero otherwise
+  always_ff @(posedge clk) begin
+    if (window_answer) begin
+      answer <= window_from_frame ? frame_rdata : in_rdata;
+    end else if (pending && !in_hold && !window_read) begin
+      answer <= (req_we || error) ? '0 : reg_rdata;
+    end else begin
+      answer <= '0;
     end
   end
 
   assign bus.ack   = ack;
   assign bus.err   = ack && ack_error;
-  assign bus.rdata = !ack ? '0 : from_in ? in_rdata : from_frame ? frame_rdata : ack_rdata;
+  assign bus.rdata = answer;
 
   // Register the copy compares, which the csr counts in place of its own sample
   always_ff @(posedge clk) begin

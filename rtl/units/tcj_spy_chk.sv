@@ -85,15 +85,27 @@ module tcj_spy_chk
   endclocking
   default disable iff (!rst_n);
 
-  // One request at a time, answered one edge after it is acted on
+  // One request at a time, answered one edge after it is acted on, or two
+  // edges after for a served window read
+  logic window_read;
+
+  assign window_read = !access_we && ((in_access && !in_hold) || frame_access);
+
   a_one_outstanding :
-  assert property (req |-> !pending && !ack);
+  assert property (req |-> !pending && !ack && !$past(window_read));
 
   a_ack_after_pending :
-  assert property ((pending || in_access) && !in_hold |=> ack);
+  assert property ((pending || in_access) && !in_hold && !window_read |=> ack);
+
+  a_ack_after_window_read :
+  assert property (window_read |=> !ack ##1 ack);
 
   a_ack_only_after_pending :
-  assert property (ack |-> $past(pending || in_access));
+  assert property (ack |-> $past(
+      (pending || in_access) && !in_hold && !window_read
+  ) || $past(
+      window_read, 2
+  ));
 
   // Try a held SPY_IN access again two edges after its first try
   a_in_hold_retries :

@@ -178,25 +178,33 @@ module tcj_spy_tb;
   // Bus master: one request, wait for the answer; a is the completing edge
   logic bus_err;
   logic [31:0] bus_rdata;
+  longint bus_req;
   longint bus_a;
+
+  // A served SPY_IN or SPY_FRAME read is answered one edge later than other accesses
+  function automatic int answer_edges(input bit we, input int addr, input logic err);
+    return (!we && !err && (addr >> 12 == 4 || addr >> 12 == 5)) ? 3 : 2;
+  endfunction
 
   task automatic access(input bit we, input int addr, input logic [31:0] wdata,
                         input logic [3:0] strb = 4'hF);
-    longint req_edge;
     @(negedge clk);
     bus.req = 1'b1;
     bus.we = we;
     bus.addr = 16'(addr);
     bus.wdata = wdata;
     bus.strb = strb;
-    req_edge = now + 1;
+    bus_req = now + 1;
     @(negedge clk);
     bus.req = 1'b0;
-    while (!bus.ack) @(negedge clk);
+    while (!bus.ack) begin
+      if (bus.rdata != '0) fail($sformatf("read data 0x%0h before the answer to 0x%0h", bus.rdata, addr));
+      @(negedge clk);
+    end
     bus_a = now + 1;
     bus_err = bus.err;
     bus_rdata = bus.rdata;
-    expect_eq("completing edge after the request", bus_a - req_edge, 2);
+    expect_eq("completing edge after the request", bus_a - bus_req, answer_edges(we, addr, bus_err));
   endtask
 
   task automatic write_ok(input int addr, input logic [31:0] wdata);

@@ -267,7 +267,7 @@
         expect_eq("input word read at the freeze edge", bus_rdata, w[63:32]);
       end
     endcase
-    expect_eq("read requested at the freeze edge", bus_a - 2, target);
+    expect_eq("read requested at the freeze edge", bus_req, target);
     expect_eq("read served", bus_err, 0);
     expect_eq("flag freeze edge", freeze_edge, target);
     check_held(kf, (kf + 1 < E - (L + F - 1) / N_ETA) ? kf + 1 : E - (L + F - 1) / N_ETA);
@@ -629,7 +629,6 @@
   // Window access with SPY_LANE upset in the cycle that ends offset edges from its acting edge
   task automatic access_upset(input bit we, input int addr, input logic [31:0] wdata,
                               input int offset, input int bit_index, input int want_edges);
-    longint req_edge;
     @(negedge clk);
     if (offset == -2) fork upset_lane(bit_index); join_none
     @(negedge clk);
@@ -639,7 +638,7 @@
     bus.addr = 16'(addr);
     bus.wdata = wdata;
     bus.strb = 4'hF;
-    req_edge = now + 1;
+    bus_req = now + 1;
     @(negedge clk);
     if (offset == 0) fork upset_lane(bit_index); join_none
     bus.req = 1'b0;
@@ -649,8 +648,8 @@
     bus_a = now + 1;
     bus_err = bus.err;
     bus_rdata = bus.rdata;
-    expect_eq($sformatf("completing edge with the upset at offset %0d", offset), bus_a - req_edge,
-              want_edges);
+    expect_eq($sformatf("completing edge with the upset at offset %0d", offset), bus_a - bus_req,
+              want_edges + answer_edges(we, addr, bus_err) - 2);
     if (bus_err) fail($sformatf("access to 0x%0h refused under the SPY_LANE upset", addr));
     @(negedge clk);
   endtask
