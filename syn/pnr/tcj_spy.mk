@@ -3,13 +3,16 @@
 # Place the SRAM macros in two columns of facing pairs
 # Each macro brings its signal pins out on its lower long edge and obstructs
 # Metal1 to Metal4 over its whole area. The columns leave a channel of logic
-# between the pin edges of each pair, and a 160 um channel between them and
-# 60 um channels beside them carry the nets from one channel to the next.
+# between the pin edges of each pair, and a 180 um channel between them and
+# 90 um channels beside them carry the nets from one channel to the next.
 # With one column the nets between channels overflowed the side channels.
+# Global routing ended with 2 overflows on Metal4 when these channels were
+# 160 um and 60 um wide. Only they carry Metal2 and Metal4 past the macros,
+# so the die was widened by 80 um and all of it went to them.
 export MACRO_PLACEMENT_TCL = $(SRC)/syn/pnr/tcj_spy_macros.tcl
 export TCJ_MACRO_CHANNEL = 110.4
 export TCJ_MACRO_GAP = 8
-export TCJ_MACRO_SPINE = 160
+export TCJ_MACRO_SPINE = 180
 export TCJ_MACRO_HALO = 4
 
 # Shrink the automatic placer's halo, which it checks around the fixed macros
@@ -21,17 +24,17 @@ export MACRO_PLACE_HALO = 2 2
 # the default build 16 of 256 words and 4 of 64 words.
 export CORE_UTILIZATION =
 ifeq ($(TCJ_BUILD),small)
-export DIE_AREA = 0 0 1889.28 1134.00
-export CORE_AREA = 20.16 22.68 1869.12 1111.32
+export DIE_AREA = 0 0 1969.44 1134.00
+export CORE_AREA = 20.16 22.68 1949.28 1111.32
 else
-export DIE_AREA = 0 0 1889.28 1742.58
-export CORE_AREA = 20.16 22.68 1869.12 1719.90
+export DIE_AREA = 0 0 1969.44 1742.58
+export CORE_AREA = 20.16 22.68 1949.28 1719.90
 endif
 
 # Keep the pins on the left and right edges and where the top and bottom
 # edges face the channel between the columns
-export PLACE_PINS_ARGS = -exclude top:0-875 -exclude top:1015-1890 \
-  -exclude bottom:0-875 -exclude bottom:1015-1890
+export PLACE_PINS_ARGS = -exclude top:0-905 -exclude top:1065-1970 \
+  -exclude bottom:0-905 -exclude bottom:1065-1970
 
 # Spread the cells to 45% density. At 50% and 55% the global placement before
 # the pins are placed diverged on the two columns.
