@@ -235,20 +235,23 @@ The spy sits beside the datapath and never stalls it. ``tcj_spy`` decodes the
 spy pages that ``tcj_csr`` forwards on ``tcj_spy_bus_if``. It registers each
 request, acts on it one edge later and loads its answer at that edge. The csr
 registers the answer once more, so a spy access has three wait states at the
-APB unless it is a window read or a SPY_LANE upset holds it (below). The refusal rules, the merged write value and
-every action and setting load are decided in the request cycle, from the
-request and the state after its edge, and registered. The registered request
-address then only selects the read answer, and nothing it decodes reaches the
-RAM pins or the playback and freeze state. A window read that will be served
-reads its RAM already in the request cycle, and a flop takes the macro output
-at the acting edge. The lane, half and word selects after that flop end in
-the answer register one edge later, so a served window read has four wait
-states. The answer then reaches the csr from a flop, because a select across
-both macro columns to the unit's port did not fit the unit output budget in
-layout. Its settings (lane select,
-freeze condition, flag mask and playback settings) sit in ``tcj_tmr``
-registers, and the OR of their mismatch outputs is registered and goes back
-to the csr. The unit is split into these parts:
+APB unless it is a served window read or a SPY_LANE upset holds it (below).
+The refusal rules, the merged write value and every action and setting load
+are decided in the request cycle, from the request and the state after its
+edge, and registered. The registered request address then only selects the
+read answer, and nothing it decodes reaches the RAM pins or the playback and
+freeze state.
+
+A window read that will be served reads its RAM already in the request
+cycle, and a flop takes the macro output at the acting edge. The lane, half
+and word selects after that flop end in the answer register one edge later,
+so a served window read has four wait states. The answer leaves the unit from
+a flop because a select across both macro columns to the unit's port did not
+fit the unit output budget in layout.
+
+The spy settings (lane select, freeze condition, flag mask and playback
+settings) sit in ``tcj_tmr`` registers, and the OR of their mismatch outputs
+is registered and goes back to the csr. The unit is split into these parts:
 
 .. list-table::
    :header-rows: 1
