@@ -207,9 +207,33 @@ parity, and found no fault.
 
 The last two findings came from the design of the timing-pin capture and the
 registered APB answer, the first from working a cancel against the swap edge
-cycle by cycle and the second from failing top-level tests. That change had
-no separate review by reviewers outside it, and neither had the changes that
-followed it: the csr answer, requests and ``irq`` from flops with register
-reads one edge later, the rx word selects and early CRC check, the spy and
-calibration bank copies, the partly filled LUT macros, the jet and e/γ slices
-and the CORDIC request select.
+cycle by cycle and the second from failing top-level tests.
+
+That change and the ones that followed it were then read in full in a review
+outside them, against the specification and the design description: the csr
+answer, requests and ``irq`` from flops, the configuration write copies and the
+one-hot bank lock with the refill request held apart from it, the rx word
+selects and early CRC check, the spy copies, SPY_IN hold and window answer, the
+calibration bank copies and partly filled LUT macros, the jet and e/γ slices,
+the jet calibration rounding and the CORDIC request select. Lint and the csr and
+spy unit tests were run on the changed RTL. The review worked the csr setup-edge
+decision, every write merge, back-to-back transfers, both resets and a cancel at
+and after the swap edge, the spy refusal rules and SPY_IN hold at each upset
+edge, the rx lane lock, relock, slip and CRC failure, the LUT bank copies
+across a read ahead, and every halo index of the slices against the bodies
+they replaced. It found no functional fault. The checkers' changes were read
+but not tested for assertions that cannot fail. These findings stay open:
+
+* The frame buffer's word select is one 3-bit flop that drives about 100 to
+  130 select loads in front of the spy's answer register, where the input
+  buffers take one registered copy per answer byte.
+* The spy's error answer to the registers (``bus.err``) leaves the unit
+  through an AND of two flops.
+* A double upset of the refill request during the copy event ends the lock
+  early and skips the threshold copy. No rule with one triplicated register
+  covers both this and a lock upset that starts a copy.
+* ``tcj_csr`` decodes the access address twice, once for the setup-edge
+  selects and once for the lookup, and the jet eta-sum slice registers its
+  select groups in six copy modules where one per column would do.
+* The spy checker states the input buffers' column and byte counts as
+  constants, so it must change with their column split.

@@ -621,11 +621,14 @@ slack, and several blocks miss or are not laid out.
   `tcj_sum`'s output flops, so `make check-ports` on the units does not see
   them, but a sub-module block laid out alone is timed as if they left from
   flops.
-- This release's timing changes (the registered rx word selects, the csr answer from
-  flops, the spy copies and lane hold, the one-hot bank lock, the LUT bank
-  copies, the jet and e/γ slices and the CORDIC request select) were not
-  given a design review by reviewers outside the change. Earlier faults and
-  their tests are in the design review (`doc/design_review.rst`).
+- The RTL changes since the previous release were read in full in a review
+  outside them, which found no functional fault. Its open findings are in the
+  design review (`doc/design_review.rst`): the frame buffer's word select
+  drives about 100 to 130 loads from one flop in front of the spy's answer
+  register, the spy's error answer leaves through an AND of two flops, the
+  csr decodes the access address twice, the jet eta-sum slice registers its
+  selects in six copy modules where one would do, and the spy checker states
+  the input buffers' column split as constants.
 - A link map with no exchange stage (D_MIN 0) passes the reorderer's markers
   through from the arrival stream without a register. No shipped build has
   such a map.
