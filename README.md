@@ -214,7 +214,11 @@ triplicated register keeps three copies that its voter reads.
 | u_tx (tcj_tx) | 12,092 | 1,600 | 0.19 |
 | total | 2,040,857 | 213,201 | 33.37 (34 macros) |
 
-These figures are from `make synth` on the RTL of this release. The
+These figures are from `make synth` on this release's RTL before its last
+two changes, the spy's window answer register and the two registers that the
+bank lock's refill request and the event schedule's ARM_PENDING now have of
+their own. Those move a few flops in `tcj_spy` and add six to `tcj_csr`, and
+were not synthesized in this release. The
 synthesis took 37 minutes with a peak of 4.2 GB, and the timing of both
 corners 48 minutes with a peak of 6.6 GB, on a machine that ran layouts and
 CI beside it.
@@ -229,7 +233,7 @@ register-to-register endpoints that are slower than the reference stage
 (2.344 ns at the slow corner) into kinds of stage, with what each holds and
 what makes it longer. The logic column names what the RTL forms between the
 named registers. The paths were not read gate by gate, but for the worst one
-of the whole design. The figures are from `make synth` on this release's RTL,
+of the whole design. The figures are from the same `make synth` run,
 40,254 endpoints in all, and no row is a miss.
 
 | Stages | Endpoints | Worst (ns, slow) | Logic in the stage | Longer because |
@@ -264,7 +268,7 @@ report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
 reports a build that is already synthesized. The report lists every distinct
 module once, with its instance count and its cells, flops and area per
 instance. The figures below are from `make synth SYNTH_BUILD=small` on the
-RTL of this release. The synthesis took 20 minutes with a peak of 1.8 GB on
+same RTL as the default build's figures, before the last two changes. The synthesis took 20 minutes with a peak of 1.8 GB on
 a loaded machine.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
@@ -525,7 +529,9 @@ above.
 ## Measured results
 
 The figures below were measured on the default build unless a build is
-named. Each row names the make target that measured it.
+named. Each row names the make target that measured it. The `make synth` rows
+are from the RTL before the spy's window answer register and the bank lock's
+two new registers, which were not synthesized in this release.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -542,7 +548,7 @@ named. Each row names the make target that measured it.
 | Synthesis of the full default build | completes within two hours of wall time | completes in 37 minutes on a loaded machine with a peak of 4.2 GB; 2,040,857 cells, 213,201 flops, 33.37 mm² with the SRAM macros | `make synth` |
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss (see Stage rule) | `make synth` |
-| Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter | `make synth` |
+| Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter, on the RTL before the bank lock's refill request and schedule ARM_PENDING took registers of their own (21 registers since, not synthesized) | `make synth` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_rx` pass, and `tcj_ctl` at the default build; `tcj_jet_eta_slice` misses hold by 0.002 ns on its first run; `tcj_spy` fails setup and global routing, and the other blocks were stopped for time or not laid out (see Layout and the known issues) | `make pnr` |
 
 Other checks:
