@@ -558,7 +558,7 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
-| Coverage | not measured on this RTL: the CI run at landing had not finished its coverage step. On the RTL before the timing-pin capture and the registered unit outputs: line 98.3% and branch 98.2% of the RTL after 17 exclusions with reasons in `cov/exclusions.tsv` (90.2% and 92.8% before them); all 76 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit | `make coverage` |
+| Coverage | line 98.3% and branch 97.5% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.2% and 92.5% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
 | Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests (M34, proved equivalent on the RTL before, is now killed by `test-spy`), M08 and M41 survive as proved equivalent with eqy on the RTL before (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last two changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
