@@ -6,6 +6,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -194,21 +195,26 @@ def run(args):
     if getattr(args, "apply_only", False):
         return 0
 
-    # Share one compiler cache between rows, because the copy's build folder is dropped
+    # Share one compiler cache between rows, because the copy's build folder is dropped.
+    # A top-level suite stops at its first failing case, which is already a kill.
     environment = dict(os.environ)
     environment.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
+    environment["TB_STOP_AT_FAIL"] = "1"
 
     print(f"mutant {row['id']}: {row['file']}:{row['line']} running {row['test']}")
     log = os.path.join(work, "run.log")
-    try:
-        with open(log, "w", encoding="utf-8") as handle:
-            result = subprocess.run(["make", "--no-print-directory", "BUILD=build", row["test"]],
-                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout, env=environment)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        print(f"mutant {row['id']}: TIMEOUT after {args.timeout} s, not a kill")
-        code = None
+    # Stop the whole process group at the time-out, so no case runs on into the cleanup
+    with open(log, "w", encoding="utf-8") as handle:
+        process = subprocess.Popen(["make", "--no-print-directory", "BUILD=build", row["test"]],
+                                   cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
+        try:
+            code = process.wait(timeout=args.timeout or None)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            print(f"mutant {row['id']}: TIMEOUT after {args.timeout} s, not a kill")
+            code = None
 
     # Drop the copy's testbench build and keep its log
     if not getattr(args, "keep", False):

@@ -19,6 +19,13 @@ run_case() {
   local name seed events log args
   IFS=: read -r name seed events <<< "$spec"
   log="$logs/$name-$seed.log"
+
+  # Skip the case once another has failed, when asked to stop at a failure
+  if [ -n "${TB_STOP_AT_FAIL:-}" ] && [ -e "$logs/stopped" ]; then
+    echo "SKIP $name seed $seed (stopped after a failure)"
+    echo skip > "$log.result"
+    return
+  fi
   args=("+test=$name" "+seed=$seed")
   [ -n "${events:-}" ] && args+=("+events=$events")
   echo "run  $name seed $seed"
@@ -29,12 +36,13 @@ run_case() {
     echo "FAIL $name seed $seed (log $log)"
     grep -m 4 -E "^MISMATCH|^CHECK FAILED|aborted|assertion|%Error" "$log" | sed 's/^/     /'
     echo fail > "$log.result"
+    [ -n "${TB_STOP_AT_FAIL:-}" ] && touch "$logs/stopped"
   fi
   grep -E "^(LATENCY|DEAD TIME|PLAYBACK DEAD TIME)" "$log" | sed 's/^/     /'
 }
 export -f run_case
 
-rm -f "$logs"/*.result
+rm -f "$logs"/*.result "$logs/stopped"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_case "$0" "$1" "$2"' "$binary" "$logs" {}
 
 # Count the results

@@ -488,7 +488,7 @@ were started before that setting.
 | `tcj_ctl` | small | full netlist | 6,878 | 94,839 | 47% | 1.858 / 3.090 | 0.467 / 0.144 | 0 | passes | 63 min |
 | `tcj_tx` | small | synthesized alone | 15,458 | 222,297 | 51% | 2.049 / 3.164 | 0.281 / 0.002 | 0 | passes | 37 min |
 | `tcj_perm` | small | synthesized alone | 9,928 | 235,994 | 51% | 1.393 / 2.633 | 0.263 / 0.116 | 0 | passes | 19 min |
-| `tcj_csr` | small | synthesized alone | 19,261 | 249,917 | 45% | 0.581 / 2.938 | 0.277 / 0.006 | 0 | passes | 115 min |
+| `tcj_csr` | small | synthesized alone, with the refill request apart from the lock | 19,427 | 255,457 | 45% | 0.799 / 2.717 | 0.409 / 0.191 | 0 | passes | 97 min |
 | `tcj_rx` | small | full netlist | 24,875 | 350,246 | 49% | 0.587 / 2.300 | 0.335 / 0.001 | 0 | passes | 118 min |
 | `tcj_egc_box_slice` | small | full netlist, second run | 18,539 | 243,621 | 47% | 1.890 / 3.105 | 0.329 / 0.186 | 0 | passes | 58 min |
 | `tcj_egc_box_slice` | small | full netlist, first run with port buffers | 18,773 | 242,083 | 47% | 2.240 / 3.240 | 0.360 / −0.015 | 0 | misses hold at `box5[29]` | 117 min |
@@ -496,6 +496,7 @@ were started before that setting.
 | `tcj_jet_seed_slice` | small | full netlist | 9,285 | 142,037 | 52% | 1.911 / 3.113 | 0.268 / 0.044 | 0 | passes | 55 min |
 | `tcj_cordic` | small | full netlist | 8,514 | 121,523 | 47% | 0.539 / 2.602 | 0.292 / 0.105 | 0 | passes | 68 min |
 | `tcj_sum_rest` | small | full netlist, remainder | 924 | 13,125 | 31% | 0.071 / 0.324 | 0.305 / 0.130 | 0 | passes | 5 min |
+| `tcj_spy` (12 macros) | small | synthesized alone, third run, window reads answered from a flop | 30,636 | 1,521,900 | 72% | 0.011 / 2.448 | −0.217 / −0.090 | 0 | misses hold at 41 SRAM macro pins | 183 min |
 
 `tcj_perm` at the smallest build first ran cut from the full netlist with
 port buffers and missed hold by 0.008 ns at the fast corner on its outputs
@@ -505,12 +506,23 @@ own logic formed between two sub-modules and which now sits in the CORDIC,
 then stopped at clock tree synthesis when the hold repair reached its limit
 of 20% added cells at the 0.2 ns margin.
 
+`tcj_spy` failed its second run after the clock tree, missing setup by
+1.233 ns on the window read from the input buffers' column read selects to
+`bus.rdata`, and global routing ended with 2 overflows on Metal4. For the
+third run a served window read is answered from a register after its lane and
+word selects, with one more wait state, and the die is 80 µm wider with wider
+vertical channels between the macro columns. Routing then ends clean and
+setup is met, but hold misses on 41 paths from flops to SRAM macro pins (the
+worst `u_in`'s port 2 control to lane 2's `A_ADDR[0]` at the slow corner,
+and `u_frame`'s `sample_data[137]` to frame column 2's `A_DIN[9]` at both
+corners). The hold repair after global routing had left them 0.2 ns above
+zero on estimated wires, and the flow repairs no hold after detailed routing.
+
 These blocks did not reach the final report. The ones still running were
 stopped for time, so only the slack of the last finished stage is known.
 
 | Block | Build | Source | Reached | Worst setup (ns) | Worst hold (ns) | State |
 | --- | --- | --- | --- | --- | --- | --- |
-| `tcj_spy` (12 macros) | small | synthesized alone | global routing | −1.233 after the clock tree, on the window read from `u_in`'s column read selects to `bus.rdata` | 0.200 | fails: global routing ends with 2 overflows on Metal4 |
 | `tcj_egc_rest` | small | full netlist, remainder, before the sub-module wires were dropped | global routing | −2.463 after the clock tree | 0.009 | stopped for time |
 | `tcj_sort_2` (jet sorter, whole) | small | full netlist | detailed routing, 5,851 violations after two passes | 1.865 after global routing | 0.200 | stopped for time |
 | `tcj_egc_slot` | small | full netlist | detailed routing, first pass | 2.166 after global routing | 0.208 | stopped for time |
