@@ -341,9 +341,8 @@ A block's netlist comes from one of three sources:
   brought out as ports, less the ports that would only repeat an input or a
   constant. A wire from one sub-module's output straight to another's input
   is such a port, because it runs between the sub-modules at the unit level.
-  Its pins go on two layers each way at 15% to 20% utilization
-  (`syn/pnr/tcj_egc_rest.mk`, `syn/pnr/tcj_sum_rest.mk`). Any module with
-  sub-modules can be cut this way, for example `tcj_jet_eta_rest`.
+  Any module with sub-modules can be cut this way, for example
+  `tcj_jet_eta_rest`.
 
 | Command | What it does |
 | --- | --- |
@@ -364,6 +363,41 @@ At the smallest build a unit of at most about 40,000 cells is laid out
 whole, and a larger one as its distinct sub-modules, each once, plus its own
 logic as a `<unit>_rest` block. The sub-modules and their sizes are in
 "Smallest build" above.
+
+A remainder has far more port bits than cells, because the ports of the unit
+and of the sub-modules that were taken out stay on it, also where nothing
+inside uses them. Its pins go on two layers each way. Where its cells need a
+core of their own size, the core is held at 15% to 20% utilization
+(`tcj_egc_rest`, `tcj_sum_rest`). Where they are too few for the die that
+the pins need, the die is sized for the pins (`tcj_jet_eta_rest`,
+`tcj_jet_seed_rest`, and `tcj_jet_rest`, which keeps the jet gain banks and
+their macro column). The remainders of the smallest build are below.
+
+| Remainder | Cells | Port bits | Input bits used by nothing | Output bits with no flop behind them, clears aside |
+| --- | --- | --- | --- | --- |
+| `tcj_cal_rest` | 52,959 | 2,167 | 309 | 40 |
+| `tcj_egc_box_rest` | 0 | 6,361 | 3,737 | 1,312 |
+| `tcj_egc_rest` | 28,239 | 12,413 | 1,377 | 768 |
+| `tcj_jet_rest` | 3,932 and 6 macros | 5,136 | 3,518 | 320 |
+| `tcj_jet_eta_rest` | 53 | 4,749 | 1,428 | 1,760 |
+| `tcj_jet_seed_rest` | 139 | 3,077 | 2,608 | 256 |
+| `tcj_sum_rest` | 476 | 1,578 | 1,381 | 0 |
+
+`tcj_egc_box_rest` contains no cells. The e/γ box only joins its four
+slices and passes their `box5` and `box7` sums through, so it cannot be laid
+out as a block and is not.
+
+An output bit with no flop behind it is a sub-module output passed through to
+the unit's output (`sum_lo` of `tcj_jet_eta`, for example) or logic formed
+from an input, such as the select decode that the eta-sum and seed modules
+send to their slices. The clear that a unit sends to its sub-modules has a
+budget of its own and is not counted. The unit budgets assume that every
+block output leaves from a flop. An input arrives 5.5 ns after the edge and an output must be at
+its port by 4.0 ns, so such a path misses setup by 1.5 ns plus its own delay,
+whatever the floorplan. In the chip these paths run inside one unit between
+the flops of its sub-modules, where no unit budget applies. Note also that
+the tower budget in `syn/tcj_top.sdc` names `tcj_cal`, so `tcj_cal_rest`
+takes `raw.tower` at the unit input budget of 5.5 ns instead of 9.0 ns.
 
 ### Routing and floorplans
 
