@@ -1,0 +1,20 @@
+# Jet finder remainder layout
+
+# Place the six macros of the jet gain banks in one column, as in their own
+# layout. The gain banks stay in the remainder, because at the smallest build
+# they hold fewer cells than a sub-module needs to leave it.
+include $(SRC)/syn/pnr/tcj_lut_banks_column.mk
+
+# Fill the core with the column and widen its side channels to 100 um. With
+# core to spare above and below the column, the placer put most cells and the
+# connected pins there, and the global router could not bring their nets into
+# the channels between the macros.
+export DIE_AREA = 0 0 1024.80 657.72
+export CORE_AREA = 20.16 22.68 1004.64 635.04
+
+# Bring the 5,136 port bits out on all four edges, two layers each way, where
+# about 7,300 pins fit at two-track spacing. Only about 1,100 of them connect
+# to anything, and the left and right edges alone hold 3,100.
+export PLACE_PINS_ARGS =
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4

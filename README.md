@@ -364,14 +364,17 @@ whole, and a larger one as its distinct sub-modules, each once, plus its own
 logic as a `<unit>_rest` block. The sub-modules and their sizes are in
 "Smallest build" above.
 
-A remainder has far more port bits than cells, because the ports of the unit
-and of the sub-modules that were taken out stay on it, also where nothing
-inside uses them. Its pins go on two layers each way. Where its cells need a
-core of their own size, the core is held at 15% to 20% utilization
-(`tcj_egc_rest`, `tcj_sum_rest`). Where they are too few for the die that
-the pins need, the die is sized for the pins (`tcj_jet_eta_rest`,
-`tcj_jet_seed_rest`, and `tcj_jet_rest`, which keeps the jet gain banks and
-their macro column). The remainders of the smallest build are below.
+A remainder often has far more port bits than cells, because the ports of
+the unit and of the sub-modules that were taken out stay on it, also where
+nothing inside uses them. Such a remainder has its pins on two layers each
+way. Where its cells need a core of their own size, the core is held at 15%
+to 20% utilization (`tcj_egc_rest`, `tcj_sum_rest`). Where they are too few
+for the die that the pins need, the die is sized for the pins
+(`tcj_jet_eta_rest`, `tcj_jet_seed_rest`). `tcj_jet_rest` keeps the jet gain
+banks, so its die is set by their macro column, with wider side channels and
+pins on all four edges. `tcj_cal_rest` has few ports for its cells and is
+laid out with the common settings. The remainders of the smallest build are
+below.
 
 | Remainder | Cells | Port bits | Input bits used by nothing | Output bits with no flop behind them, clears aside |
 | --- | --- | --- | --- | --- |
