@@ -1,7 +1,7 @@
 # e/gamma remainder layout
 
 # Bring the pins out on two layers each way, at 15% utilization. The cut
-# leaves 13,725 port bits for 28,000 cells (the box and the 16 cluster slots
+# leaves 12,413 port bits for 28,239 cells (the box and the 16 cluster slots
 # sit outside), about three times what one layer holds around a core at the
 # default utilization. Pins one track apart broke the spacing rule next to the
 # clock pin, so they keep the default two-track spacing.

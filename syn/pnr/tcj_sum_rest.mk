@@ -1,7 +1,7 @@
 # Sums remainder layout
 
 # Bring the pins out on two layers each way, at 20% utilization. The cut
-# leaves 1,678 port bits around 780 cells (the two sum trees and the CORDIC sit
+# leaves 1,578 port bits around 476 cells (the two sum trees and the CORDIC sit
 # outside), more than one layer holds around a core at the default
 # utilization. Pins one track apart broke the spacing rule next to the clock
 # pin, so they keep the default two-track spacing.

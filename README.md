@@ -480,10 +480,10 @@ beside it. The macros stand in pairs whose pin edges face a channel of
 logic, the lower one mirrored top to bottom, with the pin edge 1.5 µm inside
 a routing grid cell. A left-right mirror is never used, because it moves the
 pins off the tracks (125 pins of one macro in an earlier floorplan). The spy
-uses two columns with 110 µm channels (`syn/pnr/tcj_spy_macros.tcl`), and
-the LUT banks one column where they have macros
-(`syn/pnr/tcj_lut_banks_macros.tcl`). At 16 rows in eta the RAM wrapper keeps
-the banks in flops, so at the smallest build they have no macros.
+uses two columns (`syn/pnr/tcj_spy_macros.tcl`, with the channel widths in
+`syn/pnr/tcj_spy.mk`), and the LUT banks one column
+(`syn/pnr/tcj_lut_banks_macros.tcl`). At 16 rows in eta the LUT banks take
+quarter-full 64-word macros.
 
 The reorderer repairs hold to 0.1 ns instead of 0.2 ns
 (`syn/pnr/tcj_perm.mk`), because after the clock tree its 13,000
