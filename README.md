@@ -534,6 +534,11 @@ were started before that setting.
 | `tcj_cordic` | small | full netlist | 8,514 | 121,523 | 47% | 0.539 / 2.602 | 0.292 / 0.105 | 0 | passes | 68 min |
 | `tcj_sum_rest` | small | full netlist, remainder | 924 | 13,125 | 31% | 0.071 / 0.324 | 0.305 / 0.130 | 0 | passes | 5 min |
 | `tcj_spy` (12 macros) | small | synthesized alone, third run, window reads answered from a flop | 30,636 | 1,521,900 | 72% | 0.011 / 2.448 | −0.217 / −0.090 | 0 | misses hold at 41 SRAM macro pins | 183 min |
+| `tcj_sort_2` | small | full netlist, second run, 25% utilization with cell padding | 24,902 | 305,723 | 26% | 1.513 / 2.936 | 0.332 / 0.149 | 0 | passes | 75 min |
+| `tcj_sort_1_rest` | small | full netlist, remainder | 12,009 | 187,045 | 32% | −2.356 / −1.872 | 0.284 / 0.119 | 0 | misses setup on input-to-output paths between the network and the merge | 49 min |
+| `tcj_jet_eta_rest` | small | full netlist, remainder | 325 | 5,766 | 2% | −2.214 / −1.804 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 10 min |
+| `tcj_jet_seed_rest` | small | full netlist, remainder | 510 | 8,208 | 5% | −2.568 / −1.942 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 9 min |
+| `tcj_jet_rest` (6 macros) | small | full netlist, remainder with the jet gain banks, second run | 7,300 | 406,027 | 67% | −4.899 / −2.967 | 0.023 / 0.009 | 0 | misses setup on the gain banks' window read to `ram.rdata` (slow) and from `rst_n` (fast) | 58 min |
 
 `tcj_perm` at the smallest build first ran cut from the full netlist with
 port buffers and missed hold by 0.008 ns at the fast corner on its outputs
@@ -561,9 +566,14 @@ stopped for time, so only the slack of the last finished stage is known.
 | Block | Build | Source | Reached | Worst setup (ns) | Worst hold (ns) | State |
 | --- | --- | --- | --- | --- | --- | --- |
 | `tcj_egc_rest` | small | full netlist, remainder, before the sub-module wires were dropped | global routing | −2.463 after the clock tree | 0.009 | stopped for time |
-| `tcj_sort_2` (jet sorter, whole) | small | full netlist | detailed routing, 5,851 violations after two passes | 1.865 after global routing | 0.200 | stopped for time |
+| `tcj_sort_2` (jet sorter, whole) | small | full netlist, first run at 40% utilization | detailed routing, 5,851 violations after two passes | 1.865 after global routing | 0.200 | stopped for time, second run above |
+| `tcj_sort_0_rest` | small | full netlist, remainder, horizontal pins on Metal3 and Metal5 | detailed routing, 1 violation left after about 29 passes, a Metal5 pin next to the power ring's via stack | −2.379 after global routing | 0.126 | stopped; the pins moved off Metal5, as in `tcj_sort_1_rest` |
+| `tcj_sort_merge_0` | small | full netlist | detailed routing, first pass, 796 violations | −3.408 after global routing | 0.189 | stopped for time |
+| `tcj_sort_net_0` | small | full netlist | global routing | 1.554 after the clock tree | 0.200 | stopped for time |
 | `tcj_egc_slot` | small | full netlist | detailed routing, first pass | 2.166 after global routing | 0.208 | stopped for time |
 | `tcj_jet_cal` | small | full netlist | detailed routing, first pass | 1.373 after global routing | 0.201 | stopped for time |
+| `tcj_jet_rest` (6 macros) | small | full netlist, remainder, first run | global routing, about 650 cells overflowing, most over the macros | −4.171 after the clock tree | 0.009 | stopped: pins on two edges only, second run above |
+| `tcj_cal_rest` | small | full netlist, remainder | global routing | −3.631 after global routing, from `rst_n` to `u_banks_rd_row[3]` | 0.010 | stopped to free a slot for `tcj_jet_rest` |
 
 Not laid out at the smallest build: `tcj_lut_banks_1` and the calibration's
 own logic (`tcj_cal_rest`), `tcj_lut_banks_0`, `tcj_jet_pu`, `tcj_jet_ring`,
