@@ -515,9 +515,13 @@ long. Each was cut from `make synth SYNTH_BUILD=small` or synthesized alone
 from the RTL of this release, or from an earlier netlist whose RTL for the
 block's units did not change since. `tcj_ctl`'s pass at the default build is
 from the RTL before the timing-pin capture, and `tcj_tx`'s pass from the
-release before, whose framer RTL is unchanged. `tcj_perm` and the second `tcj_egc_box_slice` run drive their
-outputs through delay cells. The other blocks kept port buffers, because they
-were started before that setting.
+release before, whose framer RTL is unchanged. `tcj_perm`, the second `tcj_egc_box_slice` run and every run of this
+release drive their outputs through delay cells. The earlier runs kept port
+buffers, because they were started before that setting. The blocks cut from
+the full netlist in this release come from `make synth SYNTH_BUILD=small` on
+the RTL before the spy's window answer and the lock's two new registers,
+which touch neither them nor their units' logic. `tcj_spy` and `tcj_csr` were
+synthesized alone from the RTL of this release.
 
 | Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -575,15 +579,19 @@ stopped for time, so only the slack of the last finished stage is known.
 | `tcj_jet_rest` (6 macros) | small | full netlist, remainder, first run | global routing, about 650 cells overflowing, most over the macros | −4.171 after the clock tree | 0.009 | stopped: pins on two edges only, second run above |
 | `tcj_cal_rest` | small | full netlist, remainder | global routing | −3.631 after global routing, from `rst_n` to `u_banks_rd_row[3]` | 0.010 | stopped to free a slot for `tcj_jet_rest` |
 
-Not laid out at the smallest build: `tcj_lut_banks_1` and the calibration's
-own logic (`tcj_cal_rest`), `tcj_lut_banks_0`, `tcj_jet_pu`, `tcj_jet_ring`,
-the jet finder's own logic and that of its eta-sum and seed modules
-(`tcj_jet_rest`, `tcj_jet_eta_rest`, `tcj_jet_seed_rest`), the e/γ box
-modules' own logic (`tcj_egc_box_rest`), `tcj_sum_met`, `tcj_sum_mht`, and
-the e/γ and tau sorters' sub-modules and own logic (`tcj_sort_net_0`,
-`tcj_sort_merge_0`, `tcj_sort_0_rest`, `tcj_sort_net_1`,
-`tcj_sort_merge_1`, `tcj_sort_1_rest`). They were queued behind the blocks
-above.
+Not laid out at the smallest build: `tcj_lut_banks_0` and `tcj_lut_banks_1`,
+`tcj_jet_ring`, `tcj_sum_met`, `tcj_sum_mht`, `tcj_sort_net_1` and
+`tcj_sort_merge_1`. They were queued behind the blocks above. The e/γ box's
+own logic (`tcj_egc_box_rest`) holds no cells, so it is no block.
+
+Every block cut inside a unit whose ports carry a path from an input to an
+output misses setup whatever its floorplan, because the unit budgets of
+`syn/tcj_top.sdc` let an input arrive 5.5 ns after the edge and want an
+output 4.0 ns before the next, which leaves −1.5 ns before the first gate.
+Such paths run between sub-modules inside one unit (the eta-sum and seed
+modules' select decode to their slices, the sorters' network to merge, the
+jet gain banks' window read), where in the chip no unit budget applies. They
+need budgets of their own for a cut, or a register at the cut.
 
 ## Measured results
 
