@@ -589,9 +589,16 @@ output misses setup whatever its floorplan, because the unit budgets of
 `syn/tcj_top.sdc` let an input arrive 5.5 ns after the edge and want an
 output 4.0 ns before the next, which leaves −1.5 ns before the first gate.
 Such paths run between sub-modules inside one unit (the eta-sum and seed
-modules' select decode to their slices, the sorters' network to merge, the
-jet gain banks' window read), where in the chip no unit budget applies. They
-need budgets of their own for a cut, or a register at the cut.
+modules' select decode to their slices, and the sorters' network to merge),
+where in the chip no unit budget applies. They need budgets of their own for
+a cut, or a register at the cut.
+
+The miss of `tcj_jet_rest` at the slow corner is of another kind. The gain
+banks answer an APB read of their RAM window (`ram.rdata`) through the bank
+select after the macro output, so the macro's clock to output and the select
+reach the unit output in one cycle, as the spy's window read did before this
+release. At the fast corner it misses from `rst_n`, which reaches its flops
+through logic after the 5.5 ns input budget, as in `tcj_cal_rest`.
 
 ## Measured results
 
