@@ -569,7 +569,10 @@ stopped for time, so only the slack of the last finished stage is known.
 
 | Block | Build | Source | Reached | Worst setup (ns) | Worst hold (ns) | State |
 | --- | --- | --- | --- | --- | --- | --- |
-| `tcj_egc_rest` | small | full netlist, remainder, before the sub-module wires were dropped | global routing | −2.463 after the clock tree | 0.009 | stopped for time |
+| `tcj_egc_rest` | small | full netlist, remainder, first run, before the sub-module wires were dropped | global routing | −2.463 after the clock tree | 0.009 | stopped for time |
+| `tcj_egc_rest` | small | full netlist, remainder, second run | global routing | −3.057 after the clock tree | 0.200 | stopped for time |
+| `tcj_jet_eta_slice` | small | full netlist, second run, delay cells | detailed routing | 0.661 after global routing | 0.201 | stopped for time |
+| `tcj_jet_pu` | small | full netlist | detailed routing | 1.875 after global routing | 0.201 | stopped for time |
 | `tcj_sort_2` (jet sorter, whole) | small | full netlist, first run at 40% utilization | detailed routing, 5,851 violations after two passes | 1.865 after global routing | 0.200 | stopped for time, second run above |
 | `tcj_sort_0_rest` | small | full netlist, remainder, horizontal pins on Metal3 and Metal5 | detailed routing, 1 violation left after about 29 passes, a Metal5 pin next to the power ring's via stack | −2.379 after global routing | 0.126 | stopped; the pins moved off Metal5, as in `tcj_sort_1_rest` |
 | `tcj_sort_merge_0` | small | full netlist | detailed routing, first pass, 796 violations | −3.408 after global routing | 0.189 | stopped for time |
@@ -648,22 +651,38 @@ slack, and several blocks miss or are not laid out.
 
 - `make pnr` does not pass for every block of the smallest build, so the
   layout target is not met (figures in Layout). `tcj_ctl`, `tcj_tx`,
-  `tcj_perm`, `tcj_csr`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`,
-  `tcj_cordic`, `tcj_sum_rest` and `tcj_rx` pass. `tcj_jet_eta_slice`
-  misses hold by 0.002 ns at the fast corner on an output, on its first
-  run, which still had port buffers. `tcj_spy` fails on its second
-  attempt: after the clock tree its window read from the input buffers'
-  column read selects through the answer select to `bus.rdata` misses setup
-  by 1.233 ns against the 4.0 ns output budget, because the spy's own clock
-  tree takes 1.5 ns and the select crosses both macro columns, and global
-  routing ends with 2 overflows on Metal4. The answer must leave the spy
-  from a flop, which costs a wait state unless the window read is issued
-  one cycle earlier still. `tcj_egc_rest` missed setup by 2.463 ns after the clock tree when it still
-  carried the sub-module wires that the extraction now drops, and was
-  stopped. `tcj_sort_2`, `tcj_egc_slot` and `tcj_jet_cal` were stopped for
-  time in detailed routing, and the calibration's and jet finder's banks
-  and own logic, the jet pile-up and ring sums, the MET and MHT sums and
-  the e/γ and tau sorters' parts were not laid out in this release.
+  `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`,
+  `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass.
+  `tcj_spy` misses hold on its third run by 0.217 ns at the slow corner and
+  0.090 ns at the fast corner, on 41 paths from flops to SRAM macro pins,
+  with setup met and routing clean. `tcj_jet_eta_slice` missed hold by
+  0.002 ns at an output on its first run, with port buffers, and its second
+  run, with delay cells, was stopped in detailed routing.
+  `tcj_jet_eta_rest`, `tcj_jet_seed_rest` and `tcj_sort_1_rest` miss setup
+  by 1.9 to 2.6 ns on input-to-output paths that the unit budgets cannot
+  hold, and `tcj_jet_rest` by 4.899 ns on the gain banks' window read.
+  `tcj_egc_rest`, `tcj_cal_rest`, `tcj_jet_pu`, `tcj_egc_slot`,
+  `tcj_jet_cal` and the tau sorter's network, merge and remainder were
+  stopped for time, and `tcj_lut_banks_0`, `tcj_lut_banks_1`,
+  `tcj_jet_ring`, `tcj_sum_met`, `tcj_sum_mht` and the e/γ sorter's network
+  and merge were not laid out.
+- The LUT banks answer an APB read of their RAM window through the bank
+  select after the macro output, so `ram.rdata` of `tcj_jet` (and of
+  `tcj_cal`, whose banks were not laid out) is not taken from a flop. Laid
+  out with the jet finder's own logic it misses setup by 4.899 ns at the slow
+  corner. The answer must be registered after the select, which costs the
+  LUT window reads a wait state, as the spy's window reads took one in this
+  release.
+- A block cut inside a unit is timed with the unit budgets, which leave an
+  input-to-output path 1.5 ns short before its first gate. The remainders of
+  the jet eta-sum and seed modules and of the sorters, and the sorters'
+  merges, have such paths between their sub-modules, so they cannot pass
+  until a cut gets budgets of its own or a register.
+- `rst_n` reaches flops through logic after the unit input budget of 5.5 ns
+  in `tcj_jet_rest` (the fast corner's worst path) and `tcj_cal_rest`
+  (−3.631 ns after global routing). The flops reset synchronously, so the
+  reset reaches their data inputs, and it needs a budget of its own or a
+  registered copy in each unit.
 - The calibration gain is selected in the stage where its row leaves the RAM
   output register, not a stage earlier, because the first two strips of an
   event cannot be read two strips ahead. The product stage instead uses
