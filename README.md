@@ -626,7 +626,7 @@ two new registers, which were not synthesized in this release.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss (see Stage rule) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter, on the RTL before the bank lock's refill request and schedule ARM_PENDING took registers of their own (21 registers since, not synthesized) | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_rx` pass, and `tcj_ctl` at the default build; `tcj_jet_eta_slice` misses hold by 0.002 ns on its first run; `tcj_spy` fails setup and global routing, and the other blocks were stopped for time or not laid out (see Layout and the known issues) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass, and `tcj_ctl` at the default build; `tcj_spy` misses hold by 0.217 ns at SRAM pins on its third run; `tcj_jet_eta_rest`, `tcj_jet_seed_rest`, `tcj_jet_rest` and `tcj_sort_1_rest` miss setup; the other blocks were stopped for time or not laid out (see Layout and the known issues) | `make pnr` |
 
 Other checks:
 
