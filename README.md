@@ -636,7 +636,7 @@ Other checks:
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 97.5% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.2% and 92.5% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
-| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests (M34, proved equivalent on the RTL before, is now killed by `test-spy`), M08 and M41 survive as proved equivalent with eqy on the RTL before (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last two changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
@@ -766,15 +766,16 @@ slack, and several blocks miss or are not laid out.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI has not been run since its longest steps were moved to the front, the
-  coverage top's cold code was built at `-O0`, ccache was added and each step
-  began to delete its builds, so its time against the aim of half an hour is
-  not known. The last run on record, on 8 cores beside synthesis and layouts,
-  failed after 3,281 s. Its coverage step ran out of disk while compiling
-  after 2,627 s, because every planted fault kept its testbench build (about
-  15 GB for 39 rows). In that run the planted faults took 1,809 s,
-  `test-corners-eta` 1,141 s and `test-corners-other` 1,163 s. `make coverage`
-  alone now takes 11 to 13 minutes on the same loaded machine.
+- CI takes longer than the aim of half an hour. `.ci/run` on a fresh clone
+  of this release with an empty HOME passed 23 steps and failed none in
+  2,408 s on 8 cores, with `test-top-known` failing as listed and two paused
+  layouts beside it. Its longest steps were `test-corners-other` (2,141 s),
+  `test-corners-eta` (2,121 s), the planted faults (1,931 s), coverage
+  (1,753 s), `test-top` (1,652 s) and lint (1,510 s), all started together.
+  The run before it, on the same tree but for the planted-fault runner,
+  failed because `M07` and `M17` ran past the 1,200 s time-out of a row
+  while layouts loaded the machine. A top-level suite run for a planted
+  fault now stops at its first failing case.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
