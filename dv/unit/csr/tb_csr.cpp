@@ -746,6 +746,28 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
 
 uint32_t read_reg(uint32_t addr) { return apb(false, addr).data; }
 
+// Set up a write and leave it for the caller to complete
+void begin_write(uint32_t addr, uint32_t data) {
+  top->psel = 1;
+  top->penable = 0;
+  top->paddr = addr;
+  top->pwrite = 1;
+  top->pwdata = data;
+  top->pstrb = 0xFu;
+}
+
+// Complete a set-up write that must be answered at once and refused
+void refuse_write(const char* what, uint32_t addr, uint32_t data) {
+  top->penable = 1;
+  drive_env(cycle + 1);
+  check("idle write answered at once", 1, top->pready);
+  check(what, 1, top->pslverr);
+  completion = {true, true, addr, data, 0xFu, true};
+  tick();
+  top->psel = 0;
+  top->penable = 0;
+}
+
 void idle(int n) {
   for (int i = 0; i < n; i++) tick();
 }
@@ -1149,12 +1171,7 @@ int main(int argc, char** argv) {
 
   // The write is checked at its setup edge, so an access set up at the unlock
   // edge, which completes one edge after it, is still refused
-  top->psel = 1;
-  top->penable = 0;
-  top->paddr = TCJ_THR_IDLE + 8;
-  top->pwrite = 1;
-  top->pwdata = 0x1234;
-  top->pstrb = 0xF;
+  begin_write(TCJ_THR_IDLE + 8, 0x1234);
   pulse.frame_done = true;
   pulse.frame_done_bank = model.live;
   tick();
@@ -1445,12 +1462,7 @@ int main(int argc, char** argv) {
     Copies& lock = tmr_reg("bank lock");
     check("lock open before", 0, read_reg(TCJ_STATUS) & 0x6u);
     uint32_t irq_before = model.irq_status;
-    top->psel = 1;
-    top->penable = 0;
-    top->paddr = TCJ_THR_IDLE + 8;
-    top->pwrite = 1;
-    top->pwdata = 0x4321u;
-    top->pstrb = 0xFu;
+    begin_write(TCJ_THR_IDLE + 8, 0x4321u);
     flip_bit(lock, 0, kLockCancel);
     upset_now(lock, 1, {kLockCancel});
     model.lock = Lock::kCancel;
@@ -1461,14 +1473,7 @@ int main(int argc, char** argv) {
     check("lock copies agree", 1, copies_agree(lock));
     check("lock open at the next edge", 0,
           copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
-    top->penable = 1;
-    drive_env(cycle + 1);
-    check("idle write answered at once", 1, top->pready);
-    check("idle write set up while cancelling refused", 1, top->pslverr);
-    completion = {true, true, TCJ_THR_IDLE + 8, 0x4321u, 0xFu, true};
-    tick();
-    top->psel = 0;
-    top->penable = 0;
+    refuse_write("idle write set up while cancelling refused", TCJ_THR_IDLE + 8, 0x4321u);
     check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("refused write not stored", model.thr[model.live ^ 1][2], read_reg(TCJ_THR_IDLE + 8));
     check("UNLOCK as after a cancel", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
@@ -1526,23 +1531,11 @@ int main(int argc, char** argv) {
           copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
 
     // An idle write set up in the cycle the registers take the swap is refused
-    top->psel = 1;
-    top->penable = 0;
-    top->paddr = TCJ_THR_IDLE + 8;
-    top->pwrite = 1;
-    top->pwdata = 0x2468u;
-    top->pstrb = 0xFu;
+    begin_write(TCJ_THR_IDLE + 8, 0x2468u);
     tick();
     check("banks swapped one edge after the event schedule", live_before ^ 1, top->live_bank);
     check("refill requested", 1, top->refill_req);
-    top->penable = 1;
-    drive_env(cycle + 1);
-    check("idle write answered at once", 1, top->pready);
-    check("idle write set up in the swap cycle refused", 1, top->pslverr);
-    completion = {true, true, TCJ_THR_IDLE + 8, 0x2468u, 0xFu, true};
-    tick();
-    top->psel = 0;
-    top->penable = 0;
+    refuse_write("idle write set up in the swap cycle refused", TCJ_THR_IDLE + 8, 0x2468u);
     check("locked for the refill", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
     check("UNLOCK from the code and SWAP from the swap", TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP,
           read_reg(TCJ_IRQ_STATUS) & (TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP));
@@ -1574,12 +1567,7 @@ int main(int argc, char** argv) {
     for (int bit : {kLockCancel, kLockArmed, kLockRefill}) {
       int code = (1 << kLockRefill) ^ (1 << bit);
       std::printf("[csr]   lock code %d voted\n", code);
-      top->psel = 1;
-      top->penable = 0;
-      top->paddr = TCJ_THR_IDLE + 4;
-      top->pwrite = 1;
-      top->pwdata = 0x1357u;
-      top->pstrb = 0xFu;
+      begin_write(TCJ_THR_IDLE + 4, 0x1357u);
       flip_bit(lock, 0, bit);
       upset_now(lock, 2, {bit});
       model.armed_bit_voted = bit == kLockArmed;
@@ -1592,14 +1580,7 @@ int main(int argc, char** argv) {
       check("lock copy refilling", 1, copy_bit(lock, 0, kLockRefill));
       check("lock copy not armed", 0, copy_bit(lock, 0, kLockArmed));
       check("lock copy not cancelling", 0, copy_bit(lock, 0, kLockCancel));
-      top->penable = 1;
-      drive_env(cycle + 1);
-      check("idle write answered at once", 1, top->pready);
-      check("idle write set up with the code refused", 1, top->pslverr);
-      completion = {true, true, TCJ_THR_IDLE + 4, 0x1357u, 0xFu, true};
-      tick();
-      top->psel = 0;
-      top->penable = 0;
+      refuse_write("idle write set up with the code refused", TCJ_THR_IDLE + 4, 0x1357u);
       check("still refilling", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
       check("no UNLOCK from the code", 0, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
     }
