@@ -22,23 +22,23 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 
 ## Features
 
-- Timing pins (`bx_strobe`, `orbit_marker`, `resync`) captured in input
-  flops, with every timing rule stated at the edge after the pin. The APB
-  answer (PRDATA, PREADY, PSLVERR) and `irq` come straight from flops, and
-  every unit output toward another unit leaves from a flop, but for the
-  towers through the reorderer's exchange selects and the voted
-  configuration.
+- Bunch and orbit counters with a flywheel, a programmable orbit length,
+  marker error reporting, resync and a programmable rotation slot. The timing
+  pins (`bx_strobe`, `orbit_marker`, `resync`) are captured in input flops,
+  and every timing rule is stated at the edge after the pin.
+- The APB answer (PRDATA, PREADY, PSLVERR) and `irq` come straight from
+  flops. Every unit output toward another unit leaves from a flop or from a
+  select or gate of flops, except the towers through the reorderer's
+  exchange selects and the majority votes of the triplicated configuration.
 - Per-lane deskew (word 0 one cycle early to one cycle late), lock at the
   orbit marker, CRC-16 check and lane masking that never moves timing.
 - Reorderer built from the link map by elementary bit exchanges, with a delay
   of exactly the minimum D_MIN that the map allows (16 in the default build).
-  Shallow buffers are shift registers.
+  In every shipped build its buffers are shift registers.
 - Calibration with dead-tower masks and per-eta, per-ET-bin gains in two RAM
   banks with parity. Calibrated towers keep a 1/64 GeV LSB. A flop takes
-  every calibration and jet gain row out of its RAM, and the rows are read one
-  cycle ahead, so the latency is unchanged. The spy buffers are registered
-  the same way, and a spy window read is issued one cycle ahead, so its wait
-  states are unchanged.
+  every RAM output before any logic reads it. The calibration and jet gain
+  rows are read one cycle ahead, so the output register adds no latency.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
   and a jet calibration LUT. Seeds break ties by position, so a plateau whose
@@ -91,26 +91,28 @@ they fill only a quarter of, because their flops would cost more.
 
 ## Running the checks
 
-The test command is `make ci`. It installs nothing itself; `.ci/run` installs
-the packages and then calls it. `make ci` runs every step below in parallel
-with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
-with `N passed, N failed`. Every step, all ten builds included, runs in CI.
-The longest steps start first (`coverage`, `mutants`, the two corner steps and
-`test-top`). When a step ends, pass or fail, it deletes its own build folders
-and keeps its logs and case results. Only the default top outlives its step,
-because `accuracy` and `test-top-known` run on it. Its last run on an 8-core
-machine is described in the known issues. It takes its job counts from
-`nproc`, so a 2-core machine takes longer.
+The test command is `make ci`. It installs nothing itself, so `.ci/run`
+installs the packages and then calls it. `make ci` runs every target of the
+table below that is not marked as outside CI, each as a step of its own, in
+parallel with as many jobs as `nproc` reports. It writes each log to
+`build/ci/` and ends with `N passed, N failed`. All ten builds are linted and
+tested in CI. The longest steps start first (`coverage`,
+`mutants`, the two corner steps and `test-top`). When the coverage step, a
+corner step or a unit test ends, pass or fail, it deletes its own build
+folder and keeps its logs and case results. The default top is kept, because
+`accuracy` and `test-top-known` run on it. The last run of `make ci` on an
+8-core machine is described in the known issues. It takes its job counts
+from `nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
-| `make check-ports` | every output bit of every unit and of the top followed back to flops and inputs: it fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, but for the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest` first checks the classifier on hand-written cases |
+| `make check-ports` | follows every output bit of every unit and of the top back to flops and inputs, and fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, except the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest`, which CI also runs as a step of its own, first checks the classifier on hand-written cases |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
-| `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
-| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
+| `make test-top-known` | the top-level tests of listed known issues, which CI runs without counting their failure |
+| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
