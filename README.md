@@ -135,16 +135,17 @@ IHP SG13G2 PDK (in `PDK_ROOT`).
 
 Every Verilator C++ compile goes through ccache when it is on the `PATH`, and
 `.ci/run` installs it. The cache is kept in `build/ccache`, so an empty HOME
-works. It pays off in `make mutants`, where each planted fault rebuilds a unit
-testbench in its own copy of the tree and most of the Verilated files are the
-same as in the row before. The coverage top compiles its cold code at `-O0`,
+works. It pays off in `make mutants`, where each planted fault rebuilds the
+testbench of its test in its own copy of the tree and most of the Verilated
+files are the same as in the row before. The coverage top compiles its cold code at `-O0`,
 because at `-O1` gcc spends over twenty minutes on the one function that
 registers every coverage point. The Verilated C++ is the same either way, so
 the report is too.
 
 The times below were measured on the 8-core machine while synthesis and
 layout jobs ran beside them (a load average of about 20), so an idle machine
-will be faster.
+will be faster. The planted faults were timed one row at a time with
+`scripts/mutants.py run <id>`, which `make mutants` runs for every row.
 
 | Run | Time | Notes |
 | --- | --- | --- |
@@ -164,7 +165,7 @@ A fault in a unit of the default top changes most of its Verilated files, so
 the cache saves little on the `test-top` rows, and turning Verilator's output
 grouping off makes those builds slower, not faster. The grouping is kept.
 Verilator's `--verilate-jobs 4` did not shorten the verilation of the coverage
-top (60 s against 62 s), so it is not used. The coverage top still builds with
+top in `make coverage` (60 s against 62 s), so it is not used. The coverage top still builds with
 4 jobs (`COV_JOBS`). More jobs could only help on an idle machine, because in
 CI the other steps hold the remaining cores, and this was not measured.
 
@@ -220,10 +221,9 @@ These figures are from `make synth` on this release's RTL before its last
 two changes, the spy's window answer register and the two registers that the
 bank lock's refill request and the event schedule's ARM_PENDING now have of
 their own. Those move a few flops in `tcj_spy` and add six to `tcj_csr`, and
-were not synthesized in this release. The
-synthesis took 37 minutes with a peak of 4.2 GB, and the timing of both
-corners 48 minutes with a peak of 6.6 GB, on a machine that ran layouts and
-CI beside it.
+were not synthesized in this release. The synthesis took 37 minutes with a
+peak of 4.2 GB, and the timing of both corners 48 minutes with a peak of
+6.6 GB, on a machine that ran layouts and CI beside it.
 
 ### Stage rule
 
@@ -255,12 +255,7 @@ of the whole design. The figures are from the same `make synth` run,
 | rx lanes (soft reset copies into the lane state, select into the running CRC) | 489 | 2.73 | the clear select and the word select, or the 16-bit CRC update | |
 
 The e/γ clusterer and the reorderer have no endpoint over the reference
-stage. Against the release before, the rows of `u_spy/req_addr` to the spy
-macros (5.55 ns), the rx lane-pair select copies (5.48 ns), `u_cal/in_bank`
-into the product rows (5.36 ns) and the csr byte strobe into the
-configuration copies (4.79 ns) are gone. The csr row above is new: the ARM
-check was registered in two halves before the APB answer was taken from
-flops.
+stage.
 
 ### Smallest build
 
@@ -270,8 +265,8 @@ report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
 reports a build that is already synthesized. The report lists every distinct
 module once, with its instance count and its cells, flops and area per
 instance. The figures below are from `make synth SYNTH_BUILD=small` on the
-same RTL as the default build's figures, before the last two changes. The synthesis took 20 minutes with a peak of 1.8 GB on
-a loaded machine.
+same RTL as the default build's figures, before the last two changes. The
+synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
 | --- | --- | --- | --- |
