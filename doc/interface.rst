@@ -27,7 +27,10 @@ arithmetic shift, rounding towards minus infinity.
 Build parameters
 ----------------
 
-The parameters are set per build by the file lists in ``rtl/``.
+Every parameter but N_EG and N_TAU is a define with the prefix ``TCJ_``
+(for example ``+define+TCJ_N_ETA=16``), and the file lists in ``rtl/`` set
+them for the shipped builds. The default link map applies unless
+``TCJ_LINK_MAP`` is defined.
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +612,16 @@ when T + 1 ≤ D_MIN + 48, the extra cycle covering lanes one cycle early.
      - 5, 6
      - 62
      - 89, 88
+   * - N_PHI 32, N_PHI 128
+     - 16
+     - 5
+     - 62
+     - 89
+   * - smallest (16 × 32, W 7, 6 jets)
+     - 8
+     - 5
+     - 53
+     - 64
 
 Object words
 ~~~~~~~~~~~~
