@@ -118,7 +118,7 @@ marker and the late lane's flags, which are all known only in the decide
 cycle. The mask is therefore a flop of its own per register (``keep_word``
 and ``keep_tower``), and each output is the AND of the word register and its
 mask flop. A word that is not delivered and not played is zero at the
-outputs, as before.
+outputs.
 
 The CRC is computed on the selected word in its decide cycle, from the
 running CRC of the event's earlier words, and the mismatch of word N_ETA − 1
@@ -293,8 +293,8 @@ in the pipeline (parity, saturation) select its own event.
 
 The played word is one more input of the tower select in ``tcj_rx``, in front
 of the output register that ``tcj_rx`` loads one edge before it delivers the
-word, so the latency is unchanged (RX_LAT stays 2). The spy therefore gives
-each played word one cycle before its delivery, and whether an event that
+word, so playback adds no cycle (RX_LAT is 2 either way). The spy therefore
+gives each played word one cycle before its delivery, and whether an event that
 starts now is played is held in the flop ``play_ready``, so that ``tcj_rx``
 selects word 0 in the cycle of the event start from flops and the start strobe
 only. The played word comes from a register after the RAM, not from the macro
@@ -304,8 +304,8 @@ event's start, each two edges before ``tcj_rx`` selects it. Word 1 is left at
 the RAM output and taken into the register at the event start, which is safe
 because nothing else reads or writes the input rows while playback runs. The
 played event's flag post from ``tcj_rx`` carries FLAG_PLAYBACK and no lane
-flags, and reaches the event record in ``tcj_ctl`` through the existing flag
-post, so ``tcj_ctl`` needs no change for it.
+flags, and reaches the event record in ``tcj_ctl`` through the same flag
+post as a live event.
 
 The single RAM port of each buffer is shared without a stall. Capture writes
 the input rows only while armed by ARM, playback reads them only while not
@@ -462,9 +462,9 @@ plain settings, the spy and each threshold bank). In the first access cycle
 each setting merges the bytes of its own copy into its voted value, and its
 load needs only the registered write decision and its select, because its
 checks (the ORBIT_LENGTH and SLOT limits, the ARM lock and orbit check, the
-threshold lock) were made at the setup edge. No strobe
-or data flop then drives more than about 64 loads, and the write takes effect
-at the same edge as before. The checker asserts that the copies and selects
+threshold lock) were made at the setup edge. No strobe or data flop then
+drives more than about 64 loads, and the write takes effect at the edge
+that completes the access. The checker asserts that the copies and selects
 equal the request registers and that every load equals the one decoded from
 the register lookup.
 
@@ -488,7 +488,7 @@ flops with one driver and rebuild the wide net.
 ``tcj_ctl`` keeps the live orbit length and slot the same way. The mismatch
 outputs of the csr's copies and the spy unit's are ORed, sampled like a unit
 event and counted in CNT_TMR. In the default build the triplicated state is
-455 bits held in 1,365 flip-flops, 95 of the bits in the spy settings. The
+456 bits held in 1,368 flip-flops, 95 of the bits in the spy settings. The
 ``tmr_spy_settings`` test of ``make test-top`` finds every copy instance and
 checks its width against the specification.
 
@@ -518,8 +518,8 @@ The ring closure of the seed test is the one result that needs every
 column. Each slice registers the AND of its own columns, and ``tcj_jet_seed``
 ANDs the slices' results in the next stage, together with its own test for
 equal towers among the first h. The closure reaches the own-window test in
-the same cycle as before the split, so the slices change no result and no
-cycle.
+the cycle in which an unsliced test would form it, so the slices change no
+result and no cycle.
 
 The eta sums and the seed test do not decode the strip records in the cycle
 that uses them. They decode ``ctl_next``, the value that the record shift
@@ -636,13 +636,12 @@ kept at the width that holds it exactly (``EGC_COL_W``, ``EGC_CLUSTER_W``,
 nothing because every row is positive.
 
 No stage holds more than two carry-save levels behind a gate or a select,
-three behind the isolation slope, or four straight from registers. The timed
-netlist of ``make synth`` on the design before this arrangement put the
-first cluster-tree stage at up to 4.3 ns, with the seed register driving
-the member gating of its slot and the box's column select across the module
-boundary, and the two shared window stages of three levels each at up to
-3.7 ns. The seed candidates are therefore registered in each slot and in the
-box, where they are used, and the member bits are registered before the
+three behind the isolation slope, or four straight from registers. A seed
+register that drove the member gating of every slot and the box's column
+select across the module boundary put the first cluster-tree stage at up to
+4.3 ns in ``make synth``, and shared window stages of three levels each took
+up to 3.7 ns. The seed candidates are therefore registered in each slot and
+in the box, where they are used, and the member bits are registered before the
 trees. The row masks are registered one edge ahead, because each drives a
 whole strip of towers. For the same reason the cluster thresholds and cuts
 are registered with the strip, the seed threshold one edge ahead of the
