@@ -33,12 +33,14 @@ Unit testbenches
    * - ``test-perm``
      - tcj_perm
      - six sizes, 50 random maps
-     - every tower exactly once, in processing order, after exactly D_MIN
+     - every tower exactly once, in processing order, after exactly D_MIN,
+       the delay line at every depth from 1 to 12, and a map that is not a
+       bijection stopping elaboration
    * - ``test-cal``
      - tcj_cal, tcj_lut_banks
-     - default
+     - default, N_ETA 64
      - calibration, masks, saturation, parity fallback, bank per strip,
-       refill
+       refill, and the jet gain refill in ``tcj_jet``
    * - ``test-csr``
      - tcj_csr
      - default
@@ -55,17 +57,18 @@ Unit testbenches
        rst_n during playback
    * - ``test-jet``
      - tcj_jet
-     - W 7, 9, 11 and N_PHI 32, 128
+     - 32 × 64 with W 7 and 9, 64 × 64 with W 11, 16 × 32 and 32 × 128
+       with W 9
      - seeds with the tie rule, S, A, pile-up, calibration, back-to-back
        events, exact centre edges
    * - ``test-egc``
      - tcj_egc
-     - 32 × 64, 32 × 128, 16 × 32, 64 × 64
+     - 32 × 64, 16 × 64, 64 × 64, 32 × 32, 32 × 128, 16 × 32
      - seeds, clusters with growth, a seed below the cluster threshold,
        cuts, isolation, exact centre edges
    * - ``test-sum``
      - tcj_sum, tcj_cordic
-     - 32 × 64, 32 × 128, 16 × 32
+     - 32 × 64 with W 9, 32 × 128 with W 7, 16 × 32 with W 11
      - total ET, HT, MET and MHT bit-exact, output edges
    * - ``test-sort``
      - tcj_sort
