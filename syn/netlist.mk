@@ -1,7 +1,7 @@
-# Netlist tests of the synthesized default build
+# Netlist tests of the synthesized builds
 
-# The netlist of make synth for Verilator, and the smallest corner build's netlist for Icarus, because Icarus
-# needs about 8 kB for every cell and the default build has 2.4 million
+# The netlist of make synth for Verilator, and the N_PHI 32 build's netlist for Icarus, because Icarus needs
+# about 9.6 kB for every cell and the default build's netlist would need over 10 GB
 NETLIST ?= $(SYNTH_DIR)/top/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
 NETLIST_CORNER ?= phi32
 NETLIST_ICARUS ?= $(SYNTH_DIR)/$(NETLIST_CORNER)/$(call SYNTH_RESULT,tcj_top,1_2_yosys.v)
