@@ -1348,8 +1348,8 @@ Requests that meet
        the copy runs
      - PSLVERR, nothing written
    * - APB access to a RAM window while the datapath reads it
-     - cannot happen: the datapath reads the live bank, APB reaches the idle
-       bank, and the idle bank is locked while the datapath uses it
+     - cannot happen, because the datapath reads the live bank, APB reaches
+       the idle bank, and the idle bank is locked while the datapath uses it
    * - ARM for an orbit already started or passed
      - PSLVERR, no arm
    * - ARM write for the orbit after O, whether or not the orbit counter
@@ -1409,9 +1409,9 @@ Requests that meet
      - no word of that frame is stored from the arm edge on, and its record
        stays invalid
    * - capture and an APB access to a spy buffer or record
-     - cannot happen: the access is refused while armed
+     - cannot happen, because the access is refused while armed
    * - playback and an APB access to SPY_IN
-     - cannot happen: the access is refused while PLAYING is set
+     - cannot happen, because the access is refused while PLAYING is set
    * - playback and an APB access to SPY_FRAME or RECORD while frozen
      - the access is served, and playback goes on
    * - ARM or START while playing, START while armed by ARM
@@ -1420,11 +1420,11 @@ Requests that meet
        FREEZE
      - PSLVERR, nothing changes
    * - ARM_FRAME while playing
-     - served: the frame spy is armed alone, and the frames of the played
+     - served. The frame spy is armed alone, and the frames of the played
        events that it captures are stored with records whose words 2 and 3
        read 0
    * - START while the frame spy alone is armed
-     - served: playback starts as usual and capture goes on, so every played
+     - served. Playback starts as usual and capture goes on, so every played
        event whose start is registered while armed is captured
    * - a freeze, by a condition or by FREEZE, during playback
      - the buffers freeze as usual, and playback goes on unchanged
