@@ -69,6 +69,11 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   playback, so a self-test plays events loaded through APB and reads their
   frames back with nothing on the pins.
 
+Topological clustering, a ring-median pile-up estimate, large-radius jets,
+tower timing bits and upset hardening of the datapath control are later
+work. The spare bits of a tower word are ignored, and only the configuration
+is triplicated.
+
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
 [doc/design.rst](doc/design.rst), and the review findings and their tests are
