@@ -72,7 +72,7 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 Topological clustering, a ring-median pile-up estimate, large-radius jets,
 tower timing bits and upset hardening of the datapath control are later
 work. The spare bits of a tower word are ignored, and only the configuration
-is triplicated.
+and its bank control are triplicated.
 
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
