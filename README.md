@@ -77,8 +77,8 @@ and its bank control are triplicated.
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
 [doc/design.rst](doc/design.rst), and the review findings and their tests are
-in [doc/design_review.rst](doc/design_review.rst). Software includes
-[sw/include/tcj_regs.h](sw/include/tcj_regs.h).
+in [doc/design_review.rst](doc/design_review.rst). Software takes the
+register map from [sw/include/tcj_regs.h](sw/include/tcj_regs.h).
 
 ## Builds
 
@@ -126,6 +126,8 @@ from `nproc`, so a 2-core machine takes longer.
 | `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see Layout) |
 | `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build (`SYNTH_BUILD=phi32` without the timing), whose netlist the Icarus netlist tests use |
 | `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
+
+`make` alone runs `lint`, `elab`, `check-ports` and `test`.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
