@@ -13,7 +13,7 @@ COV_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/if/*.sv rtl/units/*.sv) \
 	$(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/tb.mk dv/model/*.cpp dv/model/*.h) \
 	cov/tcj_cov_dump.sv cov/tcj_cov_points.sv cov/tcj_cov_dump.cpp cov/coverage.mk
 
-# Same cases as test-top, with a shorter dead-time run
+# Same cases as test-top, with a shorter dead-time run and no played dead-time run
 COV_CASES = $(addsuffix :1,$(filter-out dead_time,$(TB_TESTS))) \
 	$(addprefix random:,$(TB_RANDOM_SEEDS)) $(addprefix random_faults:,$(TB_RANDOM_SEEDS)) \
 	dead_time:1:$(COV_DEAD_TIME_EVENTS)
