@@ -177,8 +177,9 @@ top in `make coverage` (60 s against 62 s), so it is not used. The coverage top 
 CI the other steps hold the remaining cores, and this was not measured.
 
 A Verilator build keeps two precompiled headers of about 75 MB each. The two
-`test-rx` builds take 306 MB, the three `test-spy` builds 489 MB, the default
-top 236 MB and the coverage top 289 MB. `make ci` makes 56 builds, so keeping
+`make test-rx` builds take 306 MB, the three `make test-spy` builds 489 MB,
+the default top of `make test-top` 236 MB and the coverage top of
+`make coverage` 289 MB. `make ci` makes 56 builds, so keeping
 them all would take an estimated 10 GB, and the planted faults once kept
 another 15 GB. After the runs above `build/ccache` held 225 MB, and ccache caps
 it at 5 GB by default. The peak of a whole `make ci` has not been measured.
