@@ -4,8 +4,8 @@ Tisdale-CJT is a calorimeter trigger processor in SystemVerilog. It takes one
 bunch crossing of N_ETA × N_PHI trigger towers (32 × 64 by default) over N_ETA
 cycles on N_PHI/4 input lanes of 64 bits, and returns sorted jets, e/γ and tau
 candidates and global energy sums in one frame on four 64-bit output lanes. The
-frame of every event starts exactly L cycles after the event's first input
-word, and a new event can start every N_ETA cycles with no dead time. The block
+frame of every event starts exactly L cycles after the nominal edge of the
+event's first input word, and a new event can start every N_ETA cycles with no dead time. The block
 runs on one 80 MHz clock and targets IHP SG13G2.
 
 ```
