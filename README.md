@@ -100,11 +100,11 @@ The test command is `make ci`. It installs nothing itself, so `.ci/run`
 installs the packages and then calls it. `make ci` runs every target of the
 table below that is not marked as outside CI, each as a step of its own, in
 parallel with as many jobs as `nproc` reports. It writes each log to
-`build/ci/` and ends with `N passed, N failed`. All ten builds are linted and
-tested in CI. The longest steps start first (`coverage`,
-`mutants`, the two corner steps and `test-top`). When the coverage step, a
-corner step or a unit test ends, pass or fail, it deletes its own build
-folder and keeps its logs and case results. The default top is kept, because
+`build/ci/` and ends with `N passed, N failed`. All ten builds are linted
+and tested in CI. The longest steps start first (`coverage`, `mutants`, the
+two corner steps and `test-top`). When the coverage step, a corner step or a
+unit test ends, pass or fail, it deletes its own build folder and keeps its
+logs and case results. The default top is kept, because
 `accuracy` and `test-top-known` run on it. The last run of `make ci` on an
 8-core machine is described in the known issues. It takes its job counts
 from `nproc`, so a 2-core machine takes longer.
@@ -144,9 +144,9 @@ Every Verilator C++ compile goes through ccache when it is on the `PATH`, and
 `.ci/run` installs it. The cache is kept in `build/ccache`, so an empty HOME
 works. It pays off in `make mutants`, where each planted fault rebuilds the
 testbench of its test in its own copy of the tree and most of the Verilated
-files are the same as in the row before. The coverage top compiles its cold code at `-O0`,
-because at `-O1` gcc spends over twenty minutes on the one function that
-registers every coverage point. The Verilated C++ is the same either way, so
+files are the same as in the row before. The coverage top compiles its cold
+code at `-O0`, because at `-O1` gcc spends over twenty minutes on the one
+function that registers every coverage point. The Verilated C++ is the same either way, so
 the report is too.
 
 The times below were measured on the 8-core machine while synthesis and
