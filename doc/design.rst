@@ -225,8 +225,8 @@ Each list waits in its ring in ``tcj_tx`` until the framer reads the first
 frame word that carries one of its entries. The list must be written no later
 than the edge before that read. ``tcj_pkg`` computes the spare cycles of each
 list, and ``tcj_tx`` stops elaboration when one of them is negative, so
-``make lint`` fails on any build whose lists are late. The jet list of the
-N_PHI 128 build has no spare cycle, and the e/γ list of that build has one.
+``make lint`` fails on any build whose lists are late. The jet and e/γ lists
+of the N_PHI 128 build have no spare cycle, and its tau list has one.
 
 Spy and playback
 ----------------
