@@ -27,7 +27,10 @@ arithmetic shift, rounding towards minus infinity.
 Build parameters
 ----------------
 
-The parameters are set per build by the file lists in ``rtl/``.
+Every parameter but N_EG and N_TAU is a define with the prefix ``TCJ_``
+(for example ``+define+TCJ_N_ETA=16``), and the file lists in ``rtl/`` set
+them for the shipped builds. The default link map applies unless
+``TCJ_LINK_MAP`` is defined.
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +612,16 @@ when T + 1 ≤ D_MIN + 48, the extra cycle covering lanes one cycle early.
      - 5, 6
      - 62
      - 89, 88
+   * - N_PHI 32, N_PHI 128
+     - 16
+     - 5
+     - 62
+     - 89
+   * - smallest (16 × 32, W 7, 6 jets)
+     - 8
+     - 5
+     - 53
+     - 64
 
 Object words
 ~~~~~~~~~~~~
@@ -1335,8 +1348,8 @@ Requests that meet
        the copy runs
      - PSLVERR, nothing written
    * - APB access to a RAM window while the datapath reads it
-     - cannot happen: the datapath reads the live bank, APB reaches the idle
-       bank, and the idle bank is locked while the datapath uses it
+     - cannot happen, because the datapath reads the live bank, APB reaches
+       the idle bank, and the idle bank is locked while the datapath uses it
    * - ARM for an orbit already started or passed
      - PSLVERR, no arm
    * - ARM write for the orbit after O, whether or not the orbit counter
@@ -1396,9 +1409,9 @@ Requests that meet
      - no word of that frame is stored from the arm edge on, and its record
        stays invalid
    * - capture and an APB access to a spy buffer or record
-     - cannot happen: the access is refused while armed
+     - cannot happen, because the access is refused while armed
    * - playback and an APB access to SPY_IN
-     - cannot happen: the access is refused while PLAYING is set
+     - cannot happen, because the access is refused while PLAYING is set
    * - playback and an APB access to SPY_FRAME or RECORD while frozen
      - the access is served, and playback goes on
    * - ARM or START while playing, START while armed by ARM
@@ -1407,11 +1420,11 @@ Requests that meet
        FREEZE
      - PSLVERR, nothing changes
    * - ARM_FRAME while playing
-     - served: the frame spy is armed alone, and the frames of the played
+     - served. The frame spy is armed alone, and the frames of the played
        events that it captures are stored with records whose words 2 and 3
        read 0
    * - START while the frame spy alone is armed
-     - served: playback starts as usual and capture goes on, so every played
+     - served. Playback starts as usual and capture goes on, so every played
        event whose start is registered while armed is captured
    * - a freeze, by a condition or by FREEZE, during playback
      - the buffers freeze as usual, and playback goes on unchanged

@@ -4,8 +4,8 @@ Tisdale-CJT is a calorimeter trigger processor in SystemVerilog. It takes one
 bunch crossing of N_ETA × N_PHI trigger towers (32 × 64 by default) over N_ETA
 cycles on N_PHI/4 input lanes of 64 bits, and returns sorted jets, e/γ and tau
 candidates and global energy sums in one frame on four 64-bit output lanes. The
-frame of every event starts exactly L cycles after the event's first input
-word, and a new event can start every N_ETA cycles with no dead time. The block
+frame of every event starts exactly L cycles after the nominal edge of the
+event's first input word, and a new event can start every N_ETA cycles with no dead time. The block
 runs on one 80 MHz clock and targets IHP SG13G2.
 
 ```
@@ -22,23 +22,23 @@ runs on one 80 MHz clock and targets IHP SG13G2.
 
 ## Features
 
-- Timing pins (`bx_strobe`, `orbit_marker`, `resync`) captured in input
-  flops, with every timing rule stated at the edge after the pin. The APB
-  answer (PRDATA, PREADY, PSLVERR) and `irq` come straight from flops, and
-  every unit output toward another unit leaves from a flop, but for the
-  towers through the reorderer's exchange selects and the voted
-  configuration.
+- Bunch and orbit counters with a flywheel, a programmable orbit length,
+  marker error reporting, resync and a programmable rotation slot. The timing
+  pins (`bx_strobe`, `orbit_marker`, `resync`) are captured in input flops,
+  and every timing rule is stated at the edge after the pin.
+- The APB answer (PRDATA, PREADY, PSLVERR) and `irq` come straight from
+  flops. Every unit output toward another unit leaves from a flop or from a
+  select or gate of flops, except the towers through the reorderer's
+  exchange selects and the majority votes of the triplicated configuration.
 - Per-lane deskew (word 0 one cycle early to one cycle late), lock at the
   orbit marker, CRC-16 check and lane masking that never moves timing.
 - Reorderer built from the link map by elementary bit exchanges, with a delay
   of exactly the minimum D_MIN that the map allows (16 in the default build).
-  Shallow buffers are shift registers.
+  In every shipped build its buffers are shift registers.
 - Calibration with dead-tower masks and per-eta, per-ET-bin gains in two RAM
   banks with parity. Calibrated towers keep a 1/64 GeV LSB. A flop takes
-  every calibration and jet gain row out of its RAM, and the rows are read one
-  cycle ahead, so the latency is unchanged. The spy buffers are registered
-  the same way, and a spy window read is issued one cycle ahead, so its wait
-  states are unchanged.
+  every RAM output before any logic reads it. The calibration and jet gain
+  rows are read one cycle ahead, so the output register adds no latency.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
   and a jet calibration LUT. Seeds break ties by position, so a plateau whose
@@ -69,11 +69,16 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   playback, so a self-test plays events loaded through APB and reads their
   frames back with nothing on the pins.
 
+Topological clustering, a ring-median pile-up estimate, large-radius jets,
+tower timing bits and upset hardening of the datapath control are later
+work. The spare bits of a tower word are ignored, and only the configuration
+and its bank control are triplicated.
+
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
 [doc/design.rst](doc/design.rst), and the review findings and their tests are
-in [doc/design_review.rst](doc/design_review.rst). Software includes
-[sw/include/tcj_regs.h](sw/include/tcj_regs.h).
+in [doc/design_review.rst](doc/design_review.rst). Software takes the
+register map from [sw/include/tcj_regs.h](sw/include/tcj_regs.h).
 
 ## Builds
 
@@ -91,26 +96,28 @@ they fill only a quarter of, because their flops would cost more.
 
 ## Running the checks
 
-The test command is `make ci`. It installs nothing itself; `.ci/run` installs
-the packages and then calls it. `make ci` runs every step below in parallel
-with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
-with `N passed, N failed`. Every step, all ten builds included, runs in CI.
-The longest steps start first (`coverage`, `mutants`, the two corner steps and
-`test-top`). When a step ends, pass or fail, it deletes its own build folders
-and keeps its logs and case results. Only the default top outlives its step,
-because `accuracy` and `test-top-known` run on it. Its last run on an 8-core
-machine is described in the known issues. It takes its job counts from
-`nproc`, so a 2-core machine takes longer.
+The test command is `make ci`. It installs nothing itself, so `.ci/run`
+installs the packages and then calls it. `make ci` runs every target of the
+table below that is not marked as outside CI, each as a step of its own, in
+parallel with as many jobs as `nproc` reports. It writes each log to
+`build/ci/` and ends with `N passed, N failed`. All ten builds are linted
+and tested in CI. The longest steps start first (`coverage`, `mutants`, the
+two corner steps and `test-top`). When the coverage step, a corner step or a
+unit test ends, pass or fail, it deletes its own build folder and keeps its
+logs and case results. The default top is kept, because
+`accuracy` and `test-top-known` run on it. The last run of `make ci` on an
+8-core machine is described in the known issues. It takes its job counts
+from `nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
-| `make check-ports` | every output bit of every unit and of the top followed back to flops and inputs: it fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, but for the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest` first checks the classifier on hand-written cases |
+| `make check-ports` | follows every output bit of every unit and of the top back to flops and inputs, and fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, except the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest`, which CI also runs as a step of its own, first checks the classifier on hand-written cases |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
-| `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
-| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
+| `make test-top-known` | the top-level tests of listed known issues, which CI runs without counting their failure |
+| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
@@ -119,6 +126,8 @@ machine is described in the known issues. It takes its job counts from
 | `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see Layout) |
 | `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build (`SYNTH_BUILD=phi32` without the timing), whose netlist the Icarus netlist tests use |
 | `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
+
+`make` alone runs `lint`, `elab`, `check-ports` and `test`.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
@@ -133,16 +142,17 @@ IHP SG13G2 PDK (in `PDK_ROOT`).
 
 Every Verilator C++ compile goes through ccache when it is on the `PATH`, and
 `.ci/run` installs it. The cache is kept in `build/ccache`, so an empty HOME
-works. It pays off in `make mutants`, where each planted fault rebuilds a unit
-testbench in its own copy of the tree and most of the Verilated files are the
-same as in the row before. The coverage top compiles its cold code at `-O0`,
-because at `-O1` gcc spends over twenty minutes on the one function that
-registers every coverage point. The Verilated C++ is the same either way, so
+works. It pays off in `make mutants`, where each planted fault rebuilds the
+testbench of its test in its own copy of the tree and most of the Verilated
+files are the same as in the row before. The coverage top compiles its cold
+code at `-O0`, because at `-O1` gcc spends over twenty minutes on the one
+function that registers every coverage point. The Verilated C++ is the same either way, so
 the report is too.
 
 The times below were measured on the 8-core machine while synthesis and
 layout jobs ran beside them (a load average of about 20), so an idle machine
-will be faster.
+will be faster. The planted faults were timed one row at a time with
+`scripts/mutants.py run <id>`, which `make mutants` runs for every row.
 
 | Run | Time | Notes |
 | --- | --- | --- |
@@ -162,13 +172,14 @@ A fault in a unit of the default top changes most of its Verilated files, so
 the cache saves little on the `test-top` rows, and turning Verilator's output
 grouping off makes those builds slower, not faster. The grouping is kept.
 Verilator's `--verilate-jobs 4` did not shorten the verilation of the coverage
-top (60 s against 62 s), so it is not used. The coverage top still builds with
+top in `make coverage` (60 s against 62 s), so it is not used. The coverage top still builds with
 4 jobs (`COV_JOBS`). More jobs could only help on an idle machine, because in
 CI the other steps hold the remaining cores, and this was not measured.
 
 A Verilator build keeps two precompiled headers of about 75 MB each. The two
-`test-rx` builds take 306 MB, the three `test-spy` builds 489 MB, the default
-top 236 MB and the coverage top 289 MB. `make ci` makes 56 builds, so keeping
+`make test-rx` builds take 306 MB, the three `make test-spy` builds 489 MB,
+the default top of `make test-top` 236 MB and the coverage top of
+`make coverage` 289 MB. `make ci` makes 56 builds, so keeping
 them all would take an estimated 10 GB, and the planted faults once kept
 another 15 GB. After the runs above `build/ccache` held 225 MB, and ccache caps
 it at 5 GB by default. The peak of a whole `make ci` has not been measured.
@@ -218,10 +229,9 @@ These figures are from `make synth` on this release's RTL before its last
 two changes, the spy's window answer register and the two registers that the
 bank lock's refill request and the event schedule's ARM_PENDING now have of
 their own. Those move a few flops in `tcj_spy` and add six to `tcj_csr`, and
-were not synthesized in this release. The
-synthesis took 37 minutes with a peak of 4.2 GB, and the timing of both
-corners 48 minutes with a peak of 6.6 GB, on a machine that ran layouts and
-CI beside it.
+were not synthesized in this release. The synthesis took 37 minutes with a
+peak of 4.2 GB, and the timing of both corners 48 minutes with a peak of
+6.6 GB, on a machine that ran layouts and CI beside it.
 
 ### Stage rule
 
@@ -253,12 +263,7 @@ of the whole design. The figures are from the same `make synth` run,
 | rx lanes (soft reset copies into the lane state, select into the running CRC) | 489 | 2.73 | the clear select and the word select, or the 16-bit CRC update | |
 
 The e/γ clusterer and the reorderer have no endpoint over the reference
-stage. Against the release before, the rows of `u_spy/req_addr` to the spy
-macros (5.55 ns), the rx lane-pair select copies (5.48 ns), `u_cal/in_bank`
-into the product rows (5.36 ns) and the csr byte strobe into the
-configuration copies (4.79 ns) are gone. The csr row above is new: the ARM
-check was registered in two halves before the APB answer was taken from
-flops.
+stage.
 
 ### Smallest build
 
@@ -268,8 +273,8 @@ report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
 reports a build that is already synthesized. The report lists every distinct
 module once, with its instance count and its cells, flops and area per
 instance. The figures below are from `make synth SYNTH_BUILD=small` on the
-same RTL as the default build's figures, before the last two changes. The synthesis took 20 minutes with a peak of 1.8 GB on
-a loaded machine.
+same RTL as the default build's figures, before the last two changes. The
+synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
 | --- | --- | --- | --- |
