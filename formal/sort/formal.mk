@@ -2,7 +2,7 @@
 
 FORMAL_TARGETS += formal-sort
 
-SORT_FORMAL := $(abspath $(BUILD))/sort/formal
+SORT_FORMAL := $(abspath $(BUILD))/formal/sort
 
 .PHONY: formal-sort
 formal-sort:
