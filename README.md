@@ -76,8 +76,9 @@ and its bank control are triplicated.
 
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
-[doc/design.rst](doc/design.rst), and the review findings and their tests are
-in [doc/design_review.rst](doc/design_review.rst). Software takes the
+[doc/design.rst](doc/design.rst), its synthesis and layout in
+[doc/implementation.rst](doc/implementation.rst), and the review findings and
+their tests in [doc/design_review.rst](doc/design_review.rst). Software takes the
 register map from [sw/include/tcj_regs.h](sw/include/tcj_regs.h).
 
 ## Builds
@@ -123,7 +124,7 @@ from `nproc`, so a 2-core machine takes longer.
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
 | `make synth` | outside CI: the OpenROAD flow's synthesis of the default build (or of the build named by `SYNTH_BUILD`) with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
-| `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see Layout) |
+| `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see [doc/implementation.rst](doc/implementation.rst)) |
 | `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build (`SYNTH_BUILD=phi32` without the timing), whose netlist the Icarus netlist tests use |
 | `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
 
@@ -186,427 +187,17 @@ it at 5 GB by default. The peak of a whole `make ci` has not been measured.
 From these sizes it is estimated at under 10 GB, because only the builds of
 the steps that run at the same time and the rows in flight are held at once.
 
-## Synthesis
 
-`make synth` runs the stock OpenROAD flow's synthesis of the default build
-from `syn/config.mk` and `syn/tcj_top.sdc`, with `TCJ_SRAM_IHP` defined. The
-front end gives every instance a module of its own, so `syn/keep.tcl` merges
-modules that elaborated alike (the 32 cluster slots, the triplicated copies
-and the carry-save trees), names the rest after their source, and keeps one
-module per distinct unit and sub-unit. ABC then maps each distinct module
-once. The small arithmetic helpers flatten into their parents.
+## Synthesis and layout
 
-The netlist is timed in OpenROAD at the slow and fast corners. Before
-placement a select that drives two thousand flops through one gate would show
-as a path of a hundred nanoseconds, so `repair_design -pre_placement` first
-buffers every net to a fanout of 32, with no wire load. The reference stage
-(a registered 16-bit add and 16-bit compare, `syn/tcj_stage_ref.sv`) is
-synthesized and timed the same way. The report (`build/synth/report.txt`,
-from `scripts/synth_report.py`) gives cells, area and flops per unit, the
-macros, the worst setup and hold slack at both corners, the worst paths,
-every register-to-register endpoint slower than the reference stage folded
-into stages (from one register group to another), and the check that every
-triplicated register keeps three copies that its voter reads.
-
-| Unit | Cells | Flops | Area (mm², macros included) |
-| --- | --- | --- | --- |
-| u_cal (tcj_cal) | 165,151 | 8,734 | 2.80 (8 macros) |
-| u_csr (tcj_csr) | 17,767 | 2,256 | 0.26 |
-| u_ctl (tcj_ctl) | 5,522 | 858 | 0.08 |
-| u_egc (tcj_egc) | 502,654 | 52,574 | 6.72 |
-| u_jet (tcj_jet) | 591,200 | 84,758 | 9.82 (6 macros) |
-| u_perm (tcj_perm) | 17,133 | 13,521 | 0.70 |
-| u_rx (tcj_rx) | 38,093 | 5,778 | 0.59 |
-| u_sort_eg (tcj_sort_1) | 207,341 | 12,028 | 3.43 |
-| u_sort_jet (tcj_sort_2) | 112,336 | 5,493 | 1.61 |
-| u_sort_tau (tcj_sort_0) | 142,325 | 10,972 | 2.44 |
-| u_spy (tcj_spy) | 21,413 | 2,926 | 2.01 (20 macros) |
-| u_sum (tcj_sum) | 207,830 | 11,703 | 2.73 |
-| u_tx (tcj_tx) | 12,092 | 1,600 | 0.19 |
-| total | 2,040,857 | 213,201 | 33.37 (34 macros) |
-
-These figures are from `make synth` on this release's RTL before its last
-two changes, the spy's window answer register and the two registers that the
-bank lock's refill request and the event schedule's ARM_PENDING now have of
-their own. Those move a few flops in `tcj_spy` and add six to `tcj_csr`, and
-were not synthesized in this release. The synthesis took 37 minutes with a
-peak of 4.2 GB, and the timing of both corners 48 minutes with a peak of
-6.6 GB, on a machine that ran layouts and CI beside it.
-
-### Stage rule
-
-Every adder stage may hold at most a 16-bit add and a compare. A stage that
-is longer than the reference stage is within the rule when it holds at most
-one carry-propagate add of up to 16 bits, or one carry-save level, and one
-compare, with the selects and masks around them. The table folds the
-register-to-register endpoints that are slower than the reference stage
-(2.344 ns at the slow corner) into kinds of stage, with what each holds and
-what makes it longer. The logic column names what the RTL forms between the
-named registers. The paths were not read gate by gate, but for the worst one
-of the whole design. The figures are from the same `make synth` run,
-40,254 endpoints in all, and no row is a miss.
-
-| Stages | Endpoints | Worst (ns, slow) | Logic in the stage | Longer because |
-| --- | --- | --- | --- | --- |
-| RAM macro to its output register (calibration and jet gains, both spy buffers) | 2,084 | 5.51 | none | the macro's clock to output |
-| `tcj_csr`'s ARM check into the APB answer (ARM copies into `prdata`, `pslverr` and the write strobe) | 34 | 4.83 | the byte merge, a 32-bit subtract as two 16-bit halves with a carry select, a zero compare and the answer select | the answer is decided at the access's setup edge, so the check and the read select share the stage |
-| Calibration gain rows (RAM output register and bank copies) into the product rows | 1,920 | 4.54 | the bank and gain selects, the Booth digit select and one carry-save level | three selects in front of the carry-save level |
-| Sums (MET and MHT carry-select slices, MHT digit rows and trees, threshold copies into the MHT digits) | 6,276 | 3.98 | a 16-bit add and its carry select, or a digit select and one carry-save level | the select after the add and the threshold copies' fanout |
-| Tower path from the rx output flops through the reorderer into the calibration's first stage | 2,054 | 3.92 | the exchange select, then the 5 · E or 7 · E add or the ET bin compares | the reorderer's wiring between the units |
-| Frame builder | 354 | 3.54 | word selects | the frame word's fanout into the lane words |
-| Spy request decode and capture (registered request address into the spy's decisions, event start into the input macros' pins) | 315 | 3.46 | the request decode or the capture and playback port select | a select after the decode |
-| Calibration output stage and the soft reset into the bank macros | 927 | 3.44 | the 15-bit add with the parity-fallback and enable selects | the selects after the add |
-| Register counters and status (csr, ctl) | 2,062 | 3.40 | a 16-bit counter half and its carry, or the orbit compare into the event record | the select after the compare |
-| Unit outputs into a sorter's first level | 1,800 | 3.29 | an AND on valid, a compare and the exchange | the select after the compare |
-| Jet stages (pile-up, calibration digits, seed test) | 3,040 | 3.13 | a 16-bit add or a carry-save level, or two compares per level | the select in front |
-| Sorter network levels and merge | 18,899 | 3.04 | one compare and the exchange | the select after the compare |
-| rx lanes (soft reset copies into the lane state, select into the running CRC) | 489 | 2.73 | the clear select and the word select, or the 16-bit CRC update | |
-
-The e/γ clusterer and the reorderer have no endpoint over the reference
-stage.
-
-### Smallest build
-
-`make synth SYNTH_BUILD=<build>` synthesizes and times any shipped build with
-the same configuration and constraints, in `build/synth/<build>/`, with its
-report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
-reports a build that is already synthesized. The report lists every distinct
-module once, with its instance count and its cells, flops and area per
-instance. The figures below are from `make synth SYNTH_BUILD=small` on the
-same RTL as the default build's figures, before the last two changes. The
-synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
-
-| Unit | Cells | Flops | Area (mm², macros included) |
-| --- | --- | --- | --- |
-| u_cal (tcj_cal) | 58,704 | 4,564 | 1.19 (8 macros) |
-| u_csr (tcj_csr) | 16,029 | 1,955 | 0.22 |
-| u_ctl (tcj_ctl) | 5,547 | 853 | 0.08 |
-| u_egc (tcj_egc) | 234,439 | 26,339 | 3.11 |
-| u_jet (tcj_jet) | 250,807 | 38,716 | 4.24 (6 macros) |
-| u_perm (tcj_perm) | 5,246 | 3,425 | 0.19 |
-| u_rx (tcj_rx) | 18,672 | 2,903 | 0.29 |
-| u_sort_eg (tcj_sort_1) | 77,059 | 5,481 | 1.03 |
-| u_sort_jet (tcj_sort_2) | 22,492 | 1,883 | 0.30 |
-| u_sort_tau (tcj_sort_0) | 48,939 | 4,425 | 0.68 |
-| u_spy (tcj_spy) | 19,354 | 2,759 | 1.40 (12 macros) |
-| u_sum (tcj_sum) | 78,849 | 7,630 | 1.02 |
-| u_tx (tcj_tx) | 11,023 | 1,505 | 0.18 |
-| total | 847,160 | 102,438 | 13.92 (26 macros) |
-
-The distinct sub-modules of the larger units, per instance and with their
-own sub-modules included, are below. A unit's own logic is its total less
-its sub-modules (for example 28,239 cells in `tcj_egc` and 476 in
-`tcj_sum`). At 16 rows in eta the LUT banks take quarter-full 64-word macros.
-
-| Module | In | Instances | Cells | Flops | Area (µm²) |
-| --- | --- | --- | --- | --- | --- |
-| tcj_lut_banks_1 | tcj_cal | 1 | 5,745 | 454 | 474,543 (8 macros) |
-| tcj_csr_cfg | tcj_csr | 1 | 8,545 | 987 | 119,062 |
-| tcj_csr_status | tcj_csr | 1 | 3,866 | 716 | 62,743 |
-| tcj_egc_slot | tcj_egc | 16 | 9,050 | 866 | 114,282 |
-| tcj_egc_box | tcj_egc | 1 | 61,400 | 7,488 | 833,152 |
-| tcj_egc_box_slice | tcj_egc_box | 4 | 15,350 | 1,872 | 208,288 |
-| tcj_jet_cal | tcj_jet | 1 | 19,444 | 1,664 | 248,380 |
-| tcj_jet_eta | tcj_jet | 1 | 118,725 | 19,744 | 1,863,248 |
-| tcj_jet_eta_slice | tcj_jet_eta | 8 | 14,834 | 2,468 | 232,852 |
-| tcj_lut_banks_0 | tcj_jet | 1 | 3,636 | 363 | 350,673 (6 macros) |
-| tcj_jet_pu | tcj_jet | 1 | 22,093 | 3,284 | 325,991 |
-| tcj_jet_ring | tcj_jet | 1 | 34,578 | 3,336 | 549,676 |
-| tcj_jet_seed | tcj_jet | 1 | 52,035 | 10,103 | 887,428 |
-| tcj_jet_seed_slice | tcj_jet_seed | 8 | 6,487 | 1,262 | 110,694 |
-| tcj_perm_sp | tcj_perm | 1 | 5,089 | 3,328 | 181,418 |
-| tcj_rx_lane | tcj_rx | 8 | 2,313 | 357 | 35,660 |
-| tcj_sort_net_1 | tcj_sort_1 | 1 | 29,301 | 3,996 | 484,732 |
-| tcj_sort_merge_1 | tcj_sort_1 | 1 | 42,391 | 312 | 453,236 |
-| tcj_sort_net_2 | tcj_sort_2 | 1 | 8,595 | 1,188 | 138,868 |
-| tcj_sort_merge_2 | tcj_sort_2 | 1 | 11,168 | 84 | 114,269 |
-| tcj_sort_net_0 | tcj_sort_0 | 1 | 25,586 | 3,456 | 412,833 |
-| tcj_sort_merge_0 | tcj_sort_0 | 1 | 19,420 | 144 | 201,452 |
-| tcj_spy_frame | tcj_spy | 1 | 3,952 | 583 | 431,548 (4 macros) |
-| tcj_spy_in | tcj_spy | 1 | 5,311 | 594 | 817,523 (8 macros) |
-| tcj_spy_record | tcj_spy | 1 | 6,538 | 1,105 | 99,932 |
-| tcj_cordic | tcj_sum | 1 | 6,875 | 1,005 | 103,217 |
-| tcj_sum_met | tcj_sum | 1 | 32,364 | 3,438 | 425,210 |
-| tcj_sum_mht | tcj_sum | 1 | 39,134 | 3,077 | 479,904 |
-
-Timed the same way as the default build, the smallest build meets the clock
-with a worst setup slack of +2.836 ns at the slow corner and +5.537 ns at the
-fast corner, both on the path from `pstrb` to the csr's answer register. Hold
-before the clock tree is −0.553 ns and −0.197 ns at the SRAM macros' data
-pins. 9,415 endpoints are slower than the reference stage.
-
-## Layout
-
-`make pnr` lays out single blocks with the stock OpenROAD flow on IHP
-SG13G2, from floorplan to the final report, with the same `syn/config.mk`
-and `syn/tcj_top.sdc` as `make synth`: 80 MHz, the slow and fast corners, a
-hold margin of 0.2 ns and separate minimum and maximum delays on every port.
-`PNR_BUILD` names the shipped build (`default` or `small`, the smallest build
-of the tested range), and each build has its own folder, `build/pnr/` or
-`build/pnr-small/`. The SRAM macros get Metal5 stripes that join their VDD!,
-VDDARRAY! and VSS! Metal4 columns to the TopMetal1 grid (`syn/pnr/pdn.tcl`).
-A block that needs settings of its own has them in `syn/pnr/<block>.mk`.
-
-### Unit budgets
-
-The chip's ports keep the board budgets (5.0 ns of input and output delay,
-1.0 ns and −0.3 ns minimum). A unit or a block of one is timed against the
-budgets of its neighbours instead, stated once in `syn/tcj_top.sdc`. Every
-figure is a time after the clock edge at the block's clock pin, on the
-assumption that the chip's clock tree reaches every unit at the same time. A
-unit output comes from a flop and must be at its port 4.0 ns after the edge,
-which covers the unit's own clock tree (about 1.3 ns at the slow corner in
-the large units), the clock-to-output time and the buffers to the die edge.
-The wire between two units takes up to 1.5 ns, so an input arrives 5.5 ns
-after the edge. On the short side an output must not change before 0.5 ns,
-and an input must be accepted 0.5 ns after the edge with no wire. The tower
-data passes the reorderer between the rx output flops and the calibration's
-first flops in one cycle, so the three units, which sit in a row, get 1.0 ns
-of wire per crossing and budgets of their own. Every unit forms its clear
-from `rst_n` and the soft reset in one gate and sends it to its sub-modules.
-A remainder block must have the clear at its cut ports 7.0 ns after the edge
-(the pin budget and one gate), and a sub-module laid out alone receives it
-1.5 ns later, at 8.5 ns.
-
-| Ports | Maximum delay (ns) | Minimum delay (ns) |
-| --- | --- | --- |
-| unit inputs | 5.5 | 0.5 |
-| unit outputs | 8.5 (at the port by 4.0) | −0.5 |
-| inputs from chip pins (`rst_n`, lanes, timing, APB) | 6.5 (board budget and wire) | 1.0 |
-| `tcj_rx` output `arrival.tower` | 9.0 (at the port by 3.5) | −0.5 |
-| `tcj_perm` input `arrival.tower` | 4.5 | 0.5 |
-| `tcj_perm` output `strip.tower` | 4.5 (at the port by 8.0) | −0.5 |
-| `tcj_cal` input `raw.tower` | 9.0 | 0.5 |
-| remainder block output `u_*_clear` | 5.5 (at the port by 7.0) | −0.5 |
-| sub-module input `clear` | 8.5 | 0.5 |
-
-### Blocks
-
-A block's netlist comes from one of three sources:
-
-- Cut from the full netlist. `make pnr` reads the hierarchical netlist that
-  `make synth` leaves for the build and copies the block out with its
-  sub-modules (`syn/pnr/extract.tcl`). This is the default.
-- Synthesized alone. For a block named in `PNR_ALONE`, `make pnr-elab`
-  elaborates the whole build once with the flow's front end and
-  `syn/keep.tcl`, `syn/pnr/alone.tcl` keeps the block's module and every
-  module below it, and the flow's own synthesis script maps that. A unit
-  cannot simply be the flow's top module, because read_slang refuses a top
-  with interface ports, and an interface port at the top would take the
-  interface's default parameters. Cut from the elaborated build, the unit
-  keeps the build's ports and parameters.
-- A unit's own logic. A block named `<unit>_rest` is the unit with every
-  sub-module instance of 5,000 cells or more taken out and their pins
-  brought out as ports, less the ports that would only repeat an input or a
-  constant. A wire from one sub-module's output straight to another's input
-  is such a port, because it runs between the sub-modules at the unit level.
-  Any module with sub-modules can be cut this way, for example
-  `tcj_jet_eta_rest`.
-
-| Command | What it does |
-| --- | --- |
-| `make pnr` | every block in `PNR_BLOCKS`, two at a time (`PNR_JOBS`) with two threads each (`PNR_CORES`) |
-| `make pnr PNR_BUILD=small PNR_BLOCKS="tcj_tx tcj_egc_slot"` | the blocks named, at the smallest build |
-| `make pnr PNR_ALONE="tcj_ctl"` | `tcj_ctl` synthesized alone, the other blocks cut from the full netlist |
-| `make pnr PNR_NETLIST=<netlist>` | blocks of another hierarchical netlist |
-
-The run ends with a table from `scripts/pnr_report.py` and fails when the
-flow stops, when a report is missing or cannot be read, when a net is left
-unrouted, when the detailed router leaves a DRC violation, or when the setup
-or hold slack is negative at either corner. For a block that stopped, the
-report gives the slack of the last stage that finished, and for every block
-the detailed router's violations after its first pass, its passes and its
-routing time. KLayout DRC and LVS are not run.
-
-At the smallest build a unit of at most about 40,000 cells is laid out
-whole, and a larger one as its distinct sub-modules, each once, plus its own
-logic as a `<unit>_rest` block. The sub-modules and their sizes are in
-"Smallest build" above.
-
-A remainder often has far more port bits than cells, because the ports of
-the unit and of the sub-modules that were taken out stay on it, also where
-nothing inside uses them. Such a remainder has its pins on two layers each
-way. Where its cells need a core of their own size, the core is held at 15%
-to 20% utilization (`tcj_egc_rest`, `tcj_sum_rest`). Where they are too few
-for the die that the pins need, the die is sized for the pins
-(`tcj_jet_eta_rest`, `tcj_jet_seed_rest`). `tcj_jet_rest` keeps the jet gain
-banks, so its die is set by their macro column, with wider side channels and
-pins on all four edges. `tcj_cal_rest` has few ports for its cells and is
-laid out with the common settings. The remainders of the smallest build are
-below.
-
-| Remainder | Cells | Port bits | Input bits used by nothing | Output bits with no flop behind them, clears aside |
-| --- | --- | --- | --- | --- |
-| `tcj_cal_rest` | 52,959 | 2,167 | 309 | 40 |
-| `tcj_egc_box_rest` | 0 | 6,361 | 3,737 | 1,312 |
-| `tcj_egc_rest` | 28,239 | 12,413 | 1,377 | 768 |
-| `tcj_jet_rest` | 3,932 and 6 macros | 5,136 | 3,518 | 320 |
-| `tcj_jet_eta_rest` | 53 | 4,749 | 1,428 | 1,760 |
-| `tcj_jet_seed_rest` | 139 | 3,077 | 2,608 | 256 |
-| `tcj_sum_rest` | 476 | 1,578 | 1,381 | 0 |
-
-`tcj_egc_box_rest` contains no cells. The e/γ box only joins its four
-slices and passes their `box5` and `box7` sums through, so it cannot be laid
-out as a block and is not.
-
-An output bit with no flop behind it is a sub-module output passed through to
-the unit's output (`sum_lo` of `tcj_jet_eta`, for example) or logic formed
-from an input, such as the select decode that the eta-sum and seed modules
-send to their slices. The clear that a unit sends to its sub-modules has a
-budget of its own and is not counted. The unit budgets assume that every
-block output leaves from a flop. An input arrives 5.5 ns after the edge and an output must be at
-its port by 4.0 ns, so such a path misses setup by 1.5 ns plus its own delay,
-whatever the floorplan. In the chip these paths run inside one unit between
-the flops of its sub-modules, where no unit budget applies. Note also that
-the tower budget in `syn/tcj_top.sdc` names `tcj_cal`, so `tcj_cal_rest`
-takes `raw.tower` at the unit input budget of 5.5 ns instead of 9.0 ns.
-
-### Routing and floorplans
-
-The platform's track file swaps the horizontal and vertical pitches of the
-technology LEF, so Metal2 tracks sat 0.42 µm apart, closer than a Via1 pad
-and its neighbour allow and off the cells' 0.48 µm pin columns.
-`syn/pnr/tracks.tcl` lays vertical tracks at 0.48 µm and horizontal ones at
-0.42 µm on Metal1 to Metal5. The global router, given 95% of every layer,
-had put almost every wire on Metal2 and Metal3, so `syn/pnr/routing.tcl`
-keeps 50% of Metal2, 30% of Metal3 and 10% of Metal4 and Metal5 out of its
-count, and `PLACE_DENSITY_LB_ADDON` spreads the cells. On `tcj_tx` at the
-smallest build the first detailed routing pass went from 7,049 violations
-(none fewer after 20% of the second pass) to 2,681, and routing ended with
-none after 30 minutes (`make pnr PNR_BUILD=small PNR_BLOCKS=tcj_tx
-PNR_ALONE=tcj_tx PNR_CORES=3`). The unit budgets' 0.5 ns minimum input delay
-costs hold buffers: 1,421 in `tcj_tx`, against 222 with the board's 1.0 ns.
-
-The SRAM macros are placed by `syn/pnr/tcj_macro_column.tcl` rather than by
-the flow's macro placer. Metal1 to Metal3 are blocked over a whole macro and
-Metal4 over 95% of its width, and every signal pin is on Metal2 along one
-long edge, so nothing crosses a macro and every net must run in the channels
-beside it. The macros stand in pairs whose pin edges face a channel of
-logic, the lower one mirrored top to bottom, with the pin edge 1.5 µm inside
-a routing grid cell. A left-right mirror is never used, because it moves the
-pins off the tracks (125 pins of one macro in an earlier floorplan). The spy
-uses two columns (`syn/pnr/tcj_spy_macros.tcl`, with the channel widths in
-`syn/pnr/tcj_spy.mk`), and the LUT banks one column
-(`syn/pnr/tcj_lut_banks_macros.tcl`). At 16 rows in eta the LUT banks take
-quarter-full 64-word macros.
-
-The reorderer repairs hold to 0.1 ns instead of 0.2 ns
-(`syn/pnr/tcj_perm.mk`), because after the clock tree its 13,000
-shift-register links have 0.10 to 0.15 ns of hold slack at the fast corner,
-and a buffer on each of them reached the repair's limit of 20% added cells
-before the real violations were fixed. The sums remainder does the same
-(`syn/pnr/tcj_sum_rest.mk`), because its few hundred cells are mostly the
-output registers of the sums, whose 388 inputs come straight from the
-sub-modules' flops, and a buffer on each passes the same limit.
-
-Every block's outputs are driven by delay cells (`sg13g2_dlygate4sd3_1`)
-instead of port buffers, which `syn/pnr/output_ports.tcl` swaps in after
-global placement. The last hold repair runs on estimated wires, and on the
-reorderer at the smallest build the estimate put the fast corner's clock at
-the leaves at 0.54 ns, where the routed and extracted tree takes 0.31 ns,
-because it overstates the resistance of the long clock trunks. A register
-path sees the difference at both ends, but an output is timed against the
-clock pin alone, so with port buffers the flop-to-port paths left the repair
-at 0.21 ns and ended at −0.008 ns. The delay cell adds about 0.2 ns at the
-fast corner and about 0.6 ns at the slow corner. The reorderer was the first
-block laid out this way, and the setting became the default for every block
-after `tcj_egc_box_slice` ended at −0.015 ns on the same kind of path.
-
-### Results
-
-The blocks below were laid out with `make pnr` at the smallest build while
-CI, synthesis and other layouts loaded the machine, so their run times are
-long. Each was cut from `make synth SYNTH_BUILD=small` or synthesized alone
-from the RTL of this release, or from an earlier netlist whose RTL for the
-block's units did not change since. `tcj_ctl`'s pass at the default build is
-from the RTL before the timing-pin capture, and `tcj_tx`'s pass from the
-release before, whose framer RTL is unchanged. `tcj_perm`, the second `tcj_egc_box_slice` run and every run of this
-release drive their outputs through delay cells. The earlier runs kept port
-buffers, because they were started before that setting. The blocks cut from
-the full netlist in this release come from `make synth SYNTH_BUILD=small` on
-the RTL before the spy's window answer and the lock's two new registers,
-which touch neither them nor their units' logic. `tcj_spy` and `tcj_csr` were
-synthesized alone from the RTL of this release.
-
-| Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tcj_ctl` | default | synthesized alone, RTL before the timing-pin capture | 6,918 | 95,167 | 47% | 1.315 / 2.031 | 0.463 / 0.123 | 0 | passes | 49 min |
-| `tcj_ctl` | small | full netlist | 6,878 | 94,839 | 47% | 1.858 / 3.090 | 0.467 / 0.144 | 0 | passes | 63 min |
-| `tcj_tx` | small | synthesized alone | 15,458 | 222,297 | 51% | 2.049 / 3.164 | 0.281 / 0.002 | 0 | passes | 37 min |
-| `tcj_perm` | small | synthesized alone | 9,928 | 235,994 | 51% | 1.393 / 2.633 | 0.263 / 0.116 | 0 | passes | 19 min |
-| `tcj_csr` | small | synthesized alone, with the refill request apart from the lock | 19,427 | 255,457 | 45% | 0.799 / 2.717 | 0.409 / 0.191 | 0 | passes | 97 min |
-| `tcj_rx` | small | full netlist | 24,875 | 350,246 | 49% | 0.587 / 2.300 | 0.335 / 0.001 | 0 | passes | 118 min |
-| `tcj_egc_box_slice` | small | full netlist, second run | 18,539 | 243,621 | 47% | 1.890 / 3.105 | 0.329 / 0.186 | 0 | passes | 58 min |
-| `tcj_egc_box_slice` | small | full netlist, first run with port buffers | 18,773 | 242,083 | 47% | 2.240 / 3.240 | 0.360 / −0.015 | 0 | misses hold at `box5[29]` | 117 min |
-| `tcj_jet_eta_slice` | small | full netlist, port buffers | 18,691 | 278,059 | 48% | 1.673 / 3.021 | 0.235 / −0.002 | 0 | misses hold at an output | 130 min |
-| `tcj_jet_seed_slice` | small | full netlist | 9,285 | 142,037 | 52% | 1.911 / 3.113 | 0.268 / 0.044 | 0 | passes | 55 min |
-| `tcj_cordic` | small | full netlist | 8,514 | 121,523 | 47% | 0.539 / 2.602 | 0.292 / 0.105 | 0 | passes | 68 min |
-| `tcj_sum_rest` | small | full netlist, remainder | 924 | 13,125 | 31% | 0.071 / 0.324 | 0.305 / 0.130 | 0 | passes | 5 min |
-| `tcj_spy` (12 macros) | small | synthesized alone, third run, window reads answered from a flop | 30,636 | 1,521,900 | 72% | 0.011 / 2.448 | −0.217 / −0.090 | 0 | misses hold at 41 SRAM macro pins | 183 min |
-| `tcj_sort_2` | small | full netlist, second run, 25% utilization with cell padding | 24,902 | 305,723 | 26% | 1.513 / 2.936 | 0.332 / 0.149 | 0 | passes | 75 min |
-| `tcj_sort_1_rest` | small | full netlist, remainder | 12,009 | 187,045 | 32% | −2.356 / −1.872 | 0.284 / 0.119 | 0 | misses setup on input-to-output paths between the network and the merge | 49 min |
-| `tcj_jet_eta_rest` | small | full netlist, remainder | 325 | 5,766 | 2% | −2.214 / −1.804 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 10 min |
-| `tcj_jet_seed_rest` | small | full netlist, remainder | 510 | 8,208 | 5% | −2.568 / −1.942 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 9 min |
-| `tcj_jet_rest` (6 macros) | small | full netlist, remainder with the jet gain banks, second run | 7,300 | 406,027 | 67% | −4.899 / −2.967 | 0.023 / 0.009 | 0 | misses setup on the gain banks' window read to `ram.rdata` (slow) and from `rst_n` (fast) | 58 min |
-
-`tcj_perm` at the smallest build first ran cut from the full netlist with
-port buffers and missed hold by 0.008 ns at the fast corner on its outputs
-(setup 2.052 / 2.912 ns), which led to the delay cells. `tcj_sum_rest` first
-missed setup by 2.328 ns on the CORDIC's request select, which the sums'
-own logic formed between two sub-modules and which now sits in the CORDIC,
-then stopped at clock tree synthesis when the hold repair reached its limit
-of 20% added cells at the 0.2 ns margin.
-
-`tcj_spy` failed its second run after the clock tree, missing setup by
-1.233 ns on the window read from the input buffers' column read selects to
-`bus.rdata`, and global routing ended with 2 overflows on Metal4. For the
-third run a served window read is answered from a register after its lane and
-word selects, with one more wait state, and the die is 80 µm wider with wider
-vertical channels between the macro columns. Routing then ends clean and
-setup is met, but hold misses on 41 paths from flops to SRAM macro pins (the
-worst `u_in`'s port 2 control to lane 2's `A_ADDR[0]` at the slow corner,
-and `u_frame`'s `sample_data[137]` to frame column 2's `A_DIN[9]` at both
-corners). The hold repair after global routing had left them 0.2 ns above
-zero on estimated wires, and the flow repairs no hold after detailed routing.
-
-These blocks did not reach the final report. The ones still running were
-stopped for time, so only the slack of the last finished stage is known.
-
-| Block | Build | Source | Reached | Worst setup (ns) | Worst hold (ns) | State |
-| --- | --- | --- | --- | --- | --- | --- |
-| `tcj_egc_rest` | small | full netlist, remainder, first run, before the sub-module wires were dropped | global routing | −2.463 after the clock tree | 0.009 | stopped for time |
-| `tcj_egc_rest` | small | full netlist, remainder, second run | global routing | −3.057 after the clock tree | 0.200 | stopped for time |
-| `tcj_jet_eta_slice` | small | full netlist, second run, delay cells | detailed routing | 0.661 after global routing | 0.201 | stopped for time |
-| `tcj_jet_pu` | small | full netlist | detailed routing | 1.875 after global routing | 0.201 | stopped for time |
-| `tcj_sort_2` (jet sorter, whole) | small | full netlist, first run at 40% utilization | detailed routing, 5,851 violations after two passes | 1.865 after global routing | 0.200 | stopped for time, second run above |
-| `tcj_sort_0_rest` | small | full netlist, remainder, horizontal pins on Metal3 and Metal5 | detailed routing, 1 violation left after about 29 passes, a Metal5 pin next to the power ring's via stack | −2.379 after global routing | 0.126 | stopped; the pins moved off Metal5, as in `tcj_sort_1_rest` |
-| `tcj_sort_merge_0` | small | full netlist | detailed routing, first pass, 796 violations | −3.408 after global routing | 0.189 | stopped for time |
-| `tcj_sort_net_0` | small | full netlist | global routing | 1.554 after the clock tree | 0.200 | stopped for time |
-| `tcj_egc_slot` | small | full netlist | detailed routing, first pass | 2.166 after global routing | 0.208 | stopped for time |
-| `tcj_jet_cal` | small | full netlist | detailed routing, first pass | 1.373 after global routing | 0.201 | stopped for time |
-| `tcj_jet_rest` (6 macros) | small | full netlist, remainder, first run | global routing, about 650 cells overflowing, most over the macros | −4.171 after the clock tree | 0.009 | stopped: pins on two edges only, second run above |
-| `tcj_cal_rest` | small | full netlist, remainder | global routing | −3.631 after global routing, from `rst_n` to `u_banks_rd_row[3]` | 0.010 | stopped to free a slot for `tcj_jet_rest` |
-
-Not laid out at the smallest build: `tcj_lut_banks_0` and `tcj_lut_banks_1`,
-`tcj_jet_ring`, `tcj_sum_met`, `tcj_sum_mht`, `tcj_sort_net_1` and
-`tcj_sort_merge_1`. They were queued behind the blocks above. The e/γ box's
-own logic (`tcj_egc_box_rest`) holds no cells, so it is no block.
-
-Every block cut inside a unit whose ports carry a path from an input to an
-output misses setup whatever its floorplan, because the unit budgets of
-`syn/tcj_top.sdc` let an input arrive 5.5 ns after the edge and want an
-output 4.0 ns before the next, which leaves −1.5 ns before the first gate.
-Such paths run between sub-modules inside one unit (the eta-sum and seed
-modules' select decode to their slices, and the sorters' network to merge),
-where in the chip no unit budget applies. They need budgets of their own for
-a cut, or a register at the cut.
-
-The miss of `tcj_jet_rest` at the slow corner is of another kind. The gain
-banks answer an APB read of their RAM window (`ram.rdata`) through the bank
-select after the macro output, so the macro's clock to output and the select
-reach the unit output in one cycle, as the spy's window read did before this
-release. At the fast corner it misses from `rst_n`, which reaches its flops
-through logic after the 5.5 ns input budget, as in `tcj_cal_rest`.
+`make synth` synthesizes the full default build with the stock OpenROAD flow
+and times it at the slow and fast corners, where it meets setup at 80 MHz.
+The default build holds over two million cells, so `make pnr` lays out the
+smallest build of the tested range unit by unit, and a unit of more than
+about 40,000 cells as its distinct sub-modules and its own logic. Not every
+block passes yet. The flow, the unit budgets, the stage table and the
+result of every block are in
+[doc/implementation.rst](doc/implementation.rst).
 
 ## Measured results
 
@@ -629,9 +220,9 @@ two new registers, which were not synthesized in this release.
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
 | Synthesis of the full default build | completes within two hours of wall time | completes in 37 minutes on a loaded machine with a peak of 4.2 GB; 2,040,857 cells, 213,201 flops, 33.37 mm² with the SRAM macros | `make synth` |
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
-| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss (see Stage rule) | `make synth` |
+| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter, on the RTL before the bank lock's refill request and schedule ARM_PENDING took registers of their own (21 registers since, not synthesized) | `make synth` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass, and `tcj_ctl` at the default build; `tcj_spy` misses hold by 0.217 ns at SRAM pins on its third run; `tcj_jet_eta_rest`, `tcj_jet_seed_rest`, `tcj_jet_rest` and `tcj_sort_1_rest` miss setup; the other blocks were stopped for time or not laid out (see Layout and the known issues) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass, and `tcj_ctl` at the default build; `tcj_spy` misses hold by 0.217 ns at SRAM pins on its third run; `tcj_jet_eta_rest`, `tcj_jet_seed_rest`, `tcj_jet_rest` and `tcj_sort_1_rest` miss setup; the other blocks were stopped for time or not laid out (see [Results](doc/implementation.rst#results) and the known issues) | `make pnr` |
 
 Other checks:
 
@@ -655,7 +246,8 @@ must pass `make pnr` for every block of the layout table with no negative
 slack, and several blocks miss or are not laid out.
 
 - `make pnr` does not pass for every block of the smallest build, so the
-  layout target is not met (figures in Layout). `tcj_ctl`, `tcj_tx`,
+  layout target is not met
+  ([Results](doc/implementation.rst#results)). `tcj_ctl`, `tcj_tx`,
   `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`,
   `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass.
   `tcj_spy` misses hold on its third run by 0.217 ns at the slow corner and
