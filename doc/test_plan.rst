@@ -484,3 +484,134 @@ checks each played frame on its slot against the model of the stored towers.
 The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
 of ``make test-corners``, because the spy's geometry and held counts follow
 N_ETA.
+
+Running the checks
+------------------
+
+``make ci`` runs every check of the CI, each as a step of its own, in parallel
+with as many jobs as ``nproc`` reports, so a machine with fewer cores takes
+longer. It installs nothing, and ``.ci/run`` installs the packages before it
+calls ``make ci``. NumPy and SciPy go into a virtual environment under
+``build/``, whose interpreter is passed to ``make ci`` as ``PYTHON``. Each
+step writes its log to ``build/ci/``, and the run ends with ``N passed, N
+failed``. All ten builds are linted and tested. ``make test-corners`` runs as
+two steps, ``test-corners-eta`` for the N_ETA 16 and 64 builds and the
+smallest build, and ``test-corners-other`` for the rest. ``make
+check-ports-selftest`` is a step of its own (see `Unit boundaries`_), and
+``make test-top-known`` runs the tests of listed known issues without counting
+their failure.
+
+The longest steps start first: ``coverage``, ``mutants``, the two corner steps
+and ``test-top``. When the coverage step, a corner step or a unit test ends,
+pass or fail, it deletes its own build folder and keeps its logs and case
+results. The default top is kept, because ``accuracy`` and ``test-top-known``
+run on it.
+
+The last ``.ci/run`` on a fresh clone of this release, with an empty HOME and
+8 cores, passed 23 steps and failed none in 2,408 s, with ``test-top-known``
+failing as listed and two paused layouts beside it. That is longer than the aim
+of half an hour. The longest steps, all started together, took these times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time (s)
+   * - ``test-corners-other``
+     - 2,141
+   * - ``test-corners-eta``
+     - 2,121
+   * - ``mutants``
+     - 1,931
+   * - ``coverage``
+     - 1,753
+   * - ``test-top``
+     - 1,652
+   * - ``lint``
+     - 1,510
+
+The run before it, on the same tree but for the planted-fault runner, failed
+because ``M07`` and ``M17`` ran past the 1,200 s time-out of a row while
+layouts loaded the machine. A top-level suite run for a planted fault now stops
+at its first failing case.
+
+Build time and disk
+~~~~~~~~~~~~~~~~~~~
+
+Every Verilator C++ compile goes through ccache when it is on the ``PATH``, and
+``.ci/run`` installs it. The cache is kept in ``build/ccache``, so an empty
+HOME works. It pays off in ``make mutants``, where each planted fault rebuilds
+the testbench of its test in its own copy of the tree and most of the Verilated
+files are the same as in the row before. The coverage top compiles its cold
+code at ``-O0``, because at ``-O1`` gcc spends over twenty minutes on the one
+function that registers every coverage point. The Verilated C++ is the same
+either way, so the report is too.
+
+The times below were measured on the 8-core machine while synthesis and layout
+jobs ran beside them (a load average of about 20), so an idle machine will be
+faster. The coverage runs were timed with 52 cases, before the five bank lock
+tests joined the top-level suite. ``make coverage`` now runs 57 cases and was
+not timed again. The planted faults were timed one row at a time with
+``scripts/mutants.py run <id>``, which ``make mutants`` runs for every row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Time
+     - Notes
+   * - ``make coverage``, cold code at ``-O1``
+     - not finished
+     - stopped after 21 minutes in the file that holds the coverage setup, when
+       the other C++ files had taken 222 s
+   * - ``make coverage``, cold code at ``-O0``
+     - 655 s
+     - 53 s to verilate, 306 s of C++ with 4 jobs (1,150 s of CPU, the largest
+       file 230 s), 294 s for the cases and the report
+   * - ``make coverage``, ``-O0`` through ccache, with no entries for this top
+     - 748 s
+     - the same report, line for line
+   * - ``scripts/mutants.py run M31`` (``test-spy``, three builds)
+     - 396 s
+     - ccache off
+   * - ``scripts/mutants.py run M31``
+     - 305 s
+     - empty cache
+   * - ``scripts/mutants.py run M32`` (``test-spy``)
+     - 137 s
+     - after M31, 30 of its 33 compiles hit the cache
+   * - ``scripts/mutants.py run M33`` (``test-spy``)
+     - 351 s
+     - after M32, 9 of its 33 compiles hit the cache (its fault is in
+       ``tcj_spy.sv``)
+   * - ``scripts/mutants.py run M27``, then ``M29`` (``test-csr``)
+     - 26 s, then 13 s
+     - the second with 3 of 5 compiles from the cache
+   * - ``make build/top-default/Vtcj_tb``
+     - 219 s
+     - 14 of 23 compiles from the cache of the runs above
+   * - the same top with the fault of M07 (``test-top``)
+     - 205 s
+     - 20 of 23 compiles hit, but the 3 that miss are the large grouped files
+   * - both tops with ``--output-groups 0``
+     - 482 s, then 363 s
+     - the first with an empty cache, the second with 4 of 109 compiles from it
+
+A fault in a unit of the default top changes most of its Verilated files, so
+the cache saves little on the ``test-top`` rows, and turning Verilator's output
+grouping off makes those builds slower, not faster. The grouping is kept.
+Verilator's ``--verilate-jobs 4`` did not shorten the verilation of the
+coverage top in ``make coverage`` (60 s against 62 s), so it is not used. The
+coverage top still builds with 4 jobs (``COV_JOBS``). More jobs could only help
+on an idle machine, because in CI the other steps hold the remaining cores, and
+this was not measured.
+
+A Verilator build keeps two precompiled headers of about 75 MB each. The two
+``make test-rx`` builds take 306 MB, the three ``make test-spy`` builds 489 MB,
+the default top of ``make test-top`` 236 MB and the coverage top of ``make
+coverage`` 289 MB. ``make ci`` makes 56 builds, so keeping them all would take
+an estimated 10 GB, and the planted faults once kept another 15 GB. After the
+runs above ``build/ccache`` held 225 MB, and ccache caps it at 5 GB by default.
+The peak of a whole ``make ci`` has not been measured. From these sizes it is
+estimated at under 10 GB, because only the builds of the steps that run at the
+same time and the rows in flight are held at once.

@@ -77,8 +77,9 @@ and its bank control are triplicated.
 The interface, registers and algorithms are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
 [doc/design.rst](doc/design.rst), its synthesis and layout in
-[doc/implementation.rst](doc/implementation.rst), and the review findings and
-their tests in [doc/design_review.rst](doc/design_review.rst). Software takes the
+[doc/implementation.rst](doc/implementation.rst), and its tests in
+[doc/test_plan.rst](doc/test_plan.rst). The review findings and their tests
+are in [doc/design_review.rst](doc/design_review.rst). Software takes the
 register map from [sw/include/tcj_regs.h](sw/include/tcj_regs.h).
 
 ## Builds
@@ -89,104 +90,45 @@ checkers, and `rtl/tcj_rtl.f` is the design alone. The corner builds of the
 tested range are `tcj_eta16.f`, `tcj_eta64.f`, `tcj_phi32.f`,
 `tcj_phi128.f`, `tcj_win7.f`, `tcj_win11.f`, `tcj_jet6.f` and
 `tcj_jet16.f`, and `tcj_small.f` is the smallest build of the range (N_ETA 16,
-N_PHI 32, JET_WIN 7, N_JET 6), which the unit layouts use. Defining
-`TCJ_SRAM_IHP` maps RAMs above 4,096 bits that fill at least half of a
-macro's rows to IHP SG13G2 single-port macros. The LUT banks set the RAM
-wrapper's `PARTIAL` parameter, so at 16 rows in eta they take a macro that
-they fill only a quarter of, because their flops would cost more.
+N_PHI 32, JET_WIN 7, N_JET 6). Defining `TCJ_SRAM_IHP` maps the larger RAMs
+to IHP SG13G2 single-port macros, by the rules in
+[doc/design.rst](doc/design.rst#pipeline-rules).
 
 ## Running the checks
 
-The test command is `make ci`. It installs nothing itself, so `.ci/run`
-installs the packages and then calls it. `make ci` runs every target of the
-table below that is not marked as outside CI, each as a step of its own, in
-parallel with as many jobs as `nproc` reports. It writes each log to
-`build/ci/` and ends with `N passed, N failed`. All ten builds are linted
-and tested in CI. The longest steps start first (`coverage`, `mutants`, the
-two corner steps and `test-top`). When the coverage step, a corner step or a
-unit test ends, pass or fail, it deletes its own build folder and keeps its
-logs and case results. The default top is kept, because
-`accuracy` and `test-top-known` run on it. The last run of `make ci` on an
-8-core machine is described in the known issues. It takes its job counts
-from `nproc`, so a 2-core machine takes longer.
+The test command is `make ci`. It runs every target of the table below that
+is not marked as outside CI, each as a step of its own and in parallel, and
+ends with `N passed, N failed`. It installs nothing itself, so `.ci/run`
+installs the packages and then calls it. How the steps are scheduled, the
+last CI run and the build times are in
+[doc/test_plan.rst](doc/test_plan.rst#running-the-checks).
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
-| `make check-ports` | follows every output bit of every unit and of the top back to flops and inputs, and fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, except the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest`, which CI also runs as a step of its own, first checks the classifier on hand-written cases |
+| `make check-ports` | follows every output bit of every unit and of the top back to flops and inputs, and fails on a path from an input to an output or on logic other than a select, gate or majority vote of flops, outside the rows of `scripts/port_rules.tsv`. `make check-ports-selftest` checks the classifier on hand-written cases |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues, which CI runs without counting their failure |
-| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
+| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
 | `make mutants` | the planted faults of `mutants/mutants.tsv`, each on a copy of the tree |
-| `make synth` | outside CI: the OpenROAD flow's synthesis of the default build (or of the build named by `SYNTH_BUILD`) with the IHP SG13G2 macros, one module per distinct source module, then timing in OpenROAD at the slow and fast corners with high-fanout nets buffered, against a synthesized reference stage (report in `build/synth/report.txt`) |
-| `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks, cut out of the netlist of `make synth` or synthesized alone (see [doc/implementation.rst](doc/implementation.rst)) |
+| `make synth` | outside CI: synthesis of the default build (or of the build named by `SYNTH_BUILD`) with the SRAM macros, timed at the slow and fast corners (report in `build/synth/report.txt`) |
+| `make pnr` | outside CI: the OpenROAD flow from floorplan to the final report on single blocks |
 | `make netlist-synth-corner` | outside CI: the synthesis of `make synth` on the N_PHI 32 build (`SYNTH_BUILD=phi32` without the timing), whose netlist the Icarus netlist tests use |
-| `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models against the RAM wrapper, the `random` top-level test on the default build's netlist in Verilator, and in Icarus from unknown values a reset test and a one-copy upset of four triplicated registers on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
+| `make netlist-test` | outside CI, after `make synth` and `make netlist-synth-corner`: the SRAM macro models, the `random` top-level test on the default build's netlist in Verilator, and a reset and a one-copy upset test from unknown values in Icarus on the N_PHI 32 build's netlist ([dv/gl/README.rst](dv/gl/README.rst)) |
 
 `make` alone runs `lint`, `elab`, `check-ports` and `test`.
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 abc, eqy for the equivalence proofs of surviving faults, Python 3 with NumPy
-and SciPy, and a C++17 compiler. ccache is optional. `.ci/run` installs
-NumPy and SciPy into a virtual environment under `build/` and passes its
-interpreter to `make ci` as `PYTHON`. `make synth`, `make pnr` and
-`make netlist-test` also need OpenROAD-flow-scripts with the ihp-sg13g2
+and SciPy, and a C++17 compiler. ccache is optional. `make synth`, `make pnr`
+and `make netlist-test` also need OpenROAD-flow-scripts with the ihp-sg13g2
 platform (its flow folder in `FLOW_HOME`), OpenROAD, Icarus Verilog and the
 IHP SG13G2 PDK (in `PDK_ROOT`).
-
-### Build time and disk
-
-Every Verilator C++ compile goes through ccache when it is on the `PATH`, and
-`.ci/run` installs it. The cache is kept in `build/ccache`, so an empty HOME
-works. It pays off in `make mutants`, where each planted fault rebuilds the
-testbench of its test in its own copy of the tree and most of the Verilated
-files are the same as in the row before. The coverage top compiles its cold
-code at `-O0`, because at `-O1` gcc spends over twenty minutes on the one
-function that registers every coverage point. The Verilated C++ is the same either way, so
-the report is too.
-
-The times below were measured on the 8-core machine while synthesis and
-layout jobs ran beside them (a load average of about 20), so an idle machine
-will be faster. The planted faults were timed one row at a time with
-`scripts/mutants.py run <id>`, which `make mutants` runs for every row.
-
-| Run | Time | Notes |
-| --- | --- | --- |
-| `make coverage`, cold code at `-O1` | not finished | stopped after 21 minutes in the file that holds the coverage setup, when the other C++ files had taken 222 s |
-| `make coverage`, cold code at `-O0` | 655 s | 53 s to verilate, 306 s of C++ with 4 jobs (1,150 s of CPU, the largest file 230 s), 294 s for the 52 cases and the report |
-| `make coverage`, `-O0` through ccache, with no entries for this top | 748 s | the same report, line for line |
-| `scripts/mutants.py run M31` (`test-spy`, three builds) | 396 s | ccache off |
-| `scripts/mutants.py run M31` | 305 s | empty cache |
-| `scripts/mutants.py run M32` (`test-spy`) | 137 s | after M31, 30 of its 33 compiles hit the cache |
-| `scripts/mutants.py run M33` (`test-spy`) | 351 s | after M32, 9 of its 33 compiles hit the cache (its fault is in `tcj_spy.sv`) |
-| `scripts/mutants.py run M27`, then `M29` (`test-csr`) | 26 s, then 13 s | the second with 3 of 5 compiles from the cache |
-| `make build/top-default/Vtcj_tb` | 219 s | 14 of 23 compiles from the cache of the runs above |
-| the same top with the fault of M07 (`test-top`) | 205 s | 20 of 23 compiles hit, but the 3 that miss are the large grouped files |
-| both tops with `--output-groups 0` | 482 s, then 363 s | the first with an empty cache, the second with 4 of 109 compiles from it |
-
-A fault in a unit of the default top changes most of its Verilated files, so
-the cache saves little on the `test-top` rows, and turning Verilator's output
-grouping off makes those builds slower, not faster. The grouping is kept.
-Verilator's `--verilate-jobs 4` did not shorten the verilation of the coverage
-top in `make coverage` (60 s against 62 s), so it is not used. The coverage top still builds with
-4 jobs (`COV_JOBS`). More jobs could only help on an idle machine, because in
-CI the other steps hold the remaining cores, and this was not measured.
-
-A Verilator build keeps two precompiled headers of about 75 MB each. The two
-`make test-rx` builds take 306 MB, the three `make test-spy` builds 489 MB,
-the default top of `make test-top` 236 MB and the coverage top of
-`make coverage` 289 MB. `make ci` makes 56 builds, so keeping
-them all would take an estimated 10 GB, and the planted faults once kept
-another 15 GB. After the runs above `build/ccache` held 225 MB, and ccache caps
-it at 5 GB by default. The peak of a whole `make ci` has not been measured.
-From these sizes it is estimated at under 10 GB, because only the builds of
-the steps that run at the same time and the rows in flight are held at once.
-
 
 ## Synthesis and layout
 
