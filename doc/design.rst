@@ -430,6 +430,13 @@ one. The csr's APB answer, ``irq`` and its requests to the spy and the RAM
 owners all leave from flops, and rst_n acts in their next state, so no path
 runs from a unit input to a unit output without a register.
 
+Some sub-module outputs pass logic after their flops. The CORDIC's magnitude
+passes its scaling shift and saturation, its angle a zero gate, and the HT of
+``tcj_sum_mht`` its saturation. They feed only the output flops of
+``tcj_sum``, so ``make check-ports``, which checks the units, does not see
+them. A sub-module block laid out alone is still timed as if they left from
+flops.
+
 Register block
 --------------
 
@@ -479,7 +486,12 @@ is a ``tcj_tmr`` of its own, set at the swap and cleared at the unlock, and
 while it is set the lock returns to the refill code at every edge, so a double
 upset of the lock can neither open it early nor start a copy. The registers
 take a swap from ARM_PENDING as the event schedule saw it, which one more
-``tcj_tmr`` keeps for a cycle. The soft reset request is a ``tcj_tmr`` loaded
+``tcj_tmr`` keeps for a cycle. A double upset of the lock outside the refill
+can still raise ARM_PENDING for one cycle, and the event schedule then swaps if
+that cycle ends at the armed orbit's advance. The registers take that swap too.
+A double upset of the refill request itself or of the refill progress still
+wins, as for any triplicated register, and can end the lock while the copy
+event runs. The soft reset request is a ``tcj_tmr`` loaded
 every cycle.
 The counter clear is registered in one ``tcj_copy`` per counter group, so
 no flop drives more than 48 clear loads, and the counters clear one edge
@@ -582,7 +594,10 @@ drives more than about 33 loads. The row of a
 strip leaves its RAM output register in the second stage, so the gain is
 selected there. A select one stage earlier would need a read two strips
 ahead, and the first two strips of an event cannot be read that early because
-their bank and their start are not known yet.
+their bank and their start are not known yet. The three Booth rows keep the
+product stage to one carry-save level behind three selects (4.54 ns in the
+`stage table <implementation.rst#stage-rule>`_), at a cost of about 580 flops
+and 128 12-bit adders.
 
 The row's parity check ends late in the second stage, so the products are
 formed from the stored gains and mask, and a row with bad parity selects the

@@ -496,10 +496,7 @@ calls ``make ci``. NumPy and SciPy go into a virtual environment under
 step writes its log to ``build/ci/``, and the run ends with ``N passed, N
 failed``. All ten builds are linted and tested. ``make test-corners`` runs as
 two steps, ``test-corners-eta`` for the N_ETA 16 and 64 builds and the
-smallest build, and ``test-corners-other`` for the rest. ``make
-check-ports-selftest`` is a step of its own (see `Unit boundaries`_), and
-``make test-top-known`` runs the tests of listed known issues without counting
-their failure.
+smallest build, and ``test-corners-other`` for the rest.
 
 The longest steps start first: ``coverage``, ``mutants``, the two corner steps
 and ``test-top``. When the coverage step, a corner step or a unit test ends,

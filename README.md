@@ -97,9 +97,9 @@ to IHP SG13G2 single-port macros, by the rules in
 ## Running the checks
 
 The test command is `make ci`. It runs every target of the table below that
-is not marked as outside CI, each as a step of its own and in parallel, and
-ends with `N passed, N failed`. It installs nothing itself, so `.ci/run`
-installs the packages and then calls it. How the steps are scheduled, the
+is not marked as outside CI, each as a step of its own and in parallel. It
+installs nothing itself, so `.ci/run` installs the packages and then calls
+it. How the steps are scheduled, the
 last CI run and the build times are in
 [doc/test_plan.rst](doc/test_plan.rst#running-the-checks).
 
@@ -187,106 +187,69 @@ test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` for every block of the layout table with no negative
 slack, and several blocks miss or are not laid out.
 
-- `make pnr` does not pass for every block of the smallest build, so the
-  layout target is not met
-  ([Results](doc/implementation.rst#results)). `tcj_ctl`, `tcj_tx`,
-  `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`,
-  `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass.
-  `tcj_spy` misses hold on its third run by 0.217 ns at the slow corner and
-  0.090 ns at the fast corner, on 41 paths from flops to SRAM macro pins,
-  with setup met and routing clean. `tcj_jet_eta_slice` missed hold by
-  0.002 ns at an output on its first run, with port buffers, and its second
-  run, with delay cells, was stopped in detailed routing.
-  `tcj_jet_eta_rest`, `tcj_jet_seed_rest` and `tcj_sort_1_rest` miss setup
-  by 1.9 to 2.6 ns on input-to-output paths that the unit budgets cannot
-  hold, and `tcj_jet_rest` by 4.899 ns on the gain banks' window read.
-  `tcj_egc_rest`, `tcj_cal_rest`, `tcj_jet_pu`, `tcj_egc_slot`,
-  `tcj_jet_cal` and the tau sorter's network, merge and remainder were
-  stopped for time, and `tcj_lut_banks_0`, `tcj_lut_banks_1`,
-  `tcj_jet_ring`, `tcj_sum_met`, `tcj_sum_mht` and the e/γ sorter's network
-  and merge were not laid out.
+- `make pnr` does not pass for every block of the smallest build. Ten blocks
+  pass, `tcj_spy` misses hold by 0.217 ns at SRAM macro pins, four
+  remainders miss setup, and the others missed hold, were stopped for time
+  or were not laid out ([Results](doc/implementation.rst#results)).
 - The LUT banks answer an APB read of their RAM window through the bank
-  select after the macro output, so `ram.rdata` of `tcj_jet` (and of
-  `tcj_cal`, whose banks were not laid out) is not taken from a flop. Laid
-  out with the jet finder's own logic it misses setup by 4.899 ns at the slow
-  corner. The answer must be registered after the select, which costs the
-  LUT window reads a wait state, as the spy's window reads took one in this
-  release.
+  select after the macro output, so `ram.rdata` of `tcj_jet` and `tcj_cal`
+  is not taken from a flop, and `tcj_jet_rest` misses setup by 4.899 ns
+  ([Setup misses](doc/implementation.rst#setup-misses)).
 - A block cut inside a unit is timed with the unit budgets, which leave an
-  input-to-output path 1.5 ns short before its first gate. The remainders of
-  the jet eta-sum and seed modules and of the sorters, and the sorters'
-  merges, have such paths between their sub-modules, so they cannot pass
-  until a cut gets budgets of its own or a register.
-- `rst_n` reaches flops through logic after the unit input budget of 5.5 ns
-  in `tcj_jet_rest` (the fast corner's worst path) and `tcj_cal_rest`
-  (−3.631 ns after global routing). The flops reset synchronously, so the
-  reset reaches their data inputs, and it needs a budget of its own or a
-  registered copy in each unit.
+  input-to-output path 1.5 ns short, so the remainders of the jet eta-sum and
+  seed modules and of the sorters, and the sorters' merges, cannot pass
+  ([Setup misses](doc/implementation.rst#setup-misses)).
+- `rst_n` reaches flops through logic after its 5.5 ns input budget in
+  `tcj_jet_rest` and `tcj_cal_rest`, and needs a budget of its own or a
+  registered copy in each unit
+  ([Setup misses](doc/implementation.rst#setup-misses)).
 - The calibration gain is selected in the stage where its row leaves the RAM
-  output register, not a stage earlier, because the first two strips of an
-  event cannot be read two strips ahead. The product stage instead uses
-  three radix-16 Booth rows (5 · E and 7 · E formed in the first stage), so
-  it holds one carry-save level behind three selects (4.54 ns in the stage
-  table), at a cost of about 580 flops and 128 12-bit adders.
+  output register, because the first two strips of an event cannot be read
+  two strips ahead. Booth rows hold that stage to 4.54 ns ([Jet and cluster
+  arithmetic](doc/design.rst#jet-and-cluster-arithmetic)).
 - The csr's ARM check is decided in the setup cycle of the access, with the
-  answer, so its 32-bit subtract (two 16-bit halves with a carry select), the
-  zero compare and the read select share one stage (4.83 ns in the stage
-  table). It is within the stage rule, and the longest stage of logic in the
-  design.
+  answer, so its subtract, zero compare and read select share one stage
+  (4.83 ns). It is within the stage rule, and the longest stage of logic in
+  the design ([Register block](doc/design.rst#register-block)).
 - The configuration outputs of `tcj_csr` are the majority votes of their
   three copies, so they leave the unit through one gate of logic after the
   flops. `make check-ports` accepts exactly this form, and a register after
   the vote would bring back a single point of failure.
-- A double upset of the one-hot bank lock outside the refill can still
-  raise ARM_PENDING for one cycle, and the event schedule then swaps if that
-  cycle ends at the armed orbit's advance. The registers take that swap too,
-  because they test ARM_PENDING as the schedule saw it, and the refill
-  request is a register of its own that a lock upset does not reach. A
-  double upset of the refill request itself or of the refill progress still
-  wins, as for any triplicated register, and can end the lock while the
-  copy event runs.
+- A double upset of the bank lock outside the refill can raise ARM_PENDING
+  for one cycle and swap the banks at the armed orbit's advance, and a double
+  upset of the refill request or its progress can end the lock while the copy
+  event runs ([Register block](doc/design.rst#register-block)).
 - A SPY_IN window write whose acting edge is the first edge with `rst_n` low
   is dropped, because the write is registered at its acting edge and written
   one edge later. The transfer is abandoned without an answer either way, and
   the specification does not say whether its write lands.
 - The output framer keeps each result only as long as the neighbours' fixed
-  timing needs. Its unit test bounds the random arrival of the lists and
-  sums by that timing, and a list that arrives two edges before the previous
-  frame ends trips its hold assertion. No unit sends one that early.
-- Some sub-module outputs pass logic after their flops (the CORDIC's
-  magnitude through its scaling shift and saturation, its angle through a
-  zero gate, and the MHT's HT through its saturation). They feed only
-  `tcj_sum`'s output flops, so `make check-ports` on the units does not see
-  them, but a sub-module block laid out alone is timed as if they left from
-  flops.
-- The RTL changes since the previous release were read in full in a review
-  outside them, which found no functional fault. Its open findings are in the
-  design review (`doc/design_review.rst`): the frame buffer's word select
-  drives about 100 to 130 loads from one flop in front of the spy's answer
-  register, the spy's error answer leaves through an AND of two flops, the
-  csr decodes the access address twice, the jet eta-sum slice registers its
-  selects in six copy modules where one would do, and the spy checker states
-  the input buffers' column split as constants.
+  timing needs, so a list that arrives two edges before the previous frame
+  ends trips its hold assertion. No unit sends one that early
+  ([Output framer](doc/test_plan.rst#output-framer)).
+- Some sub-module outputs of `tcj_sum` pass logic after their flops.
+  `make check-ports` does not see them, and a sub-module block laid out alone
+  is timed as if they left from flops
+  ([Unit outputs](doc/design.rst#unit-outputs)).
+- A review of the RTL changes since the previous release found no functional
+  fault. Its open findings (select fanout in the spy, a gated answer, a
+  doubled decode, extra select copies and the spy checker's constants) are
+  in [doc/design_review.rst](doc/design_review.rst).
 - A link map with no exchange stage (D_MIN 0) passes the reorderer's markers
   through from the arrival stream without a register. No shipped build has
   such a map.
 - The unit budgets' 0.5 ns minimum input delay puts a hold buffer on most
-  unit inputs (1,421 in `tcj_tx` at the smallest build), and `tcj_tx`'s hold
-  slack at the fast corner is only 0.002 ns. The reorderer and the sums
-  remainder repair hold to 0.1 ns instead of 0.2 ns (`syn/pnr/tcj_perm.mk`,
-  `syn/pnr/tcj_sum_rest.mk`).
+  unit inputs, and `tcj_tx` keeps only 0.002 ns of hold slack at the fast
+  corner. The reorderer and the sums remainder repair hold to 0.1 ns
+  ([Routing and floorplans](doc/implementation.rst#routing-and-floorplans)).
 - The last hold repair of the layout flow runs on estimated wires, which
-  make the fast corner's clock tree about 0.23 ns slower than it is once
-  routed (at the smallest build's `tcj_perm`). Every block now drives its
-  outputs through delay cells for this, but the blocks laid out before that
-  setting (all but `tcj_perm` and the second `tcj_egc_box_slice` run in the
-  layout table) kept port buffers.
+  make the fast corner's clock tree about 0.23 ns slower than once routed.
+  Block outputs now go through delay cells, but blocks laid out earlier kept
+  port buffers ([floorplans](doc/implementation.rst#routing-and-floorplans)).
 - The Icarus netlist tests (reset from unknown values and the one-copy
-  upset) run on the netlist of the N_PHI 32 build, not on the default
-  build's. Icarus needs about 9.6 kB for every cell it compiles, and the
-  default build's cells after buffer merging would need over 10 GB. The
-  N_PHI 32 build contains every unit with half the phi columns and lanes,
-  and nothing of it is emptied.
+  upset) run on the netlist of the N_PHI 32 build, because Icarus would need
+  over 10 GB for the default build's. The N_PHI 32 build contains every unit,
+  and nothing of it is emptied ([dv/gl/README.rst](dv/gl/README.rst)).
 - The Verilator netlist test reads the cells as assignments written from the
   Liberty functions, not the PDK's Verilog models, and Verilator holds no
   unknown values, so unknown-value checks on the netlist rest on the Icarus
@@ -297,24 +260,16 @@ slack, and several blocks miss or are not laid out.
 - The block is large: 33.37 mm² of cells and macros in `make synth`. Most of
   it is the jet finder's eta sums and seed test, the clusterer and the
   sorters.
-- `plateau_u` fails (`make test-top-known`): a plateau of equal towers inside
-  one window whose towers are not pairwise within h in eta and phi (a U) gives
-  two seeds where the requirement asks for one, because each seed is compared
-  only within its own window (examples in the specification, section "Windows
-  and the tie rule").
+- `plateau_u` fails (`make test-top-known`). A plateau of equal towers in one
+  window whose towers are not pairwise within h in eta and phi (a U) gives
+  two seeds where the requirement asks for one, because each seed sees only
+  its own window ([examples](doc/interface.rst#windows-and-the-tie-rule)).
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI takes longer than the aim of half an hour. `.ci/run` on a fresh clone
-  of this release with an empty HOME passed 23 steps and failed none in
-  2,408 s on 8 cores, with `test-top-known` failing as listed and two paused
-  layouts beside it. Its longest steps were `test-corners-other` (2,141 s),
-  `test-corners-eta` (2,121 s), the planted faults (1,931 s), coverage
-  (1,753 s), `test-top` (1,652 s) and lint (1,510 s), all started together.
-  The run before it, on the same tree but for the planted-fault runner,
-  failed because `M07` and `M17` ran past the 1,200 s time-out of a row
-  while layouts loaded the machine. A top-level suite run for a planted
-  fault now stops at its first failing case.
+- CI takes longer than the aim of half an hour. The last `.ci/run` on 8
+  cores passed every step in 2,408 s, with `test-top-known` failing as listed
+  ([Running the checks](doc/test_plan.rst#running-the-checks)).
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
