@@ -337,7 +337,9 @@ select per column and one select between the columns. The freeze compares of
 the bunch, orbit and flags are taken as the frame word is sampled, against the
 condition of the cycle in which the word is stored, so the freeze decision
 reads flops only. The checker asserts that each of these registered copies
-equals its master or the request it was decoded from. The lane select copies
+equals its master or the request it was decoded from. The window read selects
+are checked by ``tcj_spy_in_chk``, which is bound to ``tcj_spy_in`` and takes
+that module's column and byte counts. The lane select copies
 follow a two-copy upset of SPY_LANE one edge after the vote, so they are
 checked against the next value they were loaded from, and against the vote
 only while its copies agree.

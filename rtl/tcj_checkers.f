@@ -16,3 +16,4 @@ rtl/units/tcj_tx_bind.sv
 rtl/units/tcj_tx_chk.sv
 rtl/units/tcj_top_cov.sv
 rtl/units/tcj_spy_chk.sv
+rtl/units/tcj_spy_in_chk.sv

@@ -62,9 +62,6 @@ module tcj_spy_chk
     input logic [N_LANES-1:0] in_mask_low,
     input logic [N_LANES-1:0] in_lane_hit,
     input logic [N_LANES-1:0] in_play_port,
-    input logic [2*4*LANE_BITS-1:0] in_read_select,
-    input logic in_read_column,
-    input logic [15:0] request_addr,
     input logic frame_write,
     input logic [FRAME_ROW_W-1:0] frame_write_row,
     input logic [OUT_W/32-1:0] frame_write_mask,
@@ -164,38 +161,6 @@ module tcj_spy_chk
 
   a_capture_not_play_port :
   assert property (capture |-> !(playing || play_start));
-
-  // Keep every column's read select equal to the lane and half of the last read
-  localparam int ColumnBits = LANE_BITS - 1;
-
-  logic [LANE_BITS-1:0] read_lane;
-  logic read_half;
-  logic read_seen;
-
-  always_ff @(posedge clk) begin
-    if (early_in) begin
-      read_lane <= lane_select;
-      read_half <= request_addr[2];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_seen <= 1'b0;
-    end else if (early_in) begin
-      read_seen <= 1'b1;
-    end
-  end
-
-  for (genvar c = 0; c < 8; c++) begin : g_read_select
-    a_read_select_copy :
-    assert property (read_seen |-> in_read_select[LANE_BITS*c+:LANE_BITS] == {
-      read_half, read_lane[ColumnBits-1:0]
-    });
-  end
-
-  a_read_column_copy :
-  assert property (read_seen |-> in_read_column == read_lane[LANE_BITS-1]);
 
   // Match the compare taken at the sample with the stored word
   a_bunch_sampled :
@@ -429,9 +394,6 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .in_mask_low(u_in.mask_low),
     .in_lane_hit(u_in.lane_hit),
     .in_play_port(u_in.play_port),
-    .in_read_select(u_in.read_select),
-    .in_read_column(u_in.read_column),
-    .request_addr(bus.addr),
     .frame_write(u_frame.write),
     .frame_write_row(u_frame.write_row),
     .frame_write_mask(u_frame.write_mask_word),

@@ -11,7 +11,8 @@ SPY_DEFINES_phi128 := +define+TCJ_N_PHI=128
 SPY_SOURCES := rtl/tcj_pkg.sv rtl/units/tcj_spy_pkg.sv rtl/if/tcj_cfg_if.sv rtl/if/tcj_timing_if.sv \
   rtl/if/tcj_spy_lane_if.sv rtl/if/tcj_spy_bus_if.sv rtl/tcj_ram_sp.sv rtl/units/tcj_copy.sv rtl/units/tcj_copies.sv rtl/units/tcj_tmr_copy.sv \
   rtl/units/tcj_tmr.sv rtl/units/tcj_spy_record.sv rtl/units/tcj_spy_in.sv rtl/units/tcj_spy_frame.sv \
-  rtl/units/tcj_spy_play.sv rtl/units/tcj_spy.sv rtl/units/tcj_spy_chk.sv dv/unit/spy/tcj_spy_tb.sv
+  rtl/units/tcj_spy_play.sv rtl/units/tcj_spy.sv rtl/units/tcj_spy_chk.sv rtl/units/tcj_spy_in_chk.sv \
+  dv/unit/spy/tcj_spy_tb.sv
 
 .PHONY: test-spy
 test-spy: $(foreach b,$(SPY_BUILDS),$(BUILD)/spy/$(b)/Vtcj_spy_tb)
