@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-from tcj_dump import DumpError, et_bin, read_dump
+from tcj_dump import et_bin, load_events
 
 MET_MIN_GEV = 20.0
 MET_TOL_GEV = 1.0
@@ -86,19 +86,20 @@ def angle_difference(a, b):
     return abs((a - b + math.pi) % (2.0 * math.pi) - math.pi)
 
 
+def result_row(measure, count, good, target):
+    """Print the share of a measure within its tolerance, and whether it meets the target."""
+    share = 100.0 * good / count
+    print(f"  {measure:<34} {count:>6} {share:>7.2f}% {target:>7.1f}%")
+    return share >= target
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dump")
     args = parser.parse_args()
 
-    try:
-        events = read_dump(args.dump)
-    except (OSError, DumpError, ValueError, IndexError) as error:
-        print(f"accuracy: cannot read {args.dump}: {error}")
-        return 1
-    print(f"accuracy: {len(events)} events in {args.dump}")
-    if not events:
-        print("accuracy: FAIL, the dump holds no events")
+    events = load_events(args.dump, "accuracy")
+    if events is None:
         return 1
 
     met_count = met_good = 0
@@ -153,18 +154,14 @@ def main():
     print("accuracy: results")
     print(f"  {'measure':<34} {'count':>6} {'within':>8} {'target':>8}")
     if met_count:
-        share = 100.0 * met_good / met_count
-        print(f"  {'MET within 1 GeV and 0.03 rad':<34} {met_count:>6} {share:>7.2f}% {MET_TARGET:>7.1f}%")
+        failed |= not result_row("MET within 1 GeV and 0.03 rad", met_count, met_good, MET_TARGET)
         print(f"  worst MET error {worst_met[0]:.3f} GeV, {worst_met[1]:.4f} rad")
-        failed |= share < MET_TARGET
     else:
         print("  MET: no event above 20 GeV, cannot evaluate")
         failed = True
     if jet_count:
-        share = 100.0 * jet_good / jet_count
-        print(f"  {'jet ET within 1.5%':<34} {jet_count:>6} {share:>7.2f}% {JET_TARGET:>7.1f}%")
+        failed |= not result_row("jet ET within 1.5%", jet_count, jet_good, JET_TARGET)
         print(f"  unmatched seeds {jet_unmatched}, saturated jets left out {jet_saturated}")
-        failed |= share < JET_TARGET
     else:
         print("  jets: no unsaturated jet above 20 GeV, cannot evaluate")
         failed = True

@@ -125,3 +125,17 @@ def read_dump(path):
     if event is not None:
         raise DumpError("dump ends inside an event")
     return events
+
+
+def load_events(path, name):
+    """Read a dump for a check, or print why it cannot be checked and return None."""
+    try:
+        events = read_dump(path)
+    except (OSError, DumpError, ValueError, IndexError) as error:
+        print(f"{name}: cannot read {path}: {error}")
+        return None
+    print(f"{name}: {len(events)} events in {path}")
+    if not events:
+        print(f"{name}: FAIL, the dump holds no events")
+        return None
+    return events

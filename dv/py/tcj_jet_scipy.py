@@ -7,7 +7,7 @@ import sys
 import numpy as np
 from scipy import ndimage
 
-from tcj_dump import DumpError, et_bin, read_dump
+from tcj_dump import et_bin, load_events
 
 MIN_EVALUATED = 0.2
 
@@ -95,14 +95,8 @@ def main():
     parser.add_argument("dump")
     args = parser.parse_args()
 
-    try:
-        events = read_dump(args.dump)
-    except (OSError, DumpError, ValueError, IndexError) as error:
-        print(f"jet_scipy: cannot read {args.dump}: {error}")
-        return 1
-    print(f"jet_scipy: {len(events)} events in {args.dump}")
-    if not events:
-        print("jet_scipy: FAIL, the dump holds no events")
+    events = load_events(args.dump, "jet_scipy")
+    if events is None:
         return 1
 
     evaluated = skipped = mismatched = jets_checked = 0
