@@ -872,11 +872,35 @@ void swap_and_refill(bool cal_first) {
   idle(5);
 }
 
+// End the refill of the new bank in one cycle, and check that the lock opens
+void finish_refill(const char* what) {
+  pulse.cal_refill_done = true;
+  pulse.jet_refill_done = true;
+  pulse.frame_done = true;
+  pulse.frame_done_bank = model.live;
+  idle(2);
+  check(what, 0, read_reg(TCJ_STATUS) & 0x6u);
+}
+
+void check_live_thresholds(const std::array<uint32_t, kThrWords>& written) {
+  for (int w = 0; w < kThrWords; w++) {
+    check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
+  }
+}
+
 void random_thresholds_to_idle() {
   for (int w = 0; w < kThrWords; w++) {
     Response r = apb(true, TCJ_THR_IDLE + 4 * w, rng(), rand_below(16));
     check("idle threshold write", 0, r.err);
   }
+}
+
+// Write random thresholds to the idle bank and arm them, returning what was written
+std::array<uint32_t, kThrWords> arm_random_update() {
+  random_thresholds_to_idle();
+  std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
+  arm_next();
+  return written;
 }
 
 // Register word and bit of a packed threshold bit, from the specification's layout
@@ -912,9 +936,7 @@ std::vector<int> distinct_bits(int width, int n) {
 
 // Upset one copy of the bank pointer, bank lock or armed orbit at the swap edge
 void swap_with_upset(const char* name, int copy, bool after_swap) {
-  random_thresholds_to_idle();
-  std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
-  arm_next();
+  std::array<uint32_t, kThrWords> written = arm_random_update();
   uint64_t swap_edge = advance_in(3) + 1;
   int live_before = model.live;
   Copies& r = tmr_reg(name);
@@ -924,15 +946,8 @@ void swap_with_upset(const char* name, int copy, bool after_swap) {
   tick();
   check("copies agree after the edge", 1, copies_agree(r));
   check("banks swapped", live_before ^ 1, top->live_bank);
-  pulse.cal_refill_done = true;
-  pulse.jet_refill_done = true;
-  pulse.frame_done = true;
-  pulse.frame_done_bank = model.live;
-  idle(2);
-  check("unlocked after the refill", 0, read_reg(TCJ_STATUS) & 0x6u);
-  for (int w = 0; w < kThrWords; w++) {
-    check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
-  }
+  finish_refill("unlocked after the refill");
+  check_live_thresholds(written);
 }
 
 }  // namespace
@@ -1215,12 +1230,7 @@ int main(int argc, char** argv) {
   check("swap taken", live_at_cancel ^ 1, top->live_bank);
   check("no unlock interrupt from the lost cancel", TCJ_IRQ_SWAP, read_reg(TCJ_IRQ_STATUS));
   check("locked for the refill", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
-  pulse.cal_refill_done = true;
-  pulse.jet_refill_done = true;
-  pulse.frame_done = true;
-  pulse.frame_done_bank = model.live;
-  idle(2);
-  check("unlocked", 0, read_reg(TCJ_STATUS) & 0x6u);
+  finish_refill("unlocked");
   arm_next();
   advance_in(3);
   live_at_cancel = model.live;
@@ -1510,9 +1520,7 @@ int main(int argc, char** argv) {
   phase("lock code 5 before the swap edge: the registers take the swap the event schedule took");
   {
     Copies& lock = tmr_reg("bank lock");
-    random_thresholds_to_idle();
-    std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
-    arm_next();
+    std::array<uint32_t, kThrWords> written = arm_random_update();
     uint64_t advance_edge = advance_in(3);
     int live_before = model.live;
     uint32_t irq_before = model.irq_status;
@@ -1541,15 +1549,8 @@ int main(int argc, char** argv) {
           read_reg(TCJ_IRQ_STATUS) & (TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP));
 
     // The refill ends the lock as usual
-    pulse.cal_refill_done = true;
-    pulse.jet_refill_done = true;
-    pulse.frame_done = true;
-    pulse.frame_done_bank = model.live;
-    idle(2);
-    check("unlocked after the refill", 0, read_reg(TCJ_STATUS) & 0x6u);
-    for (int w = 0; w < kThrWords; w++) {
-      check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
-    }
+    finish_refill("unlocked after the refill");
+    check_live_thresholds(written);
     apb(true, TCJ_IRQ_STATUS, (TCJ_IRQ_UNLOCK | TCJ_IRQ_SWAP) & ~irq_before);
   }
   phase_end();
@@ -1557,9 +1558,7 @@ int main(int argc, char** argv) {
   phase("lock codes during the refill: the refill goes on and the lock takes its code again");
   {
     Copies& lock = tmr_reg("bank lock");
-    random_thresholds_to_idle();
-    std::array<uint32_t, kThrWords> written = model.thr[model.live ^ 1];
-    arm_next();
+    std::array<uint32_t, kThrWords> written = arm_random_update();
     advance_in(3);
     idle(4);
     check("refilling before the upsets", TCJ_STATUS_IDLE_LOCKED, read_reg(TCJ_STATUS) & 0x6u);
@@ -1586,12 +1585,7 @@ int main(int argc, char** argv) {
     }
 
     // The refill ends the lock as usual
-    pulse.cal_refill_done = true;
-    pulse.jet_refill_done = true;
-    pulse.frame_done = true;
-    pulse.frame_done_bank = model.live;
-    idle(2);
-    check("unlocked after the refill", 0, read_reg(TCJ_STATUS) & 0x6u);
+    finish_refill("unlocked after the refill");
     check("UNLOCK at the end of the refill", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
     for (int w = 0; w < kThrWords; w++) {
       check("written thresholds live", written[w], read_reg(TCJ_THR_LIVE + 4 * w));
