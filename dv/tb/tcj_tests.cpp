@@ -1391,14 +1391,8 @@ void test_dead_time(Bench& b) {
   long failures_before = b.failures();
   b.on_frame = [&](const Event& e) {
     if (e.flags & tcjm::FLAG_LANE) ++lane_flags;
-    if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
-    if (!e.data_known) return;
-    for (int w = 0; w + 1 < b.build.frame_words(); ++w)
-      for (int k = 0; k < 4; ++k)
-        for (int half = 0; half < 2; ++half) {
-          if ((e.expected.frame[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_expected;
-          if ((e.frame_seen[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_seen;
-        }
+    if (!frame_on_slot(b, e)) ++off_slot;
+    if (e.data_known) count_objects(b, e, objects_expected, objects_seen);
   };
   long done = 0;
   while (done < total) {
@@ -1459,6 +1453,20 @@ void test_accuracy(Bench& b) {
 }
 
 }  // namespace
+
+bool frame_on_slot(const Bench& b, const Event& e) {
+  return e.last_frame_edge == e.edge + b.build.frame_l() + b.build.frame_words() - 1;
+}
+
+// Count the nonzero object halves of the expected and the seen frame
+void count_objects(const Bench& b, const Event& e, long& expected, long& seen) {
+  for (int w = 0; w + 1 < b.build.frame_words(); ++w)
+    for (int k = 0; k < 4; ++k)
+      for (int half = 0; half < 2; ++half) {
+        if ((e.expected.frame[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++expected;
+        if ((e.frame_seen[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++seen;
+      }
+}
 
 // Jet seed and pile-up tests
 void test_plateau_u(Bench& b);

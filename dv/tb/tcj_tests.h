@@ -15,6 +15,10 @@ using TestFunction = void (*)(Bench&);
 const std::map<std::string, TestFunction>& test_table();
 const std::map<std::string, TestFunction>& spy_test_table();
 
+// Frame checks shared by the test files
+bool frame_on_slot(const Bench& b, const Event& e);
+void count_objects(const Bench& b, const Event& e, long& expected, long& seen);
+
 }  // namespace tcjtb
 
 #endif

@@ -612,7 +612,7 @@ struct FrameLog {
 
   void install(Bench& b) {
     b.on_frame = [this, &b](const Event& e) {
-      if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
+      if (!frame_on_slot(b, e)) ++off_slot;
       entries[e.index] = Entry{e.edge, e.played, e.flags};
     };
   }
@@ -1553,14 +1553,8 @@ void test_play_dead_time(Bench& b) {
       return;
     }
     ++frames;
-    if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
-    if (!e.data_known) return;
-    for (int w = 0; w + 1 < b.build.frame_words(); ++w)
-      for (int k = 0; k < 4; ++k)
-        for (int half = 0; half < 2; ++half) {
-          if ((e.expected.frame[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_expected;
-          if ((e.frame_seen[w][k] >> (32 * half)) & 0xFFFFFFFFull) ++objects_seen;
-        }
+    if (!frame_on_slot(b, e)) ++off_slot;
+    if (e.data_known) count_objects(b, e, objects_expected, objects_seen);
   };
   long failures_before = b.failures();
   long passes = (total + count - 1) / count;
@@ -1605,7 +1599,7 @@ struct FrameSpyLog {
 
   void install(Bench& b, SpyModel& spy, const std::vector<std::vector<uint64_t>>& rows) {
     b.on_frame = [this, &b, &spy, &rows](const Event& e) {
-      if (e.last_frame_edge != e.edge + b.build.frame_l() + b.build.frame_words() - 1) ++off_slot;
+      if (!frame_on_slot(b, e)) ++off_slot;
       Entry entry;
       entry.edge = e.edge;
       entry.played = e.played;
