@@ -895,6 +895,12 @@ void random_thresholds_to_idle() {
   }
 }
 
+// Check that the bank lock copies agree on an open lock
+void check_lock_open(const Copies& lock, const char* what) {
+  check("lock copies agree", 1, copies_agree(lock));
+  check(what, 0, copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
+}
+
 // Write random thresholds to the idle bank and arm them, returning what was written
 std::array<uint32_t, kThrWords> arm_random_update() {
   random_thresholds_to_idle();
@@ -1480,9 +1486,7 @@ int main(int argc, char** argv) {
     check("no arm pending while cancelling", 0, top->arm_pending);
     check("no refill while cancelling", 0, top->refill_req);
     tick();
-    check("lock copies agree", 1, copies_agree(lock));
-    check("lock open at the next edge", 0,
-          copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
+    check_lock_open(lock, "lock open at the next edge");
     refuse_write("idle write set up while cancelling refused", TCJ_THR_IDLE + 8, 0x4321u);
     check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("refused write not stored", model.thr[model.live ^ 1][2], read_reg(TCJ_THR_IDLE + 8));
@@ -1508,9 +1512,7 @@ int main(int argc, char** argv) {
     check("arm_pending still the voted armed bit", 1, top->arm_pending);
     check("no refill request from the lock code", 0, top->refill_req);
     tick();
-    check("lock copies agree", 1, copies_agree(lock));
-    check("lock open at the next edge", 0,
-          copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
+    check_lock_open(lock, "lock open at the next edge");
     check("lock open in STATUS", 0, read_reg(TCJ_STATUS) & 0x6u);
     check("UNLOCK as after a cancel", TCJ_IRQ_UNLOCK, read_reg(TCJ_IRQ_STATUS) & TCJ_IRQ_UNLOCK);
     apb(true, TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK & ~irq_before);
@@ -1534,9 +1536,7 @@ int main(int argc, char** argv) {
     drive_env(cycle + 1);
     check("arm_pending reaches the event schedule", 1, top->arm_pending);
     tick();
-    check("lock copies agree", 1, copies_agree(lock));
-    check("lock open at the swap edge", 0,
-          copy_bit(lock, 0, kLockArmed) || copy_bit(lock, 0, kLockRefill) || copy_bit(lock, 0, kLockCancel));
+    check_lock_open(lock, "lock open at the swap edge");
 
     // An idle write set up in the cycle the registers take the swap is refused
     begin_write(TCJ_THR_IDLE + 8, 0x2468u);
