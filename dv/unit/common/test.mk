@@ -17,6 +17,15 @@ define UNIT_CLOCKED_BUILD
 		--Mdir $(1) $(3) $(abspath $(UNIT_CLOCK_MAIN))
 endef
 
+# Verilate a testbench that runs its own clock under --timing.
+# Arguments: build folder, top module, sources, defines, further options
+define UNIT_TIMED_BUILD
+	@mkdir -p $(1)
+	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 $(5) -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique $(4) -Irtl \
+	  --top-module $(2) -Mdir $(1) -o V$(2) $(3) >/dev/null
+endef
+
 # Run every build of a unit in turn on one seed.
 # Arguments: test name, build folder, binary name, builds, seed
 define UNIT_RUN_BUILDS

@@ -11,15 +11,9 @@ CTL_SOURCES := rtl/tcj_pkg.sv rtl/if/tcj_flag_if.sv rtl/if/tcj_timing_if.sv \
 
 .PHONY: test-ctl
 test-ctl: $(foreach b,$(CTL_BUILDS),$(BUILD)/ctl/$(b)/Vtcj_ctl_tb)
-	@for b in $(CTL_BUILDS); do \
-	  echo "test-ctl: build $$b"; \
-	  $(BUILD)/ctl/$$b/Vtcj_ctl_tb +verilator+seed+7 +verilator+rand+reset+2 || exit 1; \
-	done
+	$(call UNIT_RUN_BUILDS,test-ctl,$(BUILD)/ctl,Vtcj_ctl_tb,$(CTL_BUILDS),7)
 	@echo "test-ctl: PASS"
 
-$(BUILD)/ctl/%/Vtcj_ctl_tb: $(CTL_SOURCES) dv/unit/ctl/test.mk
+$(BUILD)/ctl/%/Vtcj_ctl_tb: $(CTL_SOURCES) dv/unit/ctl/test.mk dv/unit/common/test.mk
 	@echo "test-ctl: compiling build $*"
-	@mkdir -p $(BUILD)/ctl/$*
-	@$(VERILATOR) --binary --timing --assert -O2 --unroll-count 4 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(CTL_DEFINES_$*) -Irtl \
-	  --top-module tcj_ctl_tb -Mdir $(BUILD)/ctl/$* -o Vtcj_ctl_tb $(CTL_SOURCES) >/dev/null
+	$(call UNIT_TIMED_BUILD,$(BUILD)/ctl/$*,tcj_ctl_tb,$(CTL_SOURCES),$(CTL_DEFINES_$*),--unroll-count 4)

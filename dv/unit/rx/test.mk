@@ -14,15 +14,9 @@ RX_SOURCES := rtl/tcj_pkg.sv rtl/tcj_crc_pkg.sv rtl/if/tcj_flag_if.sv rtl/if/tcj
 
 .PHONY: test-rx
 test-rx: $(foreach b,$(RX_BUILDS),$(BUILD)/rx/$(b)/Vtcj_rx_tb)
-	@for b in $(RX_BUILDS); do \
-	  echo "test-rx: build $$b"; \
-	  $(BUILD)/rx/$$b/Vtcj_rx_tb +verilator+seed+11 +verilator+rand+reset+2 || exit 1; \
-	done
+	$(call UNIT_RUN_BUILDS,test-rx,$(BUILD)/rx,Vtcj_rx_tb,$(RX_BUILDS),11)
 	@echo "test-rx: PASS"
 
-$(BUILD)/rx/%/Vtcj_rx_tb: $(RX_SOURCES) dv/unit/rx/test.mk
+$(BUILD)/rx/%/Vtcj_rx_tb: $(RX_SOURCES) dv/unit/rx/test.mk dv/unit/common/test.mk
 	@echo "test-rx: compiling build $*"
-	@mkdir -p $(BUILD)/rx/$*
-	@$(VERILATOR) --binary --timing --assert -O2 --unroll-count 4 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(RX_DEFINES_$*) -Irtl \
-	  --top-module tcj_rx_tb -Mdir $(BUILD)/rx/$* -o Vtcj_rx_tb $(RX_SOURCES) >/dev/null
+	$(call UNIT_TIMED_BUILD,$(BUILD)/rx/$*,tcj_rx_tb,$(RX_SOURCES),$(RX_DEFINES_$*),--unroll-count 4)

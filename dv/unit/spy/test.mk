@@ -16,15 +16,9 @@ SPY_SOURCES := rtl/tcj_pkg.sv rtl/units/tcj_spy_pkg.sv rtl/if/tcj_cfg_if.sv rtl/
 
 .PHONY: test-spy
 test-spy: $(foreach b,$(SPY_BUILDS),$(BUILD)/spy/$(b)/Vtcj_spy_tb)
-	@for b in $(SPY_BUILDS); do \
-	  echo "test-spy: build $$b"; \
-	  $(BUILD)/spy/$$b/Vtcj_spy_tb +verilator+seed+5 +verilator+rand+reset+2 || exit 1; \
-	done
+	$(call UNIT_RUN_BUILDS,test-spy,$(BUILD)/spy,Vtcj_spy_tb,$(SPY_BUILDS),5)
 	@echo "test-spy: PASS"
 
-$(BUILD)/spy/%/Vtcj_spy_tb: $(SPY_SOURCES) dv/unit/spy/tcj_spy_tb_tests.svh dv/unit/spy/test.mk
+$(BUILD)/spy/%/Vtcj_spy_tb: $(SPY_SOURCES) dv/unit/spy/tcj_spy_tb_tests.svh dv/unit/spy/test.mk dv/unit/common/test.mk
 	@echo "test-spy: compiling build $*"
-	@mkdir -p $(BUILD)/spy/$*
-	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(SPY_DEFINES_$*) -Irtl -Idv/unit/spy \
-	  --top-module tcj_spy_tb -Mdir $(BUILD)/spy/$* -o Vtcj_spy_tb $(SPY_SOURCES) >/dev/null
+	$(call UNIT_TIMED_BUILD,$(BUILD)/spy/$*,tcj_spy_tb,$(SPY_SOURCES),$(SPY_DEFINES_$*),-Idv/unit/spy)
