@@ -413,7 +413,8 @@ ends the lock one edge later, once the registers know whether the swap was
 taken.
 
 ``tcj_lut_banks`` checks the parity of both banks' registered rows and selects
-the row, the gains and the result with registered copies of the bank.
+the row, the gains and the result with registered copies of the bank. Its
+APB answer and acknowledge leave from flops.
 ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
 or for the towers and the spy's lane words from the AND of a flop with a mask
 flop, and ``tcj_rx`` loads its word sequence into one kept copy per consumer
@@ -726,9 +727,12 @@ decoded. The row outputs are selects of flops, so the unit has no path from an
 input to an output.
 
 The refill copies the decoded row into the other bank in the cycle the row is
-decoded. An APB access reads the registered row two cycles after its request,
-and the csr registers the answer once more, so a window access has three wait
-states.
+decoded. An APB read selects its bank and word from the registered row two
+cycles after its request and loads the word into an answer register, which
+drives ``ram.rdata`` beside a registered acknowledge. The csr registers the
+answer once more, so a served window access has four wait states. The answer
+register is there because the path from the RAM output through both selects
+to the unit port missed setup in layout.
 
 Energy sums
 -----------

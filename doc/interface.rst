@@ -702,10 +702,9 @@ Registers
 ---------
 
 The APB4 slave runs on ``clk``. Addresses are byte addresses of 32-bit
-registers. Register accesses complete with no wait state. RAM window accesses
-insert three wait states, except one that is refused, which completes with no
-wait state. ``pprot`` is ignored. For registers, pstrb
-selects the bytes written.
+registers. Register accesses complete with no wait state. A served RAM window
+access, read or write, has four wait states, and a refused one has none.
+``pprot`` is ignored. For registers, pstrb selects the bytes written.
 
 PRDATA, PREADY and PSLVERR come straight from flops. A register access is
 decided at its setup edge a − 1 from the APB inputs and the block's state

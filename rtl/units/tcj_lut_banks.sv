@@ -219,7 +219,7 @@ module tcj_lut_banks
 
   assign rd_parity_err = bank_parity_err[control_bank];
 
-  // Answer APB two cycles after the request, from the registered read data
+  // Follow each APB request to its registered row
   logic [1:0] apb_pend;
   logic [1:0] apb_pend_read;
   logic [1:0] apb_pend_bank;
@@ -241,6 +241,7 @@ module tcj_lut_banks
     apb_pend_word <= {apb_pend_word[0], ram.word};
   end
 
+  // Select the APB word from the registered row
   assign apb_row_read = bank_rdata[apb_pend_bank[1]];
 
   always_comb begin
@@ -258,7 +259,26 @@ module tcj_lut_banks
     end
   end
 
-  assign ram.ack   = apb_pend[1];
-  assign ram.rdata = (apb_pend[1] && apb_pend_read[1]) ? apb_rdata : '0;
+  // Answer three edges after the request, from flops only
+  // The bank and word selects end in the answer register, because the path
+  // from the RAM output through both selects to the unit port missed setup in
+  // layout. The answer reads zero outside its acknowledge.
+  logic apb_ack;
+  logic [31:0] apb_answer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_ack <= 1'b0;
+    end else begin
+      apb_ack <= apb_pend[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    apb_answer <= (apb_pend[1] && apb_pend_read[1]) ? apb_rdata : '0;
+  end
+
+  assign ram.ack   = apb_ack;
+  assign ram.rdata = apb_answer;
 
 endmodule

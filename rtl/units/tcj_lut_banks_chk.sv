@@ -18,7 +18,8 @@ module tcj_lut_banks_chk #(
     input logic refill_wr,
     input logic [1:0] apb_blocked,
     input logic req,
-    input logic ack
+    input logic ack,
+    input logic [31:0] rdata
 );
 
   // Follow each bank's reads to their data cycle
@@ -55,12 +56,18 @@ module tcj_lut_banks_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     refill_wr |-> !(rd_en && rd_bank != data_bank));
 
-  // Every request answered two cycles later
+  // Every request answered three cycles later
   a_ack_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) req |-> ##2 ack);
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> ##3 ack);
 
   a_no_stray_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req, 3));
+
+  // Read data stays zero outside the acknowledge
+  // A reset of one cycle can leave the answer of an abandoned read for one
+  // cycle, which nothing samples, so the first cycle after a reset is skipped.
+  a_rdata_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !ack |-> rdata == '0);
 
 endmodule
 
@@ -82,5 +89,6 @@ bind tcj_lut_banks tcj_lut_banks_chk #(
     .refill_wr(refill_wr),
     .apb_blocked(apb_blocked),
     .req(ram.req),
-    .ack(ram.ack)
+    .ack(ram.ack),
+    .rdata(ram.rdata)
 );

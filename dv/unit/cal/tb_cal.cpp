@@ -309,7 +309,10 @@ void run_until_idle() {
   stream_strip = 0;
 }
 
-// RAM window access, answered one to three cycles after the request
+// RAM window access, answered exactly three cycles after the request
+// Neither window acknowledges or drives read data before then.
+constexpr int kWindowAckCycles = 3;
+
 uint32_t window(bool gain_banks, bool write, int row, int word, uint32_t wdata) {
   if (gain_banks) {
     top->gain_req = 1;
@@ -320,11 +323,14 @@ uint32_t window(bool gain_banks, bool write, int row, int word, uint32_t wdata) 
   top->ram_row = row;
   top->ram_word = word;
   top->ram_wdata = wdata;
-  for (int wait = 1; wait <= 3; wait++) {
+  for (int wait = 1; wait <= kWindowAckCycles; wait++) {
     tick();
     bool ack = gain_banks ? top->gain_ack : top->ram_ack;
-    if (ack) return gain_banks ? top->gain_rdata : top->ram_rdata;
     if (gain_banks ? top->ram_ack : top->gain_ack) fail("ack on the wrong window", cycle, 0, 1);
+    if ((gain_banks ? top->ram_rdata : top->gain_rdata) != 0) fail("read data on the wrong window", cycle, 0, 1);
+    if (ack && wait == kWindowAckCycles) return gain_banks ? top->gain_rdata : top->ram_rdata;
+    if (ack) fail("window ack cycle", cycle, kWindowAckCycles, wait);
+    if ((gain_banks ? top->gain_rdata : top->ram_rdata) != 0) fail("window read data before the ack", cycle, 0, 1);
   }
   fail("window ack", cycle, 1, 0);
   return 0;

@@ -99,14 +99,18 @@ void idle(int cycles) {
   for (int i = 0; i < cycles; i++) tick();
 }
 
-// Window access, answered two cycles after the request
+// Window access, answered three cycles after the request, read data zero until then
 uint32_t window(bool write, int row, int word, uint32_t wdata) {
   top->ram_req = 1;
   top->ram_we = write;
   top->ram_row = row;
   top->ram_word = word;
   top->ram_wdata = wdata;
-  tick();
+  for (int wait = 1; wait < 3; wait++) {
+    tick();
+    check("no window ack before the third cycle", 0, top->ram_ack);
+    check("window read data zero before the ack", 0, top->ram_rdata);
+  }
   tick();
   check("window ack", 1, top->ram_ack);
   uint32_t rdata = top->ram_rdata;

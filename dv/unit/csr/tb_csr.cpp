@@ -159,7 +159,9 @@ struct RamSlave {
 };
 RamSlave cal_slave;
 RamSlave jet_slave;
-int ram_delay = 2;
+// The LUT banks acknowledge a window request three edges after it
+constexpr int kBankDelay = 3;
+int ram_delay = kBankDelay;
 
 // Spy responder: answers after spy_delay edges, refuses addresses with bit 1 set
 struct SpySlave {
@@ -1072,7 +1074,7 @@ int main(int argc, char** argv) {
   }
   check("cal slave writes", 18, cal_slave.writes);
   check("jet slave reads", 18, jet_slave.reads);
-  ram_delay = 2;
+  ram_delay = kBankDelay;
   phase_end();
 
   phase("spy pages: one request per access, wait states until ack, PSLVERR from the spy");
@@ -1296,7 +1298,7 @@ int main(int argc, char** argv) {
   tick();
   in_rst_n = true;
   for (uint32_t addr : all_register_addresses()) apb(false, addr);
-  ram_delay = 2;
+  ram_delay = kBankDelay;
   reset_block(2);
   check("window write in the first cycle after reset", 0,
         apb(true, TCJ_JET_ROW(3, 2), 0x77u).err);
