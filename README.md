@@ -215,10 +215,11 @@ triplicated register keeps three copies that its voter reads.
 | total | 2,040,857 | 213,201 | 33.37 (34 macros) |
 
 These figures are from `make synth` on this release's RTL before its last
-two changes, the spy's window answer register and the two registers that the
+three changes, the spy's window answer register, the two registers that the
 bank lock's refill request and the event schedule's ARM_PENDING now have of
-their own. Those move a few flops in `tcj_spy` and add six to `tcj_csr`, and
-were not synthesized in this release. The
+their own, and the LUT banks' window answer register. Those move a few flops
+in `tcj_spy`, add six to `tcj_csr` and at most 33 to each of `tcj_cal` and
+`tcj_jet`, and were not synthesized in this release. The
 synthesis took 37 minutes with a peak of 4.2 GB, and the timing of both
 corners 48 minutes with a peak of 6.6 GB, on a machine that ran layouts and
 CI beside it.
@@ -519,9 +520,11 @@ release before, whose framer RTL is unchanged. `tcj_perm`, the second `tcj_egc_b
 release drive their outputs through delay cells. The earlier runs kept port
 buffers, because they were started before that setting. The blocks cut from
 the full netlist in this release come from `make synth SYNTH_BUILD=small` on
-the RTL before the spy's window answer and the lock's two new registers,
-which touch neither them nor their units' logic. `tcj_spy` and `tcj_csr` were
-synthesized alone from the RTL of this release.
+the RTL before the spy's window answer, the lock's two new registers and the
+LUT banks' window answer. The first two touch neither them nor their units'
+logic. The LUT banks' answer register is not in `tcj_jet_rest` and
+`tcj_cal_rest` as laid out. `tcj_spy` and `tcj_csr` were synthesized alone
+from the RTL of this release.
 
 | Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -542,7 +545,7 @@ synthesized alone from the RTL of this release.
 | `tcj_sort_1_rest` | small | full netlist, remainder | 12,009 | 187,045 | 32% | −2.356 / −1.872 | 0.284 / 0.119 | 0 | misses setup on input-to-output paths between the network and the merge | 49 min |
 | `tcj_jet_eta_rest` | small | full netlist, remainder | 325 | 5,766 | 2% | −2.214 / −1.804 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 10 min |
 | `tcj_jet_seed_rest` | small | full netlist, remainder | 510 | 8,208 | 5% | −2.568 / −1.942 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 9 min |
-| `tcj_jet_rest` (6 macros) | small | full netlist, remainder with the jet gain banks, second run | 7,300 | 406,027 | 67% | −4.899 / −2.967 | 0.023 / 0.009 | 0 | misses setup on the gain banks' window read to `ram.rdata` (slow) and from `rst_n` (fast) | 58 min |
+| `tcj_jet_rest` (6 macros) | small | full netlist, remainder with the jet gain banks, second run, RTL before the banks' window answer register | 7,300 | 406,027 | 67% | −4.899 / −2.967 | 0.023 / 0.009 | 0 | misses setup on the gain banks' window read to `ram.rdata` (slow) and from `rst_n` (fast) | 58 min |
 
 `tcj_perm` at the smallest build first ran cut from the full netlist with
 port buffers and missed hold by 0.008 ns at the fast corner on its outputs
@@ -596,19 +599,23 @@ modules' select decode to their slices, and the sorters' network to merge),
 where in the chip no unit budget applies. They need budgets of their own for
 a cut, or a register at the cut.
 
-The miss of `tcj_jet_rest` at the slow corner is of another kind. The gain
-banks answer an APB read of their RAM window (`ram.rdata`) through the bank
-select after the macro output, so the macro's clock to output and the select
-reach the unit output in one cycle, as the spy's window read did before this
-release. At the fast corner it misses from `rst_n`, which reaches its flops
-through logic after the 5.5 ns input budget, as in `tcj_cal_rest`.
+The miss of `tcj_jet_rest` at the slow corner is of another kind. In the RTL
+it was laid out from, the gain banks answered an APB read of their RAM window
+(`ram.rdata`) through the bank and word selects after the RAM output, with no
+register before the unit port, as the spy's window read did before this
+release. The banks now load the selected word into an answer register, at
+the cost of one more wait state on every served window access, and
+`tcj_jet_rest` has not been laid out again since. At the fast corner it
+misses from `rst_n`, which reaches its flops through logic after the 5.5 ns
+input budget, as in `tcj_cal_rest`.
 
 ## Measured results
 
 The figures below were measured on the default build unless a build is
 named. Each row names the make target that measured it. The `make synth` rows
-are from the RTL before the spy's window answer register and the bank lock's
-two new registers, which were not synthesized in this release.
+are from the RTL before the spy's window answer register, the bank lock's two
+new registers and the LUT banks' window answer register, which were not
+synthesized in this release.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -660,19 +667,13 @@ slack, and several blocks miss or are not laid out.
   run, with delay cells, was stopped in detailed routing.
   `tcj_jet_eta_rest`, `tcj_jet_seed_rest` and `tcj_sort_1_rest` miss setup
   by 1.9 to 2.6 ns on input-to-output paths that the unit budgets cannot
-  hold, and `tcj_jet_rest` by 4.899 ns on the gain banks' window read.
+  hold, and `tcj_jet_rest` by 4.899 ns on the gain banks' window read in
+  the RTL before their answer register, which has not been laid out since.
   `tcj_egc_rest`, `tcj_cal_rest`, `tcj_jet_pu`, `tcj_egc_slot`,
   `tcj_jet_cal` and the tau sorter's network, merge and remainder were
   stopped for time, and `tcj_lut_banks_0`, `tcj_lut_banks_1`,
   `tcj_jet_ring`, `tcj_sum_met`, `tcj_sum_mht` and the e/γ sorter's network
   and merge were not laid out.
-- The LUT banks answer an APB read of their RAM window through the bank
-  select after the macro output, so `ram.rdata` of `tcj_jet` (and of
-  `tcj_cal`, whose banks were not laid out) is not taken from a flop. Laid
-  out with the jet finder's own logic it misses setup by 4.899 ns at the slow
-  corner. The answer must be registered after the select, which costs the
-  LUT window reads a wait state, as the spy's window reads took one in this
-  release.
 - A block cut inside a unit is timed with the unit budgets, which leave an
   input-to-output path 1.5 ns short before its first gate. The remainders of
   the jet eta-sum and seed modules and of the sorters, and the sorters'
