@@ -133,7 +133,8 @@ module tcj_cal
   // The strips of an event follow each other, so the row after a strip that
   // is not the last is the next eta in the same bank. Otherwise, and after a
   // reset, the next strip can only open an event, and row zero is read ahead
-  // in both banks.
+  // in both banks. A clear cycle reads ahead too, even under a strip that is
+  // not the last, because the strip after a clear can open an event at once.
   logic rd_next;
   logic [ETA_BITS-1:0] rd_row;
   logic [N_PHI-1:0] rd_mask;
