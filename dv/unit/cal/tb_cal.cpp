@@ -326,11 +326,14 @@ uint32_t window(bool gain_banks, bool write, int row, int word, uint32_t wdata) 
   for (int wait = 1; wait <= kWindowAckCycles; wait++) {
     tick();
     bool ack = gain_banks ? top->gain_ack : top->ram_ack;
-    if (gain_banks ? top->ram_ack : top->gain_ack) fail("ack on the wrong window", cycle, 0, 1);
-    if ((gain_banks ? top->ram_rdata : top->gain_rdata) != 0) fail("read data on the wrong window", cycle, 0, 1);
-    if (ack && wait == kWindowAckCycles) return gain_banks ? top->gain_rdata : top->ram_rdata;
+    uint32_t rdata = gain_banks ? top->gain_rdata : top->ram_rdata;
+    bool other_ack = gain_banks ? top->ram_ack : top->gain_ack;
+    uint32_t other_rdata = gain_banks ? top->ram_rdata : top->gain_rdata;
+    if (other_ack) fail("ack on the wrong window", cycle, 0, 1);
+    if (other_rdata != 0) fail("read data on the wrong window", cycle, 0, other_rdata);
+    if (ack && wait == kWindowAckCycles) return rdata;
     if (ack) fail("window ack cycle", cycle, kWindowAckCycles, wait);
-    if ((gain_banks ? top->gain_rdata : top->ram_rdata) != 0) fail("window read data before the ack", cycle, 0, 1);
+    if (rdata != 0) fail("window read data before the ack", cycle, 0, rdata);
   }
   fail("window ack", cycle, 1, 0);
   return 0;
