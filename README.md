@@ -191,10 +191,6 @@ slack, and several blocks miss or are not laid out.
   pass, `tcj_spy` misses hold by 0.217 ns at SRAM macro pins, four
   remainders miss setup, and the others missed hold, were stopped for time
   or were not laid out ([Results](doc/implementation.rst#results)).
-- The LUT banks answer an APB read of their RAM window through the bank
-  select after the macro output, so `ram.rdata` of `tcj_jet` and `tcj_cal`
-  is not taken from a flop, and `tcj_jet_rest` misses setup by 4.899 ns
-  ([Setup misses](doc/implementation.rst#setup-misses)).
 - A block cut inside a unit is timed with the unit budgets, which leave an
   input-to-output path 1.5 ns short, so the remainders of the jet eta-sum and
   seed modules and of the sorters, and the sorters' merges, cannot pass
