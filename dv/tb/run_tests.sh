@@ -16,7 +16,7 @@ mkdir -p "$logs"
 # Run one case given as name:seed or name:seed:events
 run_case() {
   local binary=$1 logs=$2 spec=$3
-  local name seed events log args
+  local name seed events log args start
   IFS=: read -r name seed events <<< "$spec"
   log="$logs/$name-$seed.log"
 
@@ -29,11 +29,12 @@ run_case() {
   args=("+test=$name" "+seed=$seed")
   [ -n "${events:-}" ] && args+=("+events=$events")
   echo "run  $name seed $seed"
+  start=$SECONDS
   if "$binary" "${args[@]}" > "$log" 2>&1; then
-    echo "PASS $name seed $seed"
+    echo "PASS $name seed $seed ($((SECONDS - start)) s)"
     echo pass > "$log.result"
   else
-    echo "FAIL $name seed $seed (log $log)"
+    echo "FAIL $name seed $seed after $((SECONDS - start)) s (log $log)"
     grep -m 4 -E "^MISMATCH|^CHECK FAILED|aborted|assertion|%Error" "$log" | sed 's/^/     /'
     echo fail > "$log.result"
     [ -n "${TB_STOP_AT_FAIL:-}" ] && touch "$logs/stopped"
