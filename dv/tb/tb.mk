@@ -66,11 +66,18 @@ $(BUILD)/top-%/Vtcj_tb: $(TB_DEPS)
 	@echo "tb: built $@"
 
 # Default build: every directed test, the random regression, latency and dead time
+TB_TOP_CASES := $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
+	$(addprefix random_faults:,$(TB_RANDOM_SEEDS)) play_dead_time:1
+
+# Start the longest cases first, so that none is left running alone at the end. A
+# planted fault's run stops at its first failure, so it keeps the short cases first.
+TB_LONG_CASES := play_dead_time:1 dead_time:1 spy_freeze_flags:1 spy_freeze_bunch:1 play_frame_spy_cases:1 \
+	spy_resets:1 play_live_lanes:1 play_frame_spy:1 tmr_spy_settings:1 spy_random:1
+TB_TOP_ORDER = $(if $(TB_STOP_AT_FAIL),$(TB_TOP_CASES), \
+	$(filter $(TB_TOP_CASES),$(TB_LONG_CASES)) $(filter-out $(TB_LONG_CASES),$(TB_TOP_CASES)))
+
 test-top: $(BUILD)/top-default/Vtcj_tb
-	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) \
-	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
-	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS)) \
-	  play_dead_time:1
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) $(TB_TOP_ORDER)
 
 # Corner builds: a short regression and the latency on each
 test-corners: test-corners-other test-corners-eta
