@@ -65,6 +65,10 @@ def mutate(code):
 # Units whose files are tested by another unit's bench or at the top
 TEST_OF = {"lut": "test-cal", "cordic": "test-sum", "tx": "test-top", "tmr": "test-csr"}
 
+# Tests whose rows take longest, longest first: the default top, then the unit
+# tests that build several configurations
+LONGEST_FIRST = ["test-top", "test-spy", "test-jet", "test-egc", "test-sum"]
+
 
 def unit_of(path):
     name = os.path.basename(path)
@@ -272,16 +276,24 @@ def prove(args):
     return 0 if result.returncode == 0 else 1
 
 
+def start_order(row):
+    """Rank of a row's test in LONGEST_FIRST, then its place in the table."""
+    test = row["test"]
+    return LONGEST_FIRST.index(test) if test in LONGEST_FIRST else len(LONGEST_FIRST)
+
+
 def run_all(args):
     import concurrent.futures
     rows = read_table()
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time")
+
+    # Start the rows of the longest tests first, so that none is left running alone at the end
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {row["id"]: pool.submit(subprocess.run,
                                        [sys.executable, __file__, "run", row["id"],
                                         "--build", args.build, "--timeout", str(args.timeout)],
                                        capture_output=True, text=True)
-                for row in rows}
+                for row in sorted(rows, key=start_order)}
         results = {}
         for row in rows:
             done = jobs[row["id"]].result()
