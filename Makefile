@@ -94,10 +94,12 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run-all --jobs $(MUTANT_JOBS)
 
 # Run every CI step in parallel, keep going, and print the totals. Make starts
-# the steps in list order, so the longest go first.
-CI_FIRST_STEPS := coverage mutants test-corners-eta test-corners-other test-top
-CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),lint elab check-ports-selftest check-ports \
-	$(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) formal)
+# the steps in list order, so the longest go first. Each shipped build is linted
+# and each corner build tested as a step of its own, so that they start together.
+CI_FIRST_STEPS := mutants coverage test-top $(addprefix test-corner-,eta64 phi128 eta16 win11 jet16 win7 jet6 phi32 small) \
+	test-tx test-spy test-jet test-egc
+CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),$(addprefix lint-,$(BUILDS)) elab check-ports-selftest \
+	check-ports $(UNIT_TESTS) $(TOP_TESTS) $(KNOWN_STEPS) formal)
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 
@@ -124,8 +126,7 @@ ci-step-accuracy: ci-step-test-top
 # Build folders that no other step reads, emptied when their step ends, pass or
 # fail. Logs and case results stay. The default top is kept for the accuracy run.
 CI_DROP_coverage = $(COV_DIR)/obj $(COV_BINARY)
-CI_DROP_test-corners-eta = $(addprefix $(BUILD)/top-,$(TB_ETA_CORNERS))
-CI_DROP_test-corners-other = $(addprefix $(BUILD)/top-,$(filter-out $(TB_ETA_CORNERS),$(TB_CORNERS)))
+$(foreach build,$(TB_CORNERS),$(eval CI_DROP_test-corner-$(build) = $(BUILD)/top-$(build)))
 CI_DROP_UNITS := cal csr ctl egc jet perm rx sort spy sum tx
 $(foreach unit,$(CI_DROP_UNITS),$(eval CI_DROP_test-$(unit) = $(BUILD)/$(unit)))
 

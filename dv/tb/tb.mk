@@ -40,11 +40,10 @@ TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_lock_advance
 
-# The N_ETA corners carry the spy tests, so CI runs them as a step of their own. The smallest build
-# joins them there, because it builds fastest and the other step already holds six builds
+# The N_ETA corners carry the spy tests
 TB_SPY_CORNERS := eta16 eta64
 TB_ETA_CORNERS := $(TB_SPY_CORNERS) small
-TOP_TESTS += test-top test-corners-other test-corners-eta
+TOP_TESTS += test-top $(addprefix test-corner-,$(TB_CORNERS))
 .PHONY: test-top test-corners test-corners-other test-corners-eta
 
 # Rebuild a top when any design or testbench source changes
