@@ -21,9 +21,10 @@ test-spy: $(foreach b,$(SPY_BUILDS),$(BUILD)/spy/$(b)/Vtcj_spy_tb)
 	done
 	@echo "test-spy: PASS"
 
+# Each run takes seconds, so the C++ is compiled without optimisation
 $(BUILD)/spy/%/Vtcj_spy_tb: $(SPY_SOURCES) dv/unit/spy/tcj_spy_tb_tests.svh dv/unit/spy/test.mk
 	@echo "test-spy: compiling build $*"
 	@mkdir -p $(BUILD)/spy/$*
-	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0" -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(SPY_DEFINES_$*) -Irtl -Idv/unit/spy \
 	  --top-module tcj_spy_tb -Mdir $(BUILD)/spy/$* -o Vtcj_spy_tb $(SPY_SOURCES) >/dev/null

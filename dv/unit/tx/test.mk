@@ -18,9 +18,10 @@ test-tx: $(foreach b,$(TX_BUILDS),$(BUILD)/tx/$(b)/Vtcj_tx_tb)
 	done
 	@echo "test-tx: PASS"
 
+# Each run takes seconds, so the C++ is compiled without optimisation
 $(BUILD)/tx/%/Vtcj_tx_tb: $(TX_SOURCES) rtl/tcj_%.f dv/unit/tx/test.mk
 	@echo "test-tx: compiling build $*"
 	@mkdir -p $(BUILD)/tx/$*
-	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0" -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(call TX_DEFINES,$*) -Irtl \
 	  --top-module tcj_tx_tb -Mdir $(BUILD)/tx/$* -o Vtcj_tx_tb $(TX_SOURCES) >/dev/null
