@@ -95,22 +95,25 @@ The test command is `make ci`. It installs nothing itself; `.ci/run` installs
 the packages and then calls it. `make ci` runs every step below in parallel
 with as many jobs as `nproc` reports, writes each log to `build/ci/`, and ends
 with `N passed, N failed`. Every step, all ten builds included, runs in CI.
-The longest steps start first (`coverage`, `mutants`, the two corner steps and
-`test-top`). When a step ends, pass or fail, it deletes its own build folders
-and keeps its logs and case results. Only the default top outlives its step,
+Each shipped build is linted and each corner build tested in a step of its
+own (`lint-<build>` and `test-corner-<build>`), so that they can start
+together. The steps with the most work start first: `mutants`, `coverage`,
+`test-top` and the corner builds, the largest first. When a step ends, pass
+or fail, it deletes its own build folders and keeps its logs and case
+results. Only the default top outlives its step,
 because `accuracy` and `test-top-known` run on it. Its last run on an 8-core
 machine is described in the known issues. It takes its job counts from
 `nproc`, so a 2-core machine takes longer.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`). `make lint-<build>` lints one build |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
 | `make check-ports` | every output bit of every unit and of the top followed back to flops and inputs: it fails on a path from an input to an output and on an output through logic other than a select of flops, a gate of flops or the majority vote of three copy flops, but for the cross-unit tower path of `scripts/port_rules.tsv` (`PORTS_BUILD` names another build). `make check-ports-selftest` first checks the classifier on hand-written cases |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues; CI runs it and does not count its failure |
-| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. CI runs it as two steps, `test-corners-eta` for those two builds and the smallest build, and `test-corners-other` for the rest |
+| `make test-corners` | a short random regression, back-to-back events and the latency on each corner build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. `make test-corner-<build>` runs one build |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
@@ -165,6 +168,37 @@ Verilator's `--verilate-jobs 4` did not shorten the verilation of the coverage
 top (60 s against 62 s), so it is not used. The coverage top still builds with
 4 jobs (`COV_JOBS`). More jobs could only help on an idle machine, because in
 CI the other steps hold the remaining cores, and this was not measured.
+
+Like the coverage top, every other top compiles its cold code (construction,
+initial values and settling, which run once per case) at `-O0`. The spy and
+framer unit testbenches compile all their C++ at `-O0`, because their runs
+take seconds and their builds took minutes. The input lane and timing unit
+testbenches were tried the same way and keep `-Os`, because their runs grew
+by as much as their builds shrank (`make test-rx` 93 s and then 90 s,
+`make test-ctl` 36 s both times). The top-level suite starts its ten longest
+cases first, and
+`make mutants` starts the rows of the top-level suite first, then those of
+`test-spy`, `test-jet`, `test-egc` and `test-sum`.
+
+The times below were measured before and after these changes, with ccache off
+and two jobs, while layouts and other builds ran beside them (a load average
+of 5 to 15).
+
+| Run | Before | After | Notes |
+| --- | --- | --- | --- |
+| `make build/top-default/Vtcj_tb` | 225 s (307 s of CPU) | 187 s (276 s of CPU) | the two cold-code files took 49 s of CPU at `-O1` and 23 s at `-O0` |
+| `make test-top` on the built top, 58 cases | 245 s (358 s of CPU) | 228 s (424 s of CPU) | before, `play_dead_time` (82 s) started last and ran alone |
+| `make test-tx`, ten builds | 492 s (792 s of CPU) | 335 s (526 s of CPU) | each run under a second |
+| `make test-spy`, three builds | 252 s (432 s of CPU) | 154 s (219 s of CPU) | each run 6 to 8 s, against about 1 s before |
+| `make -j2 ci-step-lint`, then the ten `ci-step-lint-<build>` | 193 s (371 s of CPU) | 191 s (357 s of CPU) | 21 to 63 s a build. With two jobs free, make ran two builds of the old step at a time as well |
+| `make -j2 ci-step-test-corner-eta64` | one of three builds in `test-corners-eta`, not measured alone | 339 s (580 s of CPU) | 199 s to build, 19 cases of 1 to 47 s |
+
+The order of the cases does not change the work of `test-top`, so its higher
+CPU time after the change comes from the load on the machine. Before the
+split, `make ci` ran the ten lint builds as one step, the N_ETA 16 and 64
+builds and the smallest build as another, and the other six corner builds as
+a third. Each build of such a step waited for the one before, unless a job
+slot of `make ci` was free.
 
 A Verilator build keeps two precompiled headers of about 75 MB each. The two
 `test-rx` builds take 306 MB, the three `test-spy` builds 489 MB, the default
@@ -775,7 +809,10 @@ slack, and several blocks miss or are not laid out.
   The run before it, on the same tree but for the planted-fault runner,
   failed because `M07` and `M17` ran past the 1,200 s time-out of a row
   while layouts loaded the machine. A top-level suite run for a planted
-  fault now stops at its first failing case.
+  fault now stops at its first failing case. Since that run, the lint and
+  corner builds are steps of their own, the longest steps, cases and planted
+  faults start first, and the tops, the spy and the framer benches build
+  faster (see Build time and disk), but `.ci/run` has not been run again.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
