@@ -191,6 +191,8 @@ of 5 to 15).
 | `make test-tx`, ten builds | 492 s (792 s of CPU) | 335 s (526 s of CPU) | each run under a second |
 | `make test-spy`, three builds | 252 s (432 s of CPU) | 154 s (219 s of CPU) | each run 6 to 8 s, against about 1 s before |
 | `make -j2 ci-step-lint`, then the ten `ci-step-lint-<build>` | 193 s (371 s of CPU) | 191 s (357 s of CPU) | 21 to 63 s a build. With two jobs free, make ran two builds of the old step at a time as well |
+| `scripts/mutants.py run M31` (`test-spy`), empty cache | 305 s at a load of about 20 (table above) | 129 s (183 s of CPU) | killed as before |
+| `scripts/mutants.py run M07` (`test-top`), empty cache | not measured | 170 s (266 s of CPU) | killed as before, by its first case, with the other 56 skipped |
 | `make -j2 ci-step-test-corner-eta64` | one of three builds in `test-corners-eta`, not measured alone | 339 s (580 s of CPU) | 199 s to build, 19 cases of 1 to 47 s |
 
 The order of the cases does not change the work of `test-top`, so its higher
