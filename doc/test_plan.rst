@@ -494,15 +494,21 @@ longer. It installs nothing, and ``.ci/run`` installs the packages before it
 calls ``make ci``. NumPy and SciPy go into a virtual environment under
 ``build/``, whose interpreter is passed to ``make ci`` as ``PYTHON``. Each
 step writes its log to ``build/ci/``, and the run ends with ``N passed, N
-failed``. All ten builds are linted and tested. ``make test-corners`` runs as
-two steps, ``test-corners-eta`` for the N_ETA 16 and 64 builds and the
-smallest build, and ``test-corners-other`` for the rest.
+failed``. All ten builds are linted and tested. Each shipped build is linted
+and each corner build tested in a step of its own (``lint-<build>`` and
+``test-corner-<build>``), so that they can start together.
 
-The longest steps start first: ``coverage``, ``mutants``, the two corner steps
-and ``test-top``. When the coverage step, a corner step or a unit test ends,
+The steps with the most work start first: ``mutants``, ``coverage``,
+``test-top`` and the corner builds, the largest first. The top-level suite
+starts its ten longest cases first, and ``make mutants`` starts the rows of the
+top-level suite first, then those of ``test-spy``, ``test-jet``, ``test-egc``
+and ``test-sum``. A planted fault's run of the top-level suite keeps the
+table's case order, because it stops at its first failing case and the short
+cases fail soonest. When the coverage step, a corner step or a unit test ends,
 pass or fail, it deletes its own build folder and keeps its logs and case
 results. The default top is kept, because ``accuracy`` and ``test-top-known``
-run on it.
+run on it. The proofs of ``make formal`` work in ``build/formal``, apart from
+the unit folders that their steps delete.
 
 The last ``.ci/run`` on a fresh clone of this release, with an empty HOME and
 8 cores, passed 23 steps and failed none in 2,408 s, with ``test-top-known``
@@ -602,6 +608,66 @@ coverage top in ``make coverage`` (60 s against 62 s), so it is not used. The
 coverage top still builds with 4 jobs (``COV_JOBS``). More jobs could only help
 on an idle machine, because in CI the other steps hold the remaining cores, and
 this was not measured.
+
+Like the coverage top, every other top compiles its cold code (construction,
+initial values and settling, which run once per case) at ``-O0``. The spy and
+framer unit testbenches compile all their C++ at ``-O0``, because their runs
+take seconds and their builds took minutes. The input lane and timing unit
+testbenches were tried the same way and keep ``-Os``, because their runs grew
+by as much as their builds shrank (``make test-rx`` 93 s and then 90 s,
+``make test-ctl`` 36 s both times).
+
+The times below were measured before and after these changes, with ccache off
+and two jobs, while layouts and other builds ran beside them (a load average
+of 5 to 15).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before
+     - After
+     - Notes
+   * - ``make build/top-default/Vtcj_tb``
+     - 225 s (307 s of CPU)
+     - 187 s (276 s of CPU)
+     - the two cold-code files took 49 s of CPU at ``-O1`` and 23 s at ``-O0``
+   * - ``make test-top`` on the built top, 58 cases
+     - 245 s (358 s of CPU)
+     - 228 s (424 s of CPU)
+     - before, ``play_dead_time`` (82 s) started last and ran alone
+   * - ``make test-tx``, ten builds
+     - 492 s (792 s of CPU)
+     - 335 s (526 s of CPU)
+     - each run under a second
+   * - ``make test-spy``, three builds
+     - 252 s (432 s of CPU)
+     - 154 s (219 s of CPU)
+     - each run 6 to 8 s, against about 1 s before
+   * - ``make -j2 ci-step-lint``, then the ten ``ci-step-lint-<build>``
+     - 193 s (371 s of CPU)
+     - 191 s (357 s of CPU)
+     - 21 to 63 s a build. With two jobs free, make ran two builds of the old
+       step at a time as well
+   * - ``scripts/mutants.py run M31`` (``test-spy``), empty cache
+     - 305 s at a load of about 20 (table above)
+     - 129 s (183 s of CPU)
+     - killed as before
+   * - ``scripts/mutants.py run M07`` (``test-top``), empty cache
+     - not measured
+     - 170 s (266 s of CPU)
+     - killed as before, by its first case, with the other 56 skipped
+   * - ``make -j2 ci-step-test-corner-eta64``
+     - one of three builds in ``test-corners-eta``, not measured alone
+     - 339 s (580 s of CPU)
+     - 199 s to build, 19 cases of 1 to 47 s
+
+The order of the cases does not change the work of ``test-top``, so its higher
+CPU time after the change comes from the load on the machine. Before the
+split, ``make ci`` ran the ten lint builds as one step, the N_ETA 16 and 64
+builds and the smallest build as another, and the other six corner builds as
+a third. Each build of such a step waited for the one before, unless a job
+slot of ``make ci`` was free.
 
 A Verilator build keeps two precompiled headers of about 75 MB each. The two
 ``make test-rx`` builds take 306 MB, the three ``make test-spy`` builds 489 MB,

@@ -24,12 +24,14 @@ TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
 TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
-# Schedule checks at elaboration stop the build, although other warnings do not
+# Schedule checks at elaboration stop the build, although other warnings do not.
+# The cold code (construction, initial values, settling) runs once per case, so
+# it is compiled at -O0, which takes half the compile time of -O1.
 TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtcj_top \
 	--vpi $(TB_DIR)/tcj_tb_public.vlt \
 	--assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Werror-USERERROR -Werror-USERFATAL \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath sw/include) -I$(abspath $(TB_DIR))"
 
 # Jet seed, pile-up rounding and triplication tests; the copies are written through VPI
@@ -38,11 +40,10 @@ TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_lock_advance
 
-# The N_ETA corners carry the spy tests, so CI runs them as a step of their own. The smallest build
-# joins them there, because it builds fastest and the other step already holds six builds
+# The N_ETA corners carry the spy tests
 TB_SPY_CORNERS := eta16 eta64
 TB_ETA_CORNERS := $(TB_SPY_CORNERS) small
-TOP_TESTS += test-top test-corners-other test-corners-eta
+TOP_TESTS += test-top $(addprefix test-corner-,$(TB_CORNERS))
 .PHONY: test-top test-corners test-corners-other test-corners-eta
 
 # Rebuild a top when any design or testbench source changes
@@ -64,11 +65,18 @@ $(BUILD)/top-%/Vtcj_tb: $(TB_DEPS)
 	@echo "tb: built $@"
 
 # Default build: every directed test, the random regression, latency and dead time
+TB_TOP_CASES := $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
+	$(addprefix random_faults:,$(TB_RANDOM_SEEDS)) play_dead_time:1
+
+# Start the longest cases first, so that none is left running alone at the end. A
+# planted fault's run stops at its first failure, so it keeps the short cases first.
+TB_LONG_CASES := play_dead_time:1 dead_time:1 spy_freeze_flags:1 spy_freeze_bunch:1 play_frame_spy_cases:1 \
+	spy_resets:1 play_live_lanes:1 play_frame_spy:1 tmr_spy_settings:1 spy_random:1
+TB_TOP_ORDER = $(if $(TB_STOP_AT_FAIL),$(TB_TOP_CASES), \
+	$(filter $(TB_TOP_CASES),$(TB_LONG_CASES)) $(filter-out $(TB_LONG_CASES),$(TB_TOP_CASES)))
+
 test-top: $(BUILD)/top-default/Vtcj_tb
-	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) \
-	  $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
-	  $(addprefix random_faults:,$(TB_RANDOM_SEEDS)) \
-	  play_dead_time:1
+	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-default/logs $(TB_JOBS) $(TB_TOP_ORDER)
 
 # Corner builds: a short regression and the latency on each
 test-corners: test-corners-other test-corners-eta

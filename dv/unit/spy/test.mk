@@ -19,6 +19,7 @@ test-spy: $(foreach b,$(SPY_BUILDS),$(BUILD)/spy/$(b)/Vtcj_spy_tb)
 	$(call UNIT_RUN_BUILDS,test-spy,$(BUILD)/spy,Vtcj_spy_tb,$(SPY_BUILDS),5)
 	@echo "test-spy: PASS"
 
+# Each run takes seconds, so the C++ is compiled without optimisation
 $(BUILD)/spy/%/Vtcj_spy_tb: $(SPY_SOURCES) dv/unit/spy/tcj_spy_tb_tests.svh dv/unit/spy/test.mk dv/unit/common/test.mk
 	@echo "test-spy: compiling build $*"
-	$(call UNIT_TIMED_BUILD,$(BUILD)/spy/$*,tcj_spy_tb,$(SPY_SOURCES),$(SPY_DEFINES_$*),-Idv/unit/spy)
+	$(call UNIT_TIMED_BUILD,$(BUILD)/spy/$*,tcj_spy_tb,$(SPY_SOURCES),$(SPY_DEFINES_$*),-Idv/unit/spy -MAKEFLAGS "OPT_FAST=-O0")

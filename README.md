@@ -105,13 +105,13 @@ last CI run and the build times are in
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`). `make lint-<build>` lints one build |
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets |
 | `make check-ports` | follows every output bit of every unit and of the top back to flops and inputs, and fails on a path from an input to an output or on logic other than a select, gate or majority vote of flops, outside the rows of `scripts/port_rules.tsv`. `make check-ports-selftest` checks the classifier on hand-written cases |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues, which CI runs without counting their failure |
-| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds |
+| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. `make test-corner-<build>` runs one build |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
