@@ -169,8 +169,8 @@ The first edge that samples rst_n high is edge R. From edge R on:
 The soft reset is requested by writing 1 to CTRL.SOFT_RESET. If that write
 completes at edge a, the soft reset acts at edge a + 1. It clears the datapath
 control: every lane becomes UNLOCKED, every pipeline and running state is
-emptied, and every event with E_k ≤ a + 1 is dropped, so it sends no frame or
-no remaining frame word. It keeps the configuration, both threshold banks, the
+emptied, and every event with E_k ≤ a + 1 is dropped, so it sends no frame
+word after edge a + 1. It keeps the configuration, both threshold banks, the
 RAM contents, the bank pointer, a pending arm, the bank lock, the counters, the
 sticky status, and the bunch, orbit and rotation counters. The copies of the
 triplicated registers keep their values, and voting goes on through it. APB
@@ -1305,7 +1305,7 @@ Spy and resets
      - kept, capture goes on with the next event
    * - records
      - all invalid, HELD clear, next slot 0
-     - kept, and events that it drops stay invalid
+     - kept, and events whose frames are not sent completely stay invalid
    * - buffer rows
      - kept, undefined after power-up
      - kept
@@ -1421,15 +1421,19 @@ Requests that meet
        playback ends without PLAY_DONE
    * - soft reset during playback with the frame spy alone armed
      - playback ends at the soft reset edge with PLAY_DONE, ARMED and
-       FRAME_ONLY stay set, the events that the soft reset drops keep invalid
-       records, and capture goes on with the next event, which is live
+       FRAME_ONLY stay set, the events whose frames are not sent completely
+       keep invalid records, and capture goes on with the next event, which
+       is live
    * - STOP and the last event of the count
      - playback ends once, at the last event's end, with one PLAY_DONE
    * - soft reset during playback
      - playback ends at the soft reset edge with PLAY_DONE, and the next
        event is live
    * - soft reset while armed
-     - capture goes on, the dropped events stay invalid
+     - capture goes on, and the events whose frames are not sent completely
+       stay invalid. A frame whose last word is sent at edge a or a + 1 is
+       complete, so its record becomes valid one edge after that word, and
+       the frame is tested for the freeze condition
    * - resync during playback
      - playback goes on. Suppressed slot matches are not events and are
        not played
