@@ -287,7 +287,9 @@ capture adds no register on the lane path. The
 lane CRC results reach the record one edge after the last word, from the
 register that also drives the CRC status pulses. The frame
 spy samples ``tx_data`` and writes it one edge later, and the freeze compare
-reads the flags, bunch and orbit from that sample register. Testing the sent
+reads the flags, bunch and orbit from that sample register. Only rst_n clears
+the sample, because a word sent at the soft reset edge can end a complete
+frame, whose record becomes valid one edge later. Testing the sent
 frame, rather than the event record in ``tcj_ctl``, makes a flag posted late
 in the pipeline (parity, saturation) select its own event.
 

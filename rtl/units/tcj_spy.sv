@@ -570,7 +570,6 @@ module tcj_spy
   tcj_spy_frame u_frame (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_rst(cfg.soft_rst),
       .armed(armed),
       .arm(arming),
       .tx_data(tx_data),

@@ -6,7 +6,6 @@ module tcj_spy_frame
 (
     input logic clk,
     input logic rst_n,
-    input logic soft_rst,
     input logic armed,
     input logic arm,
 
@@ -40,6 +39,8 @@ module tcj_spy_frame
   localparam int Words = OUT_W / 32;
 
   // Sample the frame words as sent
+  // A soft reset leaves the sample alone, because the word sent at its edge
+  // can end a complete frame, whose record must become valid one edge later.
   logic sample_valid;
   logic sample_last;
   logic sample_take;
@@ -51,7 +52,7 @@ module tcj_spy_frame
   assign word_index = tx_first ? '0 : next_word;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_rst) begin
+    if (!rst_n) begin
       sample_valid <= 1'b0;
       next_word <= '0;
     end else begin

@@ -215,9 +215,10 @@ triplicated register keeps three copies that its voter reads.
 | total | 2,040,857 | 213,201 | 33.37 (34 macros) |
 
 These figures are from `make synth` on this release's RTL before its last
-three changes, the spy's window answer register, the two registers that the
+four changes, the spy's window answer register, the two registers that the
 bank lock's refill request and the event schedule's ARM_PENDING now have of
-their own, and the LUT banks' window answer register. Those move a few flops
+their own, the LUT banks' window answer register, and the frame spy's sample
+register that a soft reset no longer clears. Those move a few flops
 in `tcj_spy`, add six to `tcj_csr` and at most 33 to each of `tcj_cal` and
 `tcj_jet`, and were not synthesized in this release. The
 synthesis took 37 minutes with a peak of 4.2 GB, and the timing of both
@@ -269,7 +270,7 @@ report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
 reports a build that is already synthesized. The report lists every distinct
 module once, with its instance count and its cells, flops and area per
 instance. The figures below are from `make synth SYNTH_BUILD=small` on the
-same RTL as the default build's figures, before the last three changes. The synthesis took 20 minutes with a peak of 1.8 GB on
+same RTL as the default build's figures, before the last four changes. The synthesis took 20 minutes with a peak of 1.8 GB on
 a loaded machine.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
@@ -523,8 +524,9 @@ the full netlist in this release come from `make synth SYNTH_BUILD=small` on
 the RTL before the spy's window answer, the lock's two new registers and the
 LUT banks' window answer. The first two touch neither them nor their units'
 logic. The LUT banks' answer register is not in `tcj_jet_rest` and
-`tcj_cal_rest` as laid out. `tcj_spy` and `tcj_csr` were synthesized alone
-from the RTL of this release.
+`tcj_cal_rest` as laid out. `tcj_csr` was synthesized alone from the RTL of
+this release, and `tcj_spy` from the RTL before its frame sample register
+stopped clearing at a soft reset, which takes a reset term off four flops.
 
 | Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -614,7 +616,8 @@ input budget, as in `tcj_cal_rest`.
 The figures below were measured on the default build unless a build is
 named. Each row names the make target that measured it. The `make synth` rows
 are from the RTL before the spy's window answer register, the bank lock's two
-new registers and the LUT banks' window answer register, which were not
+new registers, the LUT banks' window answer register and the frame spy's
+sample register that a soft reset no longer clears, which were not
 synthesized in this release.
 
 | Target | Requirement | Measured | Make target |
@@ -645,9 +648,9 @@ Other checks:
 | Coverage | line 98.3% and branch 97.5% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.2% and 92.5% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
 | Planted faults | 39 rows, run in full by the last CI run on the RTL before the LUT banks' answer register: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone. After the LUT banks' answer register, M11 (the banks' RAM enable) and M29 (the csr's calibration window page) were run again alone and are killed | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last three changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last four changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before the last three changes (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before the last four changes (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
