@@ -932,6 +932,7 @@ void Bench::soft_reset_now(uint64_t t) {
   for (Event& e : events_) {
     if (e.edge > t || e.dropped) continue;
     e.dropped = true;
+    e.soft_reset_edge = t;
     for (int w = 0; w < build.frame_words(); ++w) {
       uint64_t at = e.edge + build.frame_l() + w;
       auto it = expected_words_.find(at);

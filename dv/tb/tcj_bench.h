@@ -68,6 +68,7 @@ struct Event {
   uint64_t edge = 0;
   bool started = false;
   bool dropped = false;
+  uint64_t soft_reset_edge = 0;  // edge of the soft reset that dropped it
   uint16_t bunch = 0;
   uint32_t orbit = 0;
   uint16_t flags = 0;

@@ -158,7 +158,7 @@ class SpyModel {
       }
 
       // Store the record once the last frame word is stored, then test the condition
-      if (e->edge + frame_end == t && armed && !e->dropped) {
+      if (e->edge + frame_end == t && armed && sent_whole(*e)) {
         int s = slot_of(e->index);
         if (s < 0) continue;
         store(s, *e, t);
@@ -204,6 +204,12 @@ class SpyModel {
     ++play_done;
     b.note("spy model: playback ends at edge %llu after %ld events", static_cast<unsigned long long>(at),
            session.played);
+  }
+
+  // A frame whose last word is sent at or before the soft reset edge is complete
+  bool sent_whole(const Event& e) const {
+    const uint64_t last_word = e.edge + b.build.frame_l() + b.build.frame_words() - 1;
+    return !e.dropped || (e.soft_reset_edge != 0 && last_word <= e.soft_reset_edge);
   }
 
   int slot_of(long index) const {
