@@ -460,6 +460,10 @@ checks each played frame on its slot against the model of the stored towers.
    * - soft reset and rst_n in mid-capture and mid-playback, each with a spy
        access at the first edge after it
      - ``spy_resets``
+   * - soft reset while armed with a captured frame's last word at edge a,
+       a + 1 and a + 2, SPY_STATUS at the first edge that can show the
+       record, and the record after a freeze
+     - ``spy_soft_reset_frame``
    * - spy register map, reset values and every PSLVERR case of the spy pages
      - ``spy_registers``
    * - random spy operations, soft resets and buffer accesses under traffic

@@ -12,7 +12,7 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	marker_strobe_edges hard_reset_traffic \
 	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
 TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
-	spy_registers spy_random
+	spy_soft_reset_frame spy_registers spy_random
 TB_TESTS += play_frame_spy play_frame_spy_cases tmr_spy_settings tmr_spy_lane_edge
 TB_RANDOM_SEEDS ?= 2 3
 TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1

@@ -1302,6 +1302,77 @@ void test_spy_resets(Bench& b) {
   b.drain();
 }
 
+// Soft reset at the end of a captured frame
+
+void test_spy_soft_reset_frame(Bench& b) {
+  standard_spy_start(b, 400, false);
+  SpyModel spy(b);
+  use_random_events(b);
+  const int n = b.build.n_eta;
+  const int events = spy.held_events;
+  const uint64_t last_word = static_cast<uint64_t>(b.build.frame_l() + b.build.frame_words() - 1);
+  ApbRequest soft;
+  soft.write = true;
+  soft.addr = TCJ_CTRL;
+  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  ApbRequest status;
+  status.addr = TCJ_SPY_STATUS;
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  spy_write(b, TCJ_SPY_COND, 0);
+
+  // Send the last word of event k at edge a + offset, where the soft reset completes at a and acts at a + 1
+  for (int offset = 0; offset <= 2; ++offset) {
+    ApbResult armed = b.apb_write(TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+    b.check(!armed.error, "ARM served");
+    const uint64_t arm_edge = armed.edge - 2;
+
+    // Find the first captured event, the first with E_k at or after the arm edge
+    long first = b.next_event_index() - 2;
+    while (b.predict_event_edge(first) < arm_edge) ++first;
+    b.run_events(2);
+
+    // Pick an event whose frame ends away from an orbit marker
+    long k = b.next_event_index() + 1;
+    while (b.marker_near(b.predict_event_edge(k) + last_word - 2 * n, b.predict_event_edge(k) + last_word + 2 * n)) ++k;
+    const uint64_t a = b.predict_event_edge(k) + last_word - offset;
+    const bool complete = offset <= 1;
+    const int slot = static_cast<int>((k - first) % events);
+    const int held_slot = complete ? slot : (slot + events - 1) % events;
+    b.note("soft reset acting at edge %llu, last word of event %ld in slot %d at edge a + %d",
+           static_cast<unsigned long long>(a + 1), k, slot, offset);
+
+    // Read SPY_STATUS at the first edge that can show the record of a frame ending at a + 1
+    ApbResult reset = b.apb_at(soft, a);
+    b.check(!reset.error && reset.edge == a, "soft reset write completes at a");
+    ApbResult read = b.apb_at(status, a + 2);
+    const uint32_t expected = TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_HELD |
+                              (static_cast<uint32_t>(held_slot * n) << 8) | (static_cast<uint32_t>(held_slot) << 16);
+    if (read.error || read.rdata != expected) {
+      Mismatch m;
+      m.event = k;
+      m.what = "SPY_STATUS after a soft reset with the last frame word at a + " + std::to_string(offset);
+      m.expected = hex32(expected);
+      m.seen = read.error ? std::string("PSLVERR") : hex32(read.rdata);
+      b.fail(m);
+    }
+
+    // Freeze and read the record of event k
+    spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+    const Event* e = b.event(k);
+    uint32_t record = 0;
+    if (complete && e)
+      record = TCJ_SPY_RECORD_VALID | (e->bunch & 0xFFFu) | (e->tag << 12) | (static_cast<uint32_t>(e->bank & 1) << 15);
+    const uint32_t mask = complete ? 0xFFFFFFFFu : TCJ_SPY_RECORD_VALID;
+    b.check(!complete || e != nullptr, "event k still known to the bench");
+    expect_masked(b, TCJ_SPY_RECORD(slot, 0), record, mask,
+                  std::string("record of event k, last word at a + ") + std::to_string(offset));
+    wait_markers_spy(b);
+    b.run_events(2);
+  }
+  b.drain();
+  b.note("%ld frames checked", b.frames_checked());
+}
+
 // Spy registers, refusals and wait states
 
 void test_spy_registers(Bench& b) {
@@ -2404,6 +2475,7 @@ const std::map<std::string, TestFunction>& spy_test_table() {
       {"play_live_lanes", test_play_live_lanes},
       {"play_mid_event", test_play_mid_event},
       {"spy_resets", test_spy_resets},
+      {"spy_soft_reset_frame", test_spy_soft_reset_frame},
       {"spy_registers", test_spy_registers},
       {"spy_random", test_spy_random},
       {"play_dead_time", test_play_dead_time},
