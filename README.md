@@ -646,7 +646,7 @@ Other checks:
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 97.5% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.2% and 92.5% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
-| Planted faults | 39 rows, run in full by the last CI run on the RTL before the LUT banks' answer register: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone. After the LUT banks' answer register, M11 (the banks' RAM enable) and M29 (the csr's calibration window page) were run again alone and are killed | `make mutants` |
+| Planted faults | 39 rows, run in full by the last CI run on the RTL before the LUT banks' answer register: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone. After the LUT banks' answer register, M11 (the banks' RAM enable) and M29 (the csr's calibration window page) were run again alone and are killed, and after the frame spy's sample change so were the seven spy rows (M31 to M34, M42, M46 and M47) | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last four changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
@@ -710,15 +710,6 @@ slack, and several blocks miss or are not laid out.
   double upset of the refill request itself or of the refill progress still
   wins, as for any triplicated register, and can end the lock while the
   copy event runs.
-- `spy_random` with seed 1 fails in `make test-top`. After a soft reset in
-  mid-event while the spy is armed, a SPY_STATUS read returns slot 4 and
-  FIRST_ROW 0x80 where the spy model predicts slot 3 and 0x60. The case
-  passed before the RAM window accesses took four wait states, and now
-  fails because the longer bank loading shifts the random operations
-  against the event schedule. With the bench held one edge after each
-  window access, the RTL before that change fails at the same edge with the
-  same values, so the fault lies in the spy or its model, and which one is
-  not known yet.
 - A SPY_IN window write whose acting edge is the first edge with `rst_n` low
   is dropped, because the write is registered at its acting edge and written
   one edge later. The transfer is abandoned without an answer either way, and
