@@ -75,9 +75,6 @@ set tower_cal_arrival [expr {$tower_perm_ready + $tower_wire}]
 set clear_ready [expr {$pin_input_max + 0.5}]
 set clear_arrival [expr {$clear_ready + $unit_wire}]
 
-# Extra hold margin at the SRAM macro inputs of a block
-set macro_hold_margin 0.3
-
 # Apply the board budgets to the chip
 if {[current_design] eq "tcj_top"} {
   set_input_delay -max $board_input_max -clock clk [concat $data_inputs $reset_ports]
@@ -110,18 +107,6 @@ if {[current_design] eq "tcj_top"} {
     if {[llength $clear_inputs] > 0} {
       set_input_delay -max $clear_arrival -clock clk $clear_inputs
     }
-  }
-
-  # Hold the SRAM macro inputs past the library's hold time
-  # The last hold repair runs on the global router's wires, and after detailed
-  # routing the macros' own clock branch reached them later than it estimated,
-  # which left the spy's macro pins up to 0.22 ns short. A margin of 0.5 ns put
-  # so many delay cells at the spy's macro pin edges that global routing
-  # overflowed there. Flop-to-flop paths keep the common margin, because a
-  # wider one would buffer them all.
-  set macro_clocks [get_pins -quiet -hierarchical */A_CLK]
-  if {[llength $macro_clocks] > 0} {
-    set_clock_uncertainty -hold $macro_hold_margin $macro_clocks
   }
 
   # Give the tower path through the reorderer its own budget
