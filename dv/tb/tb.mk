@@ -38,6 +38,10 @@ TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
 TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_lock_advance
 
+# RAM window wait states, refusals and read-after-write across the bank lock and the resets
+TB_SRCS += $(TB_DIR)/tcj_tests_window.cpp
+TB_TESTS += window_timing window_sequences window_refused window_lock window_cancel window_resets
+
 # The N_ETA corners carry the spy tests, so CI runs them as a step of their own. The smallest build
 # joins them there, because it builds fastest and the other step already holds six builds
 TB_SPY_CORNERS := eta16 eta64

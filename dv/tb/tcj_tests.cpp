@@ -1480,6 +1480,14 @@ void test_tmr_lock_refill(Bench& b);
 void test_tmr_lock_swap_edge(Bench& b);
 void test_tmr_lock_advance(Bench& b);
 
+// RAM window access tests
+void test_window_timing(Bench& b);
+void test_window_sequences(Bench& b);
+void test_window_refused(Bench& b);
+void test_window_lock(Bench& b);
+void test_window_cancel(Bench& b);
+void test_window_resets(Bench& b);
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"random", test_random},
@@ -1525,6 +1533,12 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tmr_lock_refill", test_tmr_lock_refill},
       {"tmr_lock_swap_edge", test_tmr_lock_swap_edge},
       {"tmr_lock_advance", test_tmr_lock_advance},
+      {"window_timing", test_window_timing},
+      {"window_sequences", test_window_sequences},
+      {"window_refused", test_window_refused},
+      {"window_lock", test_window_lock},
+      {"window_cancel", test_window_cancel},
+      {"window_resets", test_window_resets},
   };
   return table;
 }

@@ -1,0 +1,689 @@
+// RAM window access tests
+
+#include <algorithm>
+#include <cstdint>
+#include <map>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "tcj_bench.h"
+#include "tcj_regs.h"
+
+namespace tcjtb {
+
+namespace {
+
+// Every served access to a calibration or jet gain window has four wait states, a refused one none
+constexpr int kServedWaits = 4;
+constexpr int kRefusedWaits = 0;
+constexpr int kRegisterWaits = 0;
+constexpr uint32_t kGainBits = 0x03FF03FFu;
+
+enum class Window { CalMask, CalGain, JetGain };
+
+struct WindowWord {
+  Window window = Window::CalGain;
+  int row = 0;
+  int word = 0;
+};
+
+struct Answer {
+  bool error = false;
+  int waits = 0;
+  bool compare_data = false;
+  uint32_t rdata = 0;
+};
+
+// Access counts per outcome, for the summary
+struct Tally {
+  long served_reads = 0;
+  long served_writes = 0;
+  long refused = 0;
+  long registers = 0;
+};
+
+std::string text(uint64_t value) { return std::to_string(static_cast<unsigned long long>(value)); }
+
+std::string hex_text(uint32_t value) {
+  char buffer[16];
+  std::snprintf(buffer, sizeof buffer, "0x%08x", value);
+  return buffer;
+}
+
+int mask_words(const Bench& b) { return b.build.n_phi / 32; }
+
+uint32_t address_of(const WindowWord& w) {
+  return w.window == Window::JetGain ? TCJ_JET_ROW(w.row, w.word) : TCJ_CAL_ROW(w.row, w.word);
+}
+
+// Bits a window word stores: all 32 of a mask word, the two 10-bit gains of a gain word
+uint32_t stored_bits(const WindowWord& w) { return w.window == Window::CalMask ? 0xFFFFFFFFu : kGainBits; }
+
+const char* window_name(Window window) {
+  switch (window) {
+    case Window::CalMask:
+      return "calibration mask";
+    case Window::CalGain:
+      return "calibration gain";
+    case Window::JetGain:
+      return "jet gain";
+  }
+  return "?";
+}
+
+std::string word_name(const WindowWord& w) {
+  return std::string(window_name(w.window)) + " row " + std::to_string(w.row) + " word " + std::to_string(w.word) +
+         " (" + hex_text(address_of(w)) + ")";
+}
+
+WindowWord make_word(const Bench& b, Window window, int row, int index) {
+  WindowWord w;
+  w.window = window;
+  w.row = row;
+  w.word = window == Window::CalGain ? mask_words(b) + index : index;
+  return w;
+}
+
+WindowWord random_word(Bench& b) {
+  Window window = static_cast<Window>(b.rng() % 3);
+  int row = static_cast<int>(b.rng() % b.build.n_eta);
+  int count = window == Window::CalMask ? mask_words(b) : 8;
+  return make_word(b, window, row, static_cast<int>(b.rng() % count));
+}
+
+// Draw a value the datapath can use once it goes live: gains in range, few dead towers
+uint32_t plausible_value(Bench& b, const WindowWord& w) {
+  if (w.window == Window::CalMask) {
+    uint32_t mask = 0;
+    for (int bit = 0; bit < 32; ++bit)
+      if (b.rng() % 50 == 0) mask |= 1u << bit;
+    return mask;
+  }
+  auto gain = [&b]() { return static_cast<uint32_t>(256 + b.rng() % 768); };
+  return gain() | (gain() << 16) | (static_cast<uint32_t>(b.rng()) & ~kGainBits);
+}
+
+ApbRequest window_read(const WindowWord& w) {
+  ApbRequest request;
+  request.addr = address_of(w);
+  return request;
+}
+
+ApbRequest window_write(const WindowWord& w, uint32_t value, uint8_t strb = 0xF) {
+  ApbRequest request;
+  request.write = true;
+  request.addr = address_of(w);
+  request.wdata = value;
+  request.strb = strb;
+  return request;
+}
+
+Answer served(int waits = kServedWaits) {
+  Answer answer;
+  answer.waits = waits;
+  return answer;
+}
+
+Answer served_read(uint32_t value) {
+  Answer answer = served();
+  answer.compare_data = true;
+  answer.rdata = value;
+  return answer;
+}
+
+Answer refused() {
+  Answer answer;
+  answer.error = true;
+  answer.waits = kRefusedWaits;
+  return answer;
+}
+
+// Compare one completed access with its expected answer
+void compare(Bench& b, const ApbRequest& request, uint64_t setup, const Answer& answer, const ApbResult& result,
+             const std::string& what) {
+  const std::string name = std::string(request.write ? "write " : "read ") + what;
+  const uint64_t due = setup + 1 + static_cast<uint64_t>(answer.waits);
+  if (result.edge != due) {
+    Mismatch m;
+    m.what = name + " (setup edge " + text(setup) + "), completion edge";
+    m.expected = text(due) + "(" + std::to_string(answer.waits) + "_wait_states)";
+    m.seen = text(result.edge) + "(" + std::to_string(static_cast<long>(result.edge - setup) - 1) + "_wait_states)";
+    b.fail(m);
+  }
+  if (result.error != answer.error) {
+    Mismatch m;
+    m.what = name + ", PSLVERR";
+    m.expected = answer.error ? "1" : "0";
+    m.seen = result.error ? "1" : "0";
+    b.fail(m);
+  }
+  if (answer.compare_data && !result.error && result.rdata != answer.rdata) {
+    Mismatch m;
+    m.what = name + ", PRDATA";
+    m.expected = hex_text(answer.rdata);
+    m.seen = hex_text(result.rdata);
+    b.fail(m);
+  }
+}
+
+// Set up an access at the edge to come, which is the edge after the last completion when none is waiting
+ApbResult expect_access(Bench& b, const ApbRequest& request, const Answer& answer, const std::string& what) {
+  if (b.apb_busy()) throw std::runtime_error("an APB transfer is still open");
+  const uint64_t setup = b.edge();
+  ApbResult result = b.apb(request);
+  compare(b, request, setup, answer, result, what);
+  return result;
+}
+
+// Set up an access at a chosen edge
+ApbResult expect_access_at(Bench& b, const ApbRequest& request, uint64_t setup, const Answer& answer,
+                           const std::string& what) {
+  if (b.edge() > setup) throw std::runtime_error("setup edge " + text(setup) + " already passed");
+  ApbResult result = b.apb_at(request, setup + 1);
+  compare(b, request, setup, answer, result, what);
+  return result;
+}
+
+// Register accesses whose answer the specification fixes
+ApbResult id_read(Bench& b, const std::string& what) {
+  ApbRequest request;
+  request.addr = TCJ_ID;
+  Answer answer;
+  answer.waits = kRegisterWaits;
+  answer.compare_data = true;
+  answer.rdata = TCJ_ID_VALUE;
+  return expect_access(b, request, answer, "ID " + what);
+}
+
+ApbResult enable_write(Bench& b, uint32_t value, const std::string& what) {
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_IRQ_ENABLE;
+  request.wdata = value;
+  Answer answer;
+  answer.waits = kRegisterWaits;
+  return expect_access(b, request, answer, "IRQ_ENABLE " + what);
+}
+
+ApbResult enable_read(Bench& b, uint32_t value, const std::string& what) {
+  ApbRequest request;
+  request.addr = TCJ_IRQ_ENABLE;
+  Answer answer;
+  answer.waits = kRegisterWaits;
+  answer.compare_data = true;
+  answer.rdata = value;
+  return expect_access(b, request, answer, "IRQ_ENABLE " + what);
+}
+
+// Contents of the idle bank as the test wrote them
+class IdleWords {
+ public:
+  void write(const WindowWord& w, uint32_t addr, uint32_t value) {
+    values_[addr] = value & stored_bits(w);
+    words_[addr] = w;
+  }
+  bool known(uint32_t addr) const { return values_.count(addr) != 0; }
+  uint32_t value(uint32_t addr) const { return values_.at(addr); }
+  const std::map<uint32_t, uint32_t>& values() const { return values_; }
+  const WindowWord& word(uint32_t addr) const { return words_.at(addr); }
+  bool empty() const { return values_.empty(); }
+  void clear() {
+    values_.clear();
+    words_.clear();
+  }
+
+ private:
+  std::map<uint32_t, uint32_t> values_;
+  std::map<uint32_t, WindowWord> words_;
+};
+
+void served_write(Bench& b, IdleWords& idle, const WindowWord& w, uint32_t value, const std::string& what,
+                  Tally* tally = nullptr) {
+  expect_access(b, window_write(w, value), served(), word_name(w) + " " + what);
+  idle.write(w, address_of(w), value);
+  if (tally) ++tally->served_writes;
+}
+
+void served_readback(Bench& b, const IdleWords& idle, const WindowWord& w, const std::string& what,
+                     Tally* tally = nullptr) {
+  uint32_t addr = address_of(w);
+  expect_access(b, window_read(w), served_read(idle.value(addr)), word_name(w) + " " + what);
+  if (tally) ++tally->served_reads;
+}
+
+BankImage start(Bench& b) {
+  b.read_build();
+  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, true);
+  b.note("loading both banks through the idle bank and an arm");
+  BankImage image = b.random_image(b.rng, true);
+  b.load_both_banks(image);
+  b.clear_status();
+  b.note("banks loaded, live bank %d", b.live_bank());
+  return image;
+}
+
+uint32_t image_word(const BankImage& image, const WindowWord& w) {
+  const auto& rows = w.window == Window::JetGain ? image.jet : image.cal;
+  return rows[w.row][w.word] & stored_bits(w);
+}
+
+void away_from_marker(Bench& b, uint64_t distance) {
+  while (b.marker_near(b.edge(), b.edge() + distance)) b.step();
+}
+
+// Write ARM for two orbits ahead, clear of an orbit boundary, and return the armed orbit
+uint32_t arm(Bench& b, ApbResult* result) {
+  uint64_t marker = b.next_marker_edge(b.edge());
+  if (marker != UINT64_MAX && marker <= b.edge() + 8) b.run_until_edge(marker + 2);
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_ARM;
+  request.wdata = b.orbit() + 2;
+  Answer answer;
+  answer.waits = kRegisterWaits;
+  *result = expect_access(b, request, answer, "ARM for orbit " + std::to_string(request.wdata));
+  return request.wdata;
+}
+
+// Served accesses in both windows, at random, mixed with register accesses and idle cycles
+
+void window_timing(Bench& b) {
+  start(b);
+  const long accesses = b.options.events > 0 ? b.options.events : 600;
+  IdleWords idle;
+  Tally tally;
+  uint32_t enable = 0;
+
+  b.note("%ld random accesses to the RAM windows and registers", accesses);
+  for (long i = 0; i < accesses; ++i) {
+    // Leave no idle cycle most of the time
+    if (b.rng() % 3 == 0) b.run(1 + static_cast<long>(b.rng() % 4));
+
+    unsigned choice = static_cast<unsigned>(b.rng() % 10);
+    if (choice < 2) {
+      if (b.rng() % 2) {
+        enable = static_cast<uint32_t>(b.rng()) & 0x7FFu;
+        enable_write(b, enable, "between window accesses");
+      } else {
+        enable_read(b, enable, "between window accesses");
+      }
+      ++tally.registers;
+    } else if (choice < 6 || idle.empty()) {
+      WindowWord w = random_word(b);
+      served_write(b, idle, w, static_cast<uint32_t>(b.rng()), "at random", &tally);
+      if (b.rng() % 2) served_readback(b, idle, w, "right after its write", &tally);
+    } else {
+      auto it = idle.values().begin();
+      std::advance(it, static_cast<long>(b.rng() % idle.values().size()));
+      served_readback(b, idle, idle.word(it->first), "written earlier", &tally);
+    }
+    if (i % 150 == 149) b.note("%ld accesses done", i + 1);
+  }
+
+  b.note("reading back the %zu words written", idle.values().size());
+  for (auto& item : idle.values()) served_readback(b, idle, idle.word(item.first), "at the end", &tally);
+  b.note("%ld served reads, %ld served writes, %ld register accesses", tally.served_reads, tally.served_writes,
+         tally.registers);
+  enable_write(b, 0, "at the end");
+  b.run_events(2);
+  b.drain();
+}
+
+// Directed sequences: window accesses back to back, and next to register accesses
+
+void window_sequences(Bench& b) {
+  start(b);
+  const int n = b.build.n_eta;
+  IdleWords idle;
+
+  b.note("first and last words of each window, write then read with no idle cycle");
+  const Window windows[] = {Window::CalMask, Window::CalGain, Window::JetGain};
+  for (Window window : windows) {
+    int last = window == Window::CalMask ? mask_words(b) - 1 : 7;
+    const WindowWord corners[] = {make_word(b, window, 0, 0), make_word(b, window, n - 1, last),
+                                  make_word(b, window, 0, last), make_word(b, window, n - 1, 0)};
+    for (const WindowWord& w : corners) {
+      served_write(b, idle, w, static_cast<uint32_t>(b.rng()), "at a window corner");
+      served_readback(b, idle, w, "right after its write");
+    }
+  }
+  for (auto& item : idle.values()) served_readback(b, idle, idle.word(item.first), "after every corner was written");
+
+  for (int gap = 0; gap < 3; ++gap) {
+    b.note("register and window accesses with %d idle cycles between them", gap);
+    const WindowWord cal = make_word(b, Window::CalGain, static_cast<int>(b.rng() % n), static_cast<int>(b.rng() % 8));
+    const WindowWord mask = make_word(b, Window::CalMask, cal.row, static_cast<int>(b.rng() % mask_words(b)));
+    const WindowWord jet = make_word(b, Window::JetGain, cal.row, cal.word - mask_words(b));
+    uint32_t enable = (static_cast<uint32_t>(b.rng()) & 0x7FFu) | TCJ_IRQ_UNLOCK;
+
+    enable_write(b, enable, "right before a window write");
+    b.run(gap);
+    served_write(b, idle, cal, static_cast<uint32_t>(b.rng()), "right after a register write");
+    b.run(gap);
+    enable_read(b, enable, "right after a window write");
+    b.run(gap);
+    served_write(b, idle, jet, static_cast<uint32_t>(b.rng()), "right after a register read");
+    b.run(gap);
+    served_write(b, idle, mask, static_cast<uint32_t>(b.rng()), "right after a jet window write");
+    b.run(gap);
+    served_readback(b, idle, cal, "right after a calibration mask write");
+    b.run(gap);
+    served_readback(b, idle, jet, "right after a calibration gain read");
+    b.run(gap);
+    id_read(b, "right after a jet window read");
+    b.run(gap);
+    served_readback(b, idle, mask, "right after an ID read");
+    b.run(gap);
+    enable_write(b, 0, "right after a calibration mask read");
+    b.run(gap);
+    served_readback(b, idle, jet, "right after a register write");
+    b.run(gap);
+    enable_read(b, 0, "right after a jet window read");
+  }
+
+  b.note("the two windows alternating on one row, with no idle cycle");
+  for (int round = 0; round < 8; ++round) {
+    int row = static_cast<int>(b.rng() % n);
+    int index = static_cast<int>(b.rng() % 8);
+    const WindowWord cal = make_word(b, Window::CalGain, row, index);
+    const WindowWord jet = make_word(b, Window::JetGain, row, index);
+    served_write(b, idle, cal, static_cast<uint32_t>(b.rng()), "alternating with the jet window");
+    served_write(b, idle, jet, static_cast<uint32_t>(b.rng()), "alternating with the calibration window");
+    served_readback(b, idle, cal, "alternating with the jet window");
+    served_readback(b, idle, jet, "alternating with the calibration window");
+    served_readback(b, idle, cal, "again");
+  }
+  b.run_events(2);
+  b.drain();
+}
+
+// Refused accesses outside the lock: byte strobes, unused words, rows past N_ETA and unaligned addresses
+
+void window_refused(Bench& b) {
+  start(b);
+  const int n = b.build.n_eta;
+  IdleWords idle;
+  Tally tally;
+
+  b.note("window writes with pstrb other than 0xF");
+  const Window windows[] = {Window::CalMask, Window::CalGain, Window::JetGain};
+  for (Window window : windows)
+    for (int round = 0; round < 6; ++round) {
+      int count = window == Window::CalMask ? mask_words(b) : 8;
+      WindowWord w = make_word(b, window, static_cast<int>(b.rng() % n), static_cast<int>(b.rng() % count));
+      served_write(b, idle, w, static_cast<uint32_t>(b.rng()), "before a partial write", &tally);
+      uint8_t strb = static_cast<uint8_t>(round == 0 ? 0 : 1 + b.rng() % 14);
+      expect_access(b, window_write(w, ~idle.value(address_of(w)), strb), refused(),
+                    word_name(w) + " with pstrb " + std::to_string(strb));
+      ++tally.refused;
+      served_readback(b, idle, w, "unchanged after a refused partial write", &tally);
+    }
+
+  // Collect addresses inside the two windows that no word answers to
+  std::vector<uint32_t> unused;
+  for (int row : {0, static_cast<int>(b.rng() % n), n - 1})
+    for (int w = mask_words(b) + 8; w < 16; ++w) unused.push_back(TCJ_CAL_ROW(row, w));
+  if (TCJ_CAL_ROW(n, 0) < 0x2000u) unused.push_back(TCJ_CAL_ROW(n, 0));
+  unused.push_back(0x1FFCu);
+  unused.push_back(TCJ_JET_ROW(n, 0));
+  unused.push_back(TCJ_JET_ROW(n, 7));
+  unused.push_back(0x2FFCu);
+  for (int offset = 1; offset < 4; ++offset) {
+    unused.push_back(TCJ_CAL_ROW(static_cast<int>(b.rng() % n), 0) + offset);
+    unused.push_back(TCJ_CAL_ROW(static_cast<int>(b.rng() % n), mask_words(b)) + offset);
+    unused.push_back(TCJ_JET_ROW(static_cast<int>(b.rng() % n), static_cast<int>(b.rng() % 8)) + offset);
+  }
+
+  // Fill the rows that an unused address could alias onto, then probe every unused address
+  b.note("%zu unused or unaligned window addresses, read and write", unused.size());
+  for (int row : {0, n - 1}) {
+    for (int w = 0; w < mask_words(b); ++w)
+      served_write(b, idle, make_word(b, Window::CalMask, row, w), static_cast<uint32_t>(b.rng()), "to detect aliasing");
+    for (int m = 0; m < 8; ++m) {
+      served_write(b, idle, make_word(b, Window::CalGain, row, m), static_cast<uint32_t>(b.rng()), "to detect aliasing");
+      served_write(b, idle, make_word(b, Window::JetGain, row, m), static_cast<uint32_t>(b.rng()), "to detect aliasing");
+    }
+  }
+  for (uint32_t addr : unused) {
+    ApbRequest read;
+    read.addr = addr;
+    expect_access(b, read, refused(), "unused window address " + hex_text(addr));
+    ApbRequest write;
+    write.write = true;
+    write.addr = addr;
+    write.wdata = static_cast<uint32_t>(b.rng());
+    expect_access(b, write, refused(), "unused window address " + hex_text(addr));
+    tally.refused += 2;
+  }
+
+  b.note("refused and served window accesses back to back");
+  for (int round = 0; round < 12; ++round) {
+    uint32_t addr = unused[b.rng() % unused.size()];
+    auto it = idle.values().begin();
+    std::advance(it, static_cast<long>(b.rng() % idle.values().size()));
+    const WindowWord w = idle.word(it->first);
+    ApbRequest probe;
+    probe.write = (b.rng() & 1) != 0;
+    probe.addr = addr;
+    probe.wdata = static_cast<uint32_t>(b.rng());
+    expect_access(b, probe, refused(), "unused window address " + hex_text(addr) + " right before a served access");
+    served_readback(b, idle, w, "right after a refused access", &tally);
+    expect_access(b, probe, refused(), "unused window address " + hex_text(addr) + " right after a served access");
+    tally.refused += 2;
+  }
+
+  b.note("nothing written through a refused access");
+  for (auto& item : idle.values()) served_readback(b, idle, idle.word(item.first), "after the refused accesses", &tally);
+  b.note("%ld served reads, %ld served writes, %ld refused", tally.served_reads, tally.served_writes, tally.refused);
+  b.run_events(2);
+  b.drain();
+}
+
+// The bank lock: from the ARM write through the swap and the refill, and the next armed update
+
+void window_lock(Bench& b) {
+  start(b);
+  const int n = b.build.n_eta;
+  IdleWords idle;
+
+  // Write a word of every kind in the first, the last and two random rows
+  std::vector<WindowWord> words;
+  for (int round = 0; round < 4; ++round) {
+    int row = round == 0 ? 0 : (round == 3 ? n - 1 : static_cast<int>(b.rng() % n));
+    words.push_back(make_word(b, Window::CalMask, row, static_cast<int>(b.rng() % mask_words(b))));
+    words.push_back(make_word(b, Window::CalGain, row, static_cast<int>(b.rng() % 8)));
+    words.push_back(make_word(b, Window::JetGain, row, static_cast<int>(b.rng() % 8)));
+  }
+  for (const WindowWord& w : words) served_write(b, idle, w, plausible_value(b, w), "for the next bank");
+  const int live = b.live_bank();
+  const WindowWord& first = words.front();
+
+  for (int update = 0; update < 2; ++update) {
+    b.note("update %d: window read right before the ARM write, window accesses right after it", update);
+    away_from_marker(b, 24);
+    served_readback(b, idle, first, "right before the ARM write");
+    ApbResult armed;
+    uint32_t target = arm(b, &armed);
+    if (armed.error) throw std::runtime_error("ARM write refused");
+    expect_access(b, window_read(first), refused(), word_name(first) + " right after the ARM write");
+    expect_access(b, window_write(first, 0), refused(), word_name(first) + " right after a refused read");
+    id_read(b, "right after a refused window write");
+
+    // Every window access is refused while the arm is pending and through the swap
+    uint64_t swap = b.orbit_edge(target);
+    b.note("armed for orbit %u, swap expected at edge %s", target, text(swap).c_str());
+    while (b.edge() + 30 < swap) {
+      const WindowWord& w = words[b.rng() % words.size()];
+      if (b.rng() % 2)
+        expect_access(b, window_read(w), refused(), word_name(w) + " while the arm is pending");
+      else
+        expect_access(b, window_write(w, static_cast<uint32_t>(b.rng())), refused(),
+                      word_name(w) + " while the arm is pending");
+      b.run(static_cast<long>(b.rng() % 24));
+    }
+    b.run_until_edge(swap + 1);
+    b.check(b.live_bank() == (live ^ ((update + 1) & 1)), "banks swapped at edge " + text(swap));
+
+    // Probe through the drain and the refill until the unlock edge is known and near. A probe and its gap
+    // take 17 edges at most, so the loop ends at least four edges before the unlock edge.
+    while (b.unlock_edge_prediction() == 0 || b.edge() + 20 < b.unlock_edge_prediction()) {
+      const WindowWord& w = words[b.rng() % words.size()];
+      expect_access(b, window_read(w), refused(), word_name(w) + " while the idle bank is refilled");
+      b.run(static_cast<long>(b.rng() % 16));
+    }
+    const uint64_t unlock = b.unlock_edge_prediction();
+    b.note("the lock ends at edge %s", text(unlock).c_str());
+
+    // Pin the boundary between the unlock edge u and u + 1, from one side in each update, because two
+    // accesses set up back to back are two edges apart
+    if (update == 0) {
+      expect_access_at(b, window_read(first), unlock, refused(), word_name(first) + " set up at the unlock edge");
+      served_readback(b, idle, first, "set up two edges after the unlock edge");
+    } else {
+      expect_access_at(b, window_read(first), unlock - 1, refused(),
+                       word_name(first) + " set up one edge before the unlock edge");
+      served_readback(b, idle, first, "set up one edge after the unlock edge");
+    }
+
+    // The idle bank now holds the rows that went live, so every read returns what was written before the arm
+    for (const WindowWord& w : words) served_readback(b, idle, w, "copied into the other bank after the swap");
+
+    // New values for the second update
+    for (const WindowWord& w : words) {
+      served_write(b, idle, w, plausible_value(b, w), "into the other bank after the swap");
+      served_readback(b, idle, w, "right after its write into the other bank");
+    }
+    b.run_events(2);
+  }
+  b.run_events(2);
+  b.drain();
+}
+
+// ARM_CANCEL: the lock ends one edge after the cancel, and the idle bank keeps what was written
+
+void window_cancel(Bench& b) {
+  start(b);
+  const int n = b.build.n_eta;
+  IdleWords idle;
+  std::vector<WindowWord> words;
+  for (int i = 0; i < 6; ++i) {
+    WindowWord w = make_word(b, static_cast<Window>(i % 3), static_cast<int>(b.rng() % n), 0);
+    if (w.window != Window::CalMask) w = make_word(b, w.window, w.row, static_cast<int>(b.rng() % 8));
+    words.push_back(w);
+  }
+  ApbRequest cancel;
+  cancel.write = true;
+  cancel.addr = TCJ_ARM_CANCEL;
+  cancel.wdata = 1;
+  Answer register_answer;
+  register_answer.waits = kRegisterWaits;
+
+  for (int round = 0; round < 4; ++round) {
+    const size_t index = b.rng() % words.size();
+    const WindowWord& w = words[index];
+    const WindowWord& other = words[(index + 1 + b.rng() % (words.size() - 1)) % words.size()];
+    for (const WindowWord& each : words) served_write(b, idle, each, plausible_value(b, each), "before an arm");
+    ApbResult armed;
+    arm(b, &armed);
+    b.run(static_cast<long>(b.rng() % 8));
+    expect_access(b, window_read(w), refused(), word_name(w) + " while the arm is pending");
+    ApbResult cancelled = expect_access(b, cancel, register_answer, "ARM_CANCEL");
+
+    // The lock ends at edge c + 1 after a cancel completing at c, which an access set up at c + 1 does not see
+    // yet. Back to back, the refused access and the next one are set up at c + 1 and c + 3, so the served
+    // access at c + 2 takes a round of its own.
+    if (round % 2 == 0) {
+      if (round == 0)
+        expect_access(b, window_read(w), refused(), word_name(w) + " set up at the edge after the cancel");
+      else
+        expect_access(b, window_write(w, 0), refused(), word_name(w) + " set up at the edge after the cancel");
+      served_readback(b, idle, other, "set up three edges after the cancel");
+    } else if (round == 1) {
+      expect_access_at(b, window_read(w), cancelled.edge + 2, served_read(idle.value(address_of(w))),
+                       word_name(w) + " set up two edges after the cancel");
+    } else {
+      uint32_t value = plausible_value(b, other);
+      expect_access_at(b, window_write(other, value), cancelled.edge + 2, served(),
+                       word_name(other) + " set up two edges after the cancel");
+      idle.write(other, address_of(other), value);
+    }
+    b.note("round %d: cancel completed at edge %s", round, text(cancelled.edge).c_str());
+    for (const WindowWord& each : words) served_readback(b, idle, each, "kept by the idle bank after the cancel");
+    b.run_events(1);
+  }
+  b.drain();
+}
+
+// The first access after a soft reset and after rst_n
+
+void window_resets(Bench& b) {
+  const BankImage image = start(b);
+  const int n = b.build.n_eta;
+  IdleWords idle;
+  ApbRequest soft;
+  soft.write = true;
+  soft.addr = TCJ_CTRL;
+  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  Answer register_answer;
+  register_answer.waits = kRegisterWaits;
+
+  std::vector<WindowWord> words;
+  for (int i = 0; i < 3; ++i) {
+    words.push_back(make_word(b, static_cast<Window>(i), static_cast<int>(b.rng() % n), 0));
+    served_write(b, idle, words.back(), static_cast<uint32_t>(b.rng()), "before the resets");
+  }
+
+  for (int round = 0; round < 3; ++round) {
+    const WindowWord& w = words[round];
+    b.run(static_cast<long>(b.rng() % (2 * n)));
+    b.note("soft reset, then a %s window access in the first cycle after it", window_name(w.window));
+    expect_access(b, soft, register_answer, "CTRL.SOFT_RESET");
+    if (round == 1) {
+      uint32_t value = static_cast<uint32_t>(b.rng());
+      expect_access(b, window_write(w, value), served(), word_name(w) + " set up at the soft reset edge");
+      idle.write(w, address_of(w), value);
+    } else {
+      served_readback(b, idle, w, "set up at the soft reset edge");
+    }
+    served_readback(b, idle, w, "after the soft reset");
+    b.run_events(2);
+  }
+
+  // rst_n clears the bank pointer, so bank 0 is live and bank 1 idle after it, and the RAM keeps its rows
+  b.note("rst_n, then window accesses from the first edge with rst_n high");
+  const int idle_before = b.live_bank() ^ 1;
+  b.hold_apb_during_reset(true);
+  b.set_rst_n(false);
+  b.run(4 + static_cast<long>(b.rng() % 4));
+  b.hold_apb_during_reset(false);
+  b.set_rst_n(true);
+  const uint64_t release = b.queued_edge();
+  const WindowWord w = words[b.rng() % words.size()];
+  const uint32_t addr = address_of(w);
+
+  // Bank 1 still holds the loaded image unless the test wrote it before rst_n
+  uint32_t kept = idle_before == 1 ? idle.value(addr) : image_word(image, w);
+  idle.clear();
+  idle.write(w, addr, kept);
+  expect_access_at(b, window_read(w), release, served_read(kept),
+                   word_name(w) + " set up at the first edge with rst_n high");
+  served_write(b, idle, w, static_cast<uint32_t>(b.rng()), "right after the first read after rst_n");
+  served_readback(b, idle, w, "right after its write after rst_n");
+  const WindowWord jet = make_word(b, Window::JetGain, n - 1, 7);
+  served_write(b, idle, jet, static_cast<uint32_t>(b.rng()), "after rst_n");
+  served_readback(b, idle, jet, "right after its write after rst_n");
+  id_read(b, "after rst_n");
+  b.run(8);
+}
+
+}  // namespace
+
+void test_window_timing(Bench& b) { window_timing(b); }
+void test_window_sequences(Bench& b) { window_sequences(b); }
+void test_window_refused(Bench& b) { window_refused(b); }
+void test_window_lock(Bench& b) { window_lock(b); }
+void test_window_cancel(Bench& b) { window_cancel(b); }
+void test_window_resets(Bench& b) { window_resets(b); }
+
+}  // namespace tcjtb
