@@ -193,6 +193,45 @@ default build a change of the K constant by minus one alters no K value, so it
 has no jet of its own. Each of the other three changes, made in a copy of the
 model, fails the test.
 
+RAM windows
+-----------
+
+A served access to the calibration or jet gain window must complete with four
+wait states, and a refused one with none. The window tests set every access up
+at a known edge, predict its completion edge, PSLVERR and read data from the
+specification and the values they wrote, and fail on any difference. Events
+run throughout, and every frame is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - random reads and writes of mask, calibration gain and jet gain words,
+       mostly back to back, mixed with register accesses and idle cycles,
+       every word read back
+     - ``window_timing``
+   * - the first and last words of each window, written and read back with
+       no idle cycle, register accesses right before and right after window
+       accesses with zero to two idle cycles, and the two windows alternating
+       on one row
+     - ``window_sequences``
+   * - writes with pstrb other than 0xF, unused words, rows past N_ETA and
+       unaligned addresses, next to served accesses, with the stored words
+       read back unchanged
+     - ``window_refused``
+   * - window accesses right before and right after the ARM write, while the
+       arm is pending, during the drain and the refill, set up at the unlock
+       edge and one edge before it, then the other bank read back after each
+       of two swaps
+     - ``window_lock``
+   * - window accesses set up one, two and three edges after an ARM_CANCEL
+       write, and the idle bank read back
+     - ``window_cancel``
+   * - a window access set up at the edge at which a soft reset acts and at
+       the first edge with rst_n high, the RAM rows kept through both
+     - ``window_resets``
+
 Triplicated configuration
 -------------------------
 
