@@ -215,10 +215,11 @@ triplicated register keeps three copies that its voter reads.
 | total | 2,040,857 | 213,201 | 33.37 (34 macros) |
 
 These figures are from `make synth` on this release's RTL before its last
-two changes, the spy's window answer register and the two registers that the
+three changes, the spy's window answer register, the two registers that the
 bank lock's refill request and the event schedule's ARM_PENDING now have of
-their own. Those move a few flops in `tcj_spy` and add six to `tcj_csr`, and
-were not synthesized in this release. The
+their own, and the LUT banks' window answer register. Those move a few flops
+in `tcj_spy`, add six to `tcj_csr` and at most 33 to each of `tcj_cal` and
+`tcj_jet`, and were not synthesized in this release. The
 synthesis took 37 minutes with a peak of 4.2 GB, and the timing of both
 corners 48 minutes with a peak of 6.6 GB, on a machine that ran layouts and
 CI beside it.
@@ -268,7 +269,7 @@ report in `build/synth/report-<build>.txt`, and `make synth-timing` times and
 reports a build that is already synthesized. The report lists every distinct
 module once, with its instance count and its cells, flops and area per
 instance. The figures below are from `make synth SYNTH_BUILD=small` on the
-same RTL as the default build's figures, before the last two changes. The synthesis took 20 minutes with a peak of 1.8 GB on
+same RTL as the default build's figures, before the last three changes. The synthesis took 20 minutes with a peak of 1.8 GB on
 a loaded machine.
 
 | Unit | Cells | Flops | Area (mm², macros included) |
@@ -519,9 +520,11 @@ release before, whose framer RTL is unchanged. `tcj_perm`, the second `tcj_egc_b
 release drive their outputs through delay cells. The earlier runs kept port
 buffers, because they were started before that setting. The blocks cut from
 the full netlist in this release come from `make synth SYNTH_BUILD=small` on
-the RTL before the spy's window answer and the lock's two new registers,
-which touch neither them nor their units' logic. `tcj_spy` and `tcj_csr` were
-synthesized alone from the RTL of this release.
+the RTL before the spy's window answer, the lock's two new registers and the
+LUT banks' window answer. The first two touch neither them nor their units'
+logic. The LUT banks' answer register is not in `tcj_jet_rest` and
+`tcj_cal_rest` as laid out. `tcj_spy` and `tcj_csr` were synthesized alone
+from the RTL of this release.
 
 | Block | Build | Source | Cells | Area (µm²) | Utilization | Setup slow / fast (ns) | Hold slow / fast (ns) | DRC | Result | Run time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -542,7 +545,7 @@ synthesized alone from the RTL of this release.
 | `tcj_sort_1_rest` | small | full netlist, remainder | 12,009 | 187,045 | 32% | −2.356 / −1.872 | 0.284 / 0.119 | 0 | misses setup on input-to-output paths between the network and the merge | 49 min |
 | `tcj_jet_eta_rest` | small | full netlist, remainder | 325 | 5,766 | 2% | −2.214 / −1.804 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 10 min |
 | `tcj_jet_seed_rest` | small | full netlist, remainder | 510 | 8,208 | 5% | −2.568 / −1.942 | 0.023 / 0.009 | 0 | misses setup from `ctl_next` to the slices' select decode, an input-to-output path | 9 min |
-| `tcj_jet_rest` (6 macros) | small | full netlist, remainder with the jet gain banks, second run | 7,300 | 406,027 | 67% | −4.899 / −2.967 | 0.023 / 0.009 | 0 | misses setup on the gain banks' window read to `ram.rdata` (slow) and from `rst_n` (fast) | 58 min |
+| `tcj_jet_rest` (6 macros) | small | full netlist, remainder with the jet gain banks, second run, RTL before the banks' window answer register | 7,300 | 406,027 | 67% | −4.899 / −2.967 | 0.023 / 0.009 | 0 | misses setup on the gain banks' window read to `ram.rdata` (slow) and from `rst_n` (fast) | 58 min |
 
 `tcj_perm` at the smallest build first ran cut from the full netlist with
 port buffers and missed hold by 0.008 ns at the fast corner on its outputs
@@ -596,19 +599,23 @@ modules' select decode to their slices, and the sorters' network to merge),
 where in the chip no unit budget applies. They need budgets of their own for
 a cut, or a register at the cut.
 
-The miss of `tcj_jet_rest` at the slow corner is of another kind. The gain
-banks answer an APB read of their RAM window (`ram.rdata`) through the bank
-select after the macro output, so the macro's clock to output and the select
-reach the unit output in one cycle, as the spy's window read did before this
-release. At the fast corner it misses from `rst_n`, which reaches its flops
-through logic after the 5.5 ns input budget, as in `tcj_cal_rest`.
+The miss of `tcj_jet_rest` at the slow corner is of another kind. In the RTL
+it was laid out from, the gain banks answered an APB read of their RAM window
+(`ram.rdata`) through the bank and word selects after the RAM output, with no
+register before the unit port, as the spy's window read did before this
+release. The banks now load the selected word into an answer register, at
+the cost of one more wait state on every served window access, and
+`tcj_jet_rest` has not been laid out again since. At the fast corner it
+misses from `rst_n`, which reaches its flops through logic after the 5.5 ns
+input budget, as in `tcj_cal_rest`.
 
 ## Measured results
 
 The figures below were measured on the default build unless a build is
 named. Each row names the make target that measured it. The `make synth` rows
-are from the RTL before the spy's window answer register and the bank lock's
-two new registers, which were not synthesized in this release.
+are from the RTL before the spy's window answer register, the bank lock's two
+new registers and the LUT banks' window answer register, which were not
+synthesized in this release.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -636,11 +643,11 @@ Other checks:
 | Elaboration | no latch, loop, undriven or multiply driven net in the default build | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 97.5% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.2% and 92.5% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
-| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Planted faults | 39 rows, run in full by the last CI run on the RTL before the LUT banks' answer register: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone. After the LUT banks' answer register, M11 (the banks' RAM enable) and M29 (the csr's calibration window page) were run again alone and are killed | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last two changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last three changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before the last two changes (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before the last three changes (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
@@ -660,19 +667,13 @@ slack, and several blocks miss or are not laid out.
   run, with delay cells, was stopped in detailed routing.
   `tcj_jet_eta_rest`, `tcj_jet_seed_rest` and `tcj_sort_1_rest` miss setup
   by 1.9 to 2.6 ns on input-to-output paths that the unit budgets cannot
-  hold, and `tcj_jet_rest` by 4.899 ns on the gain banks' window read.
+  hold, and `tcj_jet_rest` by 4.899 ns on the gain banks' window read in
+  the RTL before their answer register, which has not been laid out since.
   `tcj_egc_rest`, `tcj_cal_rest`, `tcj_jet_pu`, `tcj_egc_slot`,
   `tcj_jet_cal` and the tau sorter's network, merge and remainder were
   stopped for time, and `tcj_lut_banks_0`, `tcj_lut_banks_1`,
   `tcj_jet_ring`, `tcj_sum_met`, `tcj_sum_mht` and the e/γ sorter's network
   and merge were not laid out.
-- The LUT banks answer an APB read of their RAM window through the bank
-  select after the macro output, so `ram.rdata` of `tcj_jet` (and of
-  `tcj_cal`, whose banks were not laid out) is not taken from a flop. Laid
-  out with the jet finder's own logic it misses setup by 4.899 ns at the slow
-  corner. The answer must be registered after the select, which costs the
-  LUT window reads a wait state, as the spy's window reads took one in this
-  release.
 - A block cut inside a unit is timed with the unit budgets, which leave an
   input-to-output path 1.5 ns short before its first gate. The remainders of
   the jet eta-sum and seed modules and of the sorters, and the sorters'
@@ -706,6 +707,15 @@ slack, and several blocks miss or are not laid out.
   double upset of the refill request itself or of the refill progress still
   wins, as for any triplicated register, and can end the lock while the
   copy event runs.
+- `spy_random` with seed 1 fails in `make test-top`. After a soft reset in
+  mid-event while the spy is armed, a SPY_STATUS read returns slot 4 and
+  FIRST_ROW 0x80 where the spy model predicts slot 3 and 0x60. The case
+  passed before the RAM window accesses took four wait states, and now
+  fails because the longer bank loading shifts the random operations
+  against the event schedule. With the bench held one edge after each
+  window access, the RTL before that change fails at the same edge with the
+  same values, so the fault lies in the spy or its model, and which one is
+  not known yet.
 - A SPY_IN window write whose acting edge is the first edge with `rst_n` low
   is dropped, because the write is registered at its acting edge and written
   one edge later. The transfer is abandoned without an answer either way, and
