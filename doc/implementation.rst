@@ -214,9 +214,13 @@ the same configuration and constraints, in ``build/synth/<build>/``, with its
 report in ``build/synth/report-<build>.txt``, and ``make synth-timing`` times
 and reports a build that is already synthesized. The report lists every
 distinct module once, with its instance count and its cells, flops and area per
-instance. The figures below are from ``make synth SYNTH_BUILD=small`` on the
-same RTL as the default build's figures, before the last two changes. The
-synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
+instance. The figures below are from ``make synth SYNTH_BUILD=small`` on this
+release's RTL with the LUT banks' registered window answer, the spy's window
+answer register and the lock's two new registers, none of which are in the
+default build's figures. The RTL does not yet have the two later changes, the
+frame spy's sample register that a soft reset no longer clears and the
+synchronous reset on the LUT banks' 32 answer flops. The synthesis took 29.9
+minutes with a peak of 1.9 GB on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -226,31 +230,31 @@ synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
      - Flops
      - Area (mm², macros included)
    * - u_cal (tcj_cal)
-     - 58,704
-     - 4,564
+     - 58,724
+     - 4,597
      - 1.19 (8 macros)
    * - u_csr (tcj_csr)
-     - 16,029
-     - 1,955
-     - 0.22
+     - 16,382
+     - 1,961
+     - 0.23
    * - u_ctl (tcj_ctl)
-     - 5,547
+     - 5,557
      - 853
      - 0.08
    * - u_egc (tcj_egc)
-     - 234,439
+     - 234,363
      - 26,339
      - 3.11
    * - u_jet (tcj_jet)
-     - 250,807
-     - 38,716
+     - 249,777
+     - 38,737
      - 4.24 (6 macros)
    * - u_perm (tcj_perm)
      - 5,246
      - 3,425
      - 0.19
    * - u_rx (tcj_rx)
-     - 18,672
+     - 18,888
      - 2,903
      - 0.29
    * - u_sort_eg (tcj_sort_1)
@@ -258,7 +262,7 @@ synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
      - 5,481
      - 1.03
    * - u_sort_jet (tcj_sort_2)
-     - 22,492
+     - 22,487
      - 1,883
      - 0.30
    * - u_sort_tau (tcj_sort_0)
@@ -266,11 +270,11 @@ synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
      - 4,425
      - 0.68
    * - u_spy (tcj_spy)
-     - 19,354
+     - 19,287
      - 2,759
      - 1.40 (12 macros)
    * - u_sum (tcj_sum)
-     - 78,849
+     - 78,953
      - 7,630
      - 1.02
    * - u_tx (tcj_tx)
@@ -278,9 +282,9 @@ synthesis took 20 minutes with a peak of 1.8 GB on a loaded machine.
      - 1,505
      - 0.18
    * - total
-     - 847,160
-     - 102,438
-     - 13.92 (26 macros)
+     - 846,685
+     - 102,498
+     - 13.93 (26 macros)
 
 The distinct sub-modules of the larger units, per instance and with their own
 sub-modules included, are below. A unit's own logic is its total less its
@@ -299,21 +303,21 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_lut_banks_1
      - tcj_cal
      - 1
-     - 5,745
-     - 454
-     - 474,543 (8 macros)
+     - 5,765
+     - 487
+     - 476,997 (8 macros)
    * - tcj_csr_cfg
      - tcj_csr
      - 1
-     - 8,545
-     - 987
-     - 119,062
+     - 8,800
+     - 993
+     - 122,087
    * - tcj_csr_status
      - tcj_csr
      - 1
-     - 3,866
+     - 3,964
      - 716
-     - 62,743
+     - 63,932
    * - tcj_egc_slot
      - tcj_egc
      - 16
@@ -323,15 +327,15 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_egc_box
      - tcj_egc
      - 1
-     - 61,400
+     - 61,324
      - 7,488
-     - 833,152
+     - 832,296
    * - tcj_egc_box_slice
      - tcj_egc_box
      - 4
-     - 15,350
+     - 15,331
      - 1,872
-     - 208,288
+     - 208,074
    * - tcj_jet_cal
      - tcj_jet
      - 1
@@ -341,21 +345,21 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_jet_eta
      - tcj_jet
      - 1
-     - 118,725
+     - 117,669
      - 19,744
-     - 1,863,248
+     - 1,863,089
    * - tcj_jet_eta_slice
      - tcj_jet_eta
      - 8
-     - 14,834
+     - 14,702
      - 2,468
-     - 232,852
+     - 232,832
    * - tcj_lut_banks_0
      - tcj_jet
      - 1
-     - 3,636
-     - 363
-     - 350,673 (6 macros)
+     - 3,662
+     - 384
+     - 352,087 (6 macros)
    * - tcj_jet_pu
      - tcj_jet
      - 1
@@ -389,9 +393,9 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_rx_lane
      - tcj_rx
      - 8
-     - 2,313
+     - 2,340
      - 357
-     - 35,660
+     - 35,500
    * - tcj_sort_net_1
      - tcj_sort_1
      - 1
@@ -407,9 +411,9 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_sort_net_2
      - tcj_sort_2
      - 1
-     - 8,595
+     - 8,590
      - 1,188
-     - 138,868
+     - 138,406
    * - tcj_sort_merge_2
      - tcj_sort_2
      - 1
@@ -431,21 +435,21 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_spy_frame
      - tcj_spy
      - 1
-     - 3,952
+     - 3,953
      - 583
-     - 431,548 (4 macros)
+     - 431,574 (4 macros)
    * - tcj_spy_in
      - tcj_spy
      - 1
-     - 5,311
+     - 5,309
      - 594
-     - 817,523 (8 macros)
+     - 815,458 (8 macros)
    * - tcj_spy_record
      - tcj_spy
      - 1
-     - 6,538
+     - 6,519
      - 1,105
-     - 99,932
+     - 99,611
    * - tcj_cordic
      - tcj_sum
      - 1
@@ -461,15 +465,15 @@ At 16 rows in eta the LUT banks take quarter-full 64-word macros.
    * - tcj_sum_mht
      - tcj_sum
      - 1
-     - 39,134
+     - 39,238
      - 3,077
-     - 479,904
+     - 479,698
 
 Timed the same way as the default build, the smallest build meets the clock
-with a worst setup slack of +2.836 ns at the slow corner and +5.537 ns at the
+with a worst setup slack of +2.833 ns at the slow corner and +5.536 ns at the
 fast corner, both on the path from ``pstrb`` to the csr's answer register. Hold
 before the clock tree is −0.553 ns and −0.197 ns at the SRAM macros' data pins.
-9,415 endpoints are slower than the reference stage.
+9,838 endpoints are slower than the reference stage.
 
 Layout
 ------
