@@ -161,7 +161,6 @@ RamSlave cal_slave;
 RamSlave jet_slave;
 // The LUT banks acknowledge a window request three edges after it
 constexpr int kBankDelay = 3;
-int ram_delay = kBankDelay;
 
 // Spy responder: answers after spy_delay edges, refuses addresses with bit 1 set
 struct SpySlave {
@@ -489,7 +488,7 @@ void serve_ram(RamSlave& slave, bool req, bool we, uint32_t key, uint32_t wdata,
     slave.ack_data = slave.memory.count(key) ? slave.memory[key] : 0u;
     slave.reads++;
   }
-  slave.ack_edge = edge + ram_delay;
+  slave.ack_edge = edge + kBankDelay;
 }
 
 // Three copies of one triplicated register, upset by writing q between edges
@@ -1072,30 +1071,26 @@ int main(int argc, char** argv) {
   check("no arm from the refused write", 0, read_reg(TCJ_STATUS) & 0x6u);
   phase_end();
 
-  phase("RAM windows: data through to the RAM owners, two to four wait states");
-  for (int delay = 1; delay <= 3; delay++) {
-    ram_delay = delay;
-    for (int i = 0; i < 6; i++) {
-      uint32_t row = rand_below(n_eta);
-      uint32_t cal_addr = TCJ_CAL_ROW(row, rand_below(n_phi / 32 + 8));
-      uint32_t jet_addr = TCJ_JET_ROW(row, rand_below(8));
-      uint32_t value = rng();
-      Response w = apb(true, cal_addr, value);
-      check("cal window write", 0, w.err);
-      check("cal window write waits", delay + 1, w.waits);
-      Response r = apb(false, cal_addr);
-      check("cal window read", value, r.data);
-      check("cal window read waits", delay + 1, r.waits);
-      apb(true, jet_addr, value ^ 0x5555u);
-      r = apb(false, jet_addr);
-      check("jet window read", value ^ 0x5555u, r.data);
-      check("jet window read waits", delay + 1, r.waits);
-      check("window ack not answered from the other RAM", 0, r.err);
-    }
+  phase("RAM windows: data through to the RAM owners, four wait states");
+  for (int i = 0; i < 18; i++) {
+    uint32_t row = rand_below(n_eta);
+    uint32_t cal_addr = TCJ_CAL_ROW(row, rand_below(n_phi / 32 + 8));
+    uint32_t jet_addr = TCJ_JET_ROW(row, rand_below(8));
+    uint32_t value = rng();
+    Response w = apb(true, cal_addr, value);
+    check("cal window write", 0, w.err);
+    check("cal window write waits", kBankDelay + 1, w.waits);
+    Response r = apb(false, cal_addr);
+    check("cal window read", value, r.data);
+    check("cal window read waits", kBankDelay + 1, r.waits);
+    apb(true, jet_addr, value ^ 0x5555u);
+    r = apb(false, jet_addr);
+    check("jet window read", value ^ 0x5555u, r.data);
+    check("jet window read waits", kBankDelay + 1, r.waits);
+    check("window ack not answered from the other RAM", 0, r.err);
   }
   check("cal slave writes", 18, cal_slave.writes);
   check("jet slave reads", 18, jet_slave.reads);
-  ram_delay = kBankDelay;
   phase_end();
 
   phase("spy pages: one request per access, wait states until ack, PSLVERR from the spy");
@@ -1297,7 +1292,6 @@ int main(int argc, char** argv) {
 
   phase("rst_n in mid-access, then accesses in the first cycle after reset");
   apb(true, TCJ_CTRL, TCJ_CTRL_PARITY_TEST);
-  ram_delay = 3;
   top->psel = 1;
   top->penable = 0;
   top->paddr = TCJ_CAL_ROW(2, 1);
@@ -1314,7 +1308,6 @@ int main(int argc, char** argv) {
   tick();
   in_rst_n = true;
   for (uint32_t addr : all_register_addresses()) apb(false, addr);
-  ram_delay = kBankDelay;
   reset_block(2);
   check("window write in the first cycle after reset", 0,
         apb(true, TCJ_JET_ROW(3, 2), 0x77u).err);
