@@ -268,14 +268,12 @@ module tcj_lut_banks
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      apb_ack <= 1'b0;
+      apb_ack    <= 1'b0;
+      apb_answer <= '0;
     end else begin
-      apb_ack <= apb_pend[1];
+      apb_ack    <= apb_pend[1];
+      apb_answer <= (apb_pend[1] && apb_pend_read[1]) ? apb_rdata : '0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    apb_answer <= (apb_pend[1] && apb_pend_read[1]) ? apb_rdata : '0;
   end
 
   assign ram.ack   = apb_ack;

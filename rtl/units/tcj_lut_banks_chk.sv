@@ -64,10 +64,8 @@ module tcj_lut_banks_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req, 3));
 
   // Read data stays zero outside the acknowledge
-  // A reset of one cycle can leave the answer of an abandoned read for one
-  // cycle, which nothing samples, so the first cycle after a reset is skipped.
   a_rdata_with_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !ack |-> rdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !ack |-> rdata == '0);
 
 endmodule
 
