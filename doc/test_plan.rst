@@ -40,7 +40,8 @@ Unit testbenches
      - tcj_cal, tcj_lut_banks
      - default, N_ETA 64
      - calibration, masks, saturation, parity fallback, bank per strip,
-       refill, and the jet gain refill in ``tcj_jet``
+       refill, rst_n at each edge of a window read and write, and the jet
+       gain refill in ``tcj_jet``
    * - ``test-csr``
      - tcj_csr
      - default

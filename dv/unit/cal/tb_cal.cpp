@@ -454,6 +454,27 @@ void reset_cycles(int n) {
   in_rst_n = true;
 }
 
+// Start one window access and pull rst_n low for one cycle at one of its edges,
+// from the request edge (0) to the edge that would load the answer. The RAM
+// takes the request at its edge whatever rst_n is, so a write lands in every
+// case, and the transfer is abandoned with no answer.
+void window_reset(bool write, int row, int word, uint32_t wdata, int reset_edge) {
+  top->ram_req = 1;
+  top->ram_we = write;
+  top->ram_row = row;
+  top->ram_word = word;
+  top->ram_wdata = wdata;
+  for (int edge = 0; edge <= kWindowAckCycles + 3; edge++) {
+    in_rst_n = edge != reset_edge;
+    tick();
+    check("no ack from an abandoned window access", 0, top->ram_ack);
+    check("no read data from an abandoned window access", 0, top->ram_rdata);
+    check("no ack on the gain window", 0, top->gain_ack);
+    check("no read data on the gain window", 0, top->gain_rdata);
+  }
+  in_rst_n = true;
+}
+
 // Jet finder layout: eight gain words, no mask
 void gain_bank_test() {
   phase("gain banks without mask words: window, row read, parity and refill");
@@ -567,6 +588,28 @@ int main(int argc, char** argv) {
   load_bank(1);
   read_back(0, "bank 0");
   read_back(1, "bank 1");
+  phase_end();
+
+  phase("rst_n at each edge of a window read and a window write");
+  in_live_bank = true;
+  for (int reset_edge = 0; reset_edge < kWindowAckCycles; reset_edge++) {
+    int row = rand_below(n_eta);
+    int word = rand_below(mask_words + kGainWords);
+    window_reset(false, row, word, 0, reset_edge);
+    check("word after an abandoned read", cal_model.bank[0].data[row][word],
+          window(false, false, row, word, 0));
+
+    row = rand_below(n_eta);
+    word = rand_below(mask_words + kGainWords);
+    uint32_t value = word < mask_words ? random_mask_word() : random_gain_word();
+    window_reset(true, row, word, value, reset_edge);
+    cal_model.bank[0].data[row][word] = word_view(word, mask_words, value);
+    cal_model.bank[0].bad[row][word] = false;
+    check("word after an abandoned write", cal_model.bank[0].data[row][word],
+          window(false, false, row, word, 0));
+  }
+  read_back(0, "bank 0 after abandoned accesses");
+  read_back(1, "bank 1 after abandoned accesses");
   phase_end();
 
   phase("back-to-back events with the bank chosen per event");
