@@ -466,7 +466,8 @@ checks each played frame on its slot against the model of the stored towers.
      - ``spy_resets``
    * - soft reset while armed with a captured frame's last word at edge a,
        a + 1 and a + 2, SPY_STATUS at the first edge that can show the
-       record, and the record after a freeze
+       record, and the record after a freeze, then the same with a freeze
+       condition that only that frame meets
      - ``spy_soft_reset_frame``
    * - spy register map, reset values and every PSLVERR case of the spy pages
      - ``spy_registers``

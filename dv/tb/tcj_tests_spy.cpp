@@ -1369,6 +1369,58 @@ void test_spy_soft_reset_frame(Bench& b) {
     wait_markers_spy(b);
     b.run_events(2);
   }
+
+  // Repeat with a freeze condition that only event k meets
+  // A complete frame is tested for the condition, so the spy freezes on event k
+  // when its last word is sent at a or a + 1, and stays armed otherwise.
+  for (int offset = 0; offset <= 2; ++offset) {
+    ApbResult armed = b.apb_write(TCJ_SPY_CTRL, TCJ_SPY_CTRL_ARM);
+    b.check(!armed.error, "ARM served");
+    b.run_events(2);
+
+    // Pick event k as above, then set the condition to its bunch and orbit
+    long k = b.next_event_index() + 1;
+    while (b.marker_near(b.predict_event_edge(k) + last_word - 2 * n, b.predict_event_edge(k) + last_word + 2 * n)) ++k;
+    const uint64_t a = b.predict_event_edge(k) + last_word - offset;
+    const bool complete = offset <= 1;
+    b.run_until_edge(b.predict_event_edge(k) + 1);
+    const Event* e = b.event(k);
+    b.check(e != nullptr, "event k known to the bench");
+    if (!e) break;
+    const uint32_t bunch = e->bunch;
+    const uint32_t orbit = e->orbit;
+    spy_write(b, TCJ_SPY_COND_ORBIT, orbit);
+    spy_write(b, TCJ_SPY_COND, TCJ_SPY_COND_BUNCH(bunch) | TCJ_SPY_COND_BUNCH_EN | TCJ_SPY_COND_ORBIT_EN);
+    b.note("freeze on bunch %u of orbit %u, soft reset acting at edge %llu, last word of event %ld at edge a + %d",
+           bunch, orbit, static_cast<unsigned long long>(a + 1), k, offset);
+
+    // Soft reset, then compare the freeze with the model
+    long freezes = spy.freezes;
+    ApbResult reset = b.apb_at(soft, a);
+    b.check(!reset.error && reset.edge == a, "soft reset write completes at a");
+    b.run(8);
+    if (complete) {
+      b.check(spy.freezes == freezes + 1, "one freeze on event k, last word at a + " + std::to_string(offset));
+      check_frozen(b, spy, k, -1);
+      const int slot = spy.slot_of(k);
+      b.check(slot >= 0, "event k held");
+      const Event* held = b.event(k);
+      b.check(held != nullptr, "event k still known to the bench");
+      if (slot >= 0 && held) {
+        const uint32_t record = TCJ_SPY_RECORD_VALID | (bunch & 0xFFFu) | (held->tag << 12) |
+                                (static_cast<uint32_t>(held->bank & 1) << 15);
+        expect_masked(b, TCJ_SPY_RECORD(slot, 0), record, 0xFFFFFFFFu, "record of the frozen event k");
+      }
+    } else {
+      b.check(spy.freezes == freezes && !spy.frozen, "no freeze on a frame cut by the soft reset");
+      expect_masked(b, TCJ_SPY_STATUS, TCJ_SPY_STATUS_ARMED, TCJ_SPY_STATUS_ARMED | TCJ_SPY_STATUS_FROZEN,
+                    "SPY_STATUS armed after a frame cut by the soft reset");
+      spy_write(b, TCJ_SPY_CTRL, TCJ_SPY_CTRL_FREEZE);
+    }
+    spy_write(b, TCJ_SPY_COND, 0);
+    wait_markers_spy(b);
+    b.run_events(2);
+  }
   b.drain();
   b.note("%ld frames checked", b.frames_checked());
 }
