@@ -17,19 +17,25 @@ PNR_BLOCKS ?= tcj_spy tcj_lut_banks_1 tcj_rx tcj_perm tcj_ctl tcj_csr tcj_tx \
 PNR_ALONE ?=
 PNR_CUT = $(filter-out $(PNR_ALONE),$(PNR_BLOCKS))
 
+# Blocks cut inside a unit get port budgets from the unit's own timing, with
+# this clock latency (ns) at every register standing for a block clock tree
+PNR_BUDGET_DIR = $(PNR_DIR)/budget
+PNR_BUDGET_LATENCY ?= 1.0
+STA ?= sta
+
 # Call the flow with make flags of its own, because it fails to find its
 # constraint copies when run with -k or -j
-PNR_FLOW = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) \
+PNR_FLOW = TCJ_BUDGET_DIR=$(PNR_BUDGET_DIR) MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_FLOW_ARGS) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(PNR_CORES) TCJ_BUILD=$(PNR_BUILD) \
   PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr/final.tcl
 
-.PHONY: pnr pnr-extract pnr-elab
+.PHONY: pnr pnr-extract pnr-budget pnr-elab
 
 # Lay out every block, at most PNR_JOBS at once, then check and tabulate
 pnr: synth-check-env
 	@if [ -n "$(strip $(PNR_CUT))" ]; then \
 	  [ -f "$(PNR_NETLIST)" ] || { echo "pnr: no netlist at $(PNR_NETLIST), run make synth first"; exit 1; }; \
-	  $(MAKE) --no-print-directory pnr-extract; \
+	  $(MAKE) --no-print-directory pnr-budget || exit 1; \
 	fi
 	@if [ -n "$(strip $(PNR_ALONE))" ]; then $(MAKE) --no-print-directory pnr-elab; fi
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS)); \
@@ -44,6 +50,16 @@ pnr-extract:
 	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_CUT)" PNR_OUT=$(PNR_DIR)/netlist \
 	  PNR_LIBS="$(SYNTH_LIBS_slow)" $(YOSYS) -c syn/pnr/extract.tcl \
 	  > $(PNR_DIR)/netlist/extract.log 2>&1 || { tail -n 20 $(PNR_DIR)/netlist/extract.log; exit 1; }
+
+# Time the units of the cut blocks whole and write the budgets of the ports
+# cut inside them, one SDC fragment per block
+pnr-budget: pnr-extract
+	@mkdir -p $(PNR_BUDGET_DIR)
+	@echo "pnr: budgeting the cut ports of $(words $(PNR_CUT)) blocks in $(PNR_BUDGET_DIR)"
+	@$(PYTHON) scripts/pnr_budget.py --netlist $(PNR_NETLIST) --blocks "$(PNR_CUT)" \
+	  --block-dir $(PNR_DIR)/netlist --out $(PNR_BUDGET_DIR) --sdc $(CURDIR)/syn/tcj_top.sdc \
+	  --libs "$(SYNTH_LIBS_slow)" --lefs "$(SYNTH_LEFS)" --latency $(PNR_BUDGET_LATENCY) \
+	  --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)
 
 # Elaborate the whole build (PNR_BUILD) once for the blocks synthesized alone.
 # read_slang takes no unit with interface ports as its top, and an interface
@@ -92,7 +108,7 @@ pnr-block-%:
 	work=$(PNR_DIR)/$*; done=$$work/reports/ihp-sg13g2/$*/base/6_pnr_check.rpt; \
 	source="$(if $(filter $*,$(PNR_ALONE)),synthesized alone,full netlist)"; \
 	if [ -f $$done ] && [ "$$(cat $$work/source 2>/dev/null)" = "$$source" ] && \
-	  [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
+	  [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk $(PNR_BUDGET_DIR)/$*.sdc) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
 	  echo "pnr: $* up to date"; exit 0; fi; \
 	rm -rf $$work; mkdir -p $$work; echo "$$source" > $$work/source; \
 	echo "pnr: $* started ($$source), flow log in $$work/flow.log"; \

@@ -109,6 +109,17 @@ if {[current_design] eq "tcj_top"} {
     }
   }
 
+  # Take the budgets of the ports cut inside a unit from that unit's own
+  # timing (make pnr-budget). They replace the unit budgets above, which would
+  # leave a path between two sub-modules 1.5 ns short before its first gate.
+  # make synth and every block without a fragment keep the unit budgets.
+  if {[info exists ::env(TCJ_BUDGET_DIR)]} {
+    set budget_file [file join $::env(TCJ_BUDGET_DIR) "[current_design].sdc"]
+    if {[file exists $budget_file]} {
+      source $budget_file
+    }
+  }
+
   # Give the tower path through the reorderer its own budget
   switch -exact -- [current_design] {
     tcj_rx {

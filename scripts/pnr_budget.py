@@ -1,0 +1,283 @@
+#!/usr/bin/env python3
+"""Port budgets of the blocks cut inside a unit."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+TOP = "tcj_top"
+
+
+class BudgetError(Exception):
+    pass
+
+
+def progress(message):
+    print(f"pnr_budget: {message}", file=sys.stderr, flush=True)
+
+
+# Form a port name as the remainder cut does
+def plain(name):
+    return re.sub(r"[^A-Za-z0-9_]+", "_", name).strip("_")
+
+
+# Split a bit name into its base and index
+def split_bit(name):
+    match = re.fullmatch(r"(.*?)(\[[0-9]+\])?", name)
+    return match.group(1), match.group(2) or ""
+
+
+# Read the tcj_ instances of every module of the netlist
+def read_hierarchy(netlist):
+    children = {}
+    module = None
+    with open(netlist, encoding="iso8859-1") as text:
+        for line in text:
+            if module is None:
+                match = re.match(r"module \\?(\S+?) ?\(", line)
+                if match:
+                    module = match.group(1)
+                    children[module] = []
+            elif line.startswith("endmodule"):
+                module = None
+            else:
+                match = re.match(r"  \\?(tcj_\S+) (\\\S+ |[^\s\\]\S*) ?\($", line)
+                if match:
+                    children[module].append((match.group(1), match.group(2).lstrip("\\").rstrip()))
+    if TOP not in children:
+        raise BudgetError(f"no module {TOP} in {netlist}")
+    return children
+
+
+# List the paths of every instance of a module below a parent
+def instance_paths(children, parent, module, prefix=""):
+    paths = []
+    for child, name in children.get(parent, []):
+        path = f"{prefix}{name}"
+        if child == module:
+            paths.append(path)
+        else:
+            paths.extend(instance_paths(children, child, module, f"{path}/"))
+    return paths
+
+
+# Read the port bits and their directions of a block netlist
+def read_ports(netlist, block):
+    ports = {}
+    inside = False
+    with open(netlist, encoding="iso8859-1") as text:
+        for line in text:
+            if not inside:
+                inside = re.match(rf"module \\?{re.escape(block)} ?\(", line) is not None
+                continue
+            if line.startswith("endmodule"):
+                break
+            match = re.match(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;", line)
+            if match:
+                direction, msb, lsb, name = match.groups()
+                if msb is None:
+                    ports[name] = direction
+                else:
+                    for bit in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1):
+                        ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise BudgetError(f"no ports of {block} in {netlist}")
+    return ports
+
+
+# Place the budget point on a path in proportion to the delay on each side
+def budget_point(start, arrival, end, required):
+    if end <= start:
+        return arrival
+    return arrival + (required - end) * (arrival - start) / (end - start)
+
+
+def run(command, log, environment):
+    with open(log, "w") as output:
+        result = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
+                                env={**os.environ, **environment})
+    if result.returncode != 0:
+        tail = Path(log).read_text().splitlines()[-20:]
+        raise BudgetError(f"{command[0]} failed, log in {log}\n" + "\n".join(tail))
+
+
+# Cut a unit whole, list its cut pins and time the worst path through each
+def time_unit(unit, folder, listing, scripts, arguments):
+    progress(f"cutting {unit} whole from the netlist")
+    netlist = folder / f"{unit}.v"
+    instances = listing.read_text().split()
+    run([arguments.yosys, "-c", str(scripts / "extract.tcl")], folder / f"{unit}.extract.log",
+        {"PNR_NETLIST": arguments.netlist, "PNR_BLOCKS": unit, "PNR_OUT": str(folder),
+         "PNR_LIBS": arguments.libs})
+    environment = {
+        "BUDGET_NETLIST": str(netlist), "BUDGET_UNIT": unit, "BUDGET_LIBS": arguments.libs,
+        "BUDGET_LEFS": arguments.lefs, "BUDGET_SDC": arguments.sdc,
+        "BUDGET_LATENCY": str(arguments.latency), "BUDGET_INSTANCES": str(listing),
+        "BUDGET_PINS": str(folder / f"{unit}.pins"), "BUDGET_PATHS": str(folder / f"{unit}.paths"),
+    }
+    progress(f"listing the cut pins of {len(instances)} instances in {unit}")
+    run([arguments.sta, "-no_init", "-no_splash", "-exit", str(scripts / "budget_pins.tcl")],
+        folder / f"{unit}.pins.log", environment)
+    progress(f"timing {unit} and its cut pins, log in {folder / (unit + '.paths.log')}")
+    run([arguments.openroad, "-no_init", "-no_splash", "-threads", "2", "-exit",
+         str(scripts / "budget_paths.tcl")], folder / f"{unit}.paths.log", environment)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True, help="hierarchical netlist of make synth")
+    parser.add_argument("--blocks", required=True, help="cut blocks")
+    parser.add_argument("--block-dir", required=True, help="folder of the block netlists")
+    parser.add_argument("--out", required=True, help="folder of the fragments")
+    parser.add_argument("--sdc", required=True)
+    parser.add_argument("--libs", required=True)
+    parser.add_argument("--lefs", required=True)
+    parser.add_argument("--latency", required=True, type=float)
+    parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--sta", default="sta")
+    parser.add_argument("--openroad", default="openroad")
+    arguments = parser.parse_args()
+
+    scripts = Path(__file__).resolve().parent.parent / "syn" / "pnr"
+    out = Path(arguments.out)
+    (out / "unit").mkdir(parents=True, exist_ok=True)
+    children = read_hierarchy(arguments.netlist)
+    units = [child for child, _ in children[TOP]]
+
+    # Find the unit of every block and the instances that hold its ports
+    plans = {}
+    for block in arguments.blocks.split():
+        module = block
+        rest = False
+        if block not in children and block.endswith("_rest"):
+            module = block[: -len("_rest")]
+            rest = True
+        if module not in children:
+            raise BudgetError(f"no module for {block} in the netlist")
+        if module in units:
+            if not rest:
+                progress(f"{block} is a whole unit and keeps the unit budgets")
+                (out / f"{block}.sdc").unlink(missing_ok=True)
+                continue
+            unit, paths = module, [""]
+        else:
+            owners = [name for name in units if instance_paths(children, name, module)]
+            if len(owners) != 1:
+                raise BudgetError(f"{module} sits in {len(owners)} units")
+            unit = owners[0]
+            paths = instance_paths(children, unit, module)
+        ports = read_ports(Path(arguments.block_dir) / f"{block}.v", block)
+        instances = [path for path in paths if path]
+        if rest:
+            for path in paths:
+                for _, name in children[module]:
+                    if any(port.startswith(plain(name) + "_") for port in ports):
+                        instances.append(f"{path}/{name}" if path else name)
+        plans[block] = (unit, paths, ports, rest, instances)
+        progress(f"{block}: {len(paths)} instances in {unit}, {len(ports)} port bits")
+
+    # Time every unit once and take the worst path through each cut pin
+    timing = {}
+    for unit in sorted({plan[0] for plan in plans.values()}):
+        instances = sorted({name for plan in plans.values() if plan[0] == unit for name in plan[4]})
+        folder = out / "unit"
+        listing = folder / f"{unit}.instances"
+        paths_file = folder / f"{unit}.paths"
+        listed = "\n".join(instances) + "\n"
+        if not listing.exists() or listing.read_text() != listed:
+            listing.write_text(listed)
+        inputs = [Path(arguments.netlist), Path(arguments.sdc), listing,
+                  scripts / "extract.tcl", scripts / "budget_pins.tcl", scripts / "budget_paths.tcl"]
+        latency = f"latency\t{arguments.latency:.4f}\n"
+        if paths_file.exists() and latency in paths_file.read_text() and \
+                all(path.stat().st_mtime < paths_file.stat().st_mtime for path in inputs):
+            progress(f"timing of {unit} up to date")
+        else:
+            time_unit(unit, folder, listing, scripts, arguments)
+        period = None
+        for line in paths_file.read_text().splitlines():
+            fields = line.split("\t")
+            if fields[0] == "period":
+                period = float(fields[1])
+            elif fields[0] == "latency":
+                continue
+            elif fields[3] == "path":
+                timing[(unit, fields[1])] = (fields[2], *map(float, fields[4:9]), fields[9], fields[10])
+        if period is None:
+            raise BudgetError(f"no clock period in the timing of {unit}")
+        timing[(unit, "period")] = period
+
+    # Give every cut port the worst budget over the instances
+    failures = []
+    for block, (unit, paths, ports, rest, instances) in plans.items():
+        budgets = {}
+        for (timed_unit, pin), values in timing.items():
+            if timed_unit != unit or pin == "period":
+                continue
+            direction, start, arrival, end, required, slack, start_name, end_name = values
+            holder, _, name = pin.rpartition("/")
+            port = None
+            if holder in paths:
+                port, port_direction = name, direction
+            elif rest:
+                parent, _, child = holder.rpartition("/")
+                if parent in paths or (parent == "" and "" in paths and child):
+                    base, index = split_bit(name)
+                    port = plain(f"{child}.{base}") + index
+                    port_direction = "output" if direction == "input" else "input"
+            if port is None or port not in ports:
+                continue
+            if ports[port] != port_direction:
+                raise BudgetError(f"{block} port {port} is an {ports[port]}, the cut pin {pin} says {port_direction}")
+            if slack < 0:
+                failures.append(f"{block} port {port} ({pin}): the unit path from {start_name} to "
+                                f"{end_name} misses by {-slack:.3f} ns")
+                continue
+            point = budget_point(start, arrival, end, required)
+            worse = max if port_direction == "input" else min
+            if port in budgets:
+                point = worse(point, budgets[port][0])
+                if point != budgets[port][0]:
+                    budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required)
+            else:
+                budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required)
+
+        # Write the fragment, and keep an unchanged file's date
+        target = out / f"{block}.sdc"
+        if any(failure.startswith(f"{block} ") for failure in failures):
+            target.unlink(missing_ok=True)
+            continue
+        period = timing[(unit, "period")]
+        lines = [f"# Cut port budgets of {block} in {unit}"]
+        for port in sorted(budgets):
+            point = budgets[port][0]
+            if ports[port] == "input":
+                lines.append(f"set_input_delay -max {point:.3f} -clock clk [get_ports {{{port}}}]")
+            else:
+                lines.append(f"set_output_delay -max {period - point:.3f} -clock clk [get_ports {{{port}}}]")
+        text = "\n".join(lines) + "\n"
+        if not target.exists() or target.read_text() != text:
+            target.write_text(text)
+        with open(out / f"{block}.paths", "w") as table:
+            table.write("port\tbudget\tpin\tstart\tend\tstart_arrival\tarrival\tend_arrival\trequired\n")
+            for port in sorted(budgets):
+                point, pin, start_name, end_name, start, arrival, end, required = budgets[port]
+                table.write(f"{port}\t{point:.3f}\t{pin}\t{start_name}\t{end_name}\t"
+                            f"{start:.3f}\t{arrival:.3f}\t{end:.3f}\t{required:.3f}\n")
+        progress(f"{block}: {len(budgets)} of {len(ports)} port bits budgeted in {target}")
+
+    if failures:
+        for failure in failures:
+            progress(failure)
+        raise BudgetError(f"{len(failures)} cut ports miss in their unit's timing, no budget written for them")
+
+
+if __name__ == "__main__":
+    try:
+        main()
+    except BudgetError as error:
+        progress(str(error))
+        sys.exit(1)

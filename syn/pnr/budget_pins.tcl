@@ -1,0 +1,61 @@
+# Cut pins of a unit
+
+foreach name {BUDGET_NETLIST BUDGET_UNIT BUDGET_LIBS BUDGET_INSTANCES BUDGET_PINS} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts "pnr_budget: $name is not set"
+    exit 1
+  }
+}
+
+# Read the unit with its hierarchy
+foreach lib $::env(BUDGET_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(BUDGET_NETLIST)
+link_design $::env(BUDGET_UNIT)
+
+# List every pin bit of the named instances with the leaf pin that drives it
+# and the leaf pins that take it across the boundary: the loads inside for an
+# input, the loads outside for an output. After buffering, a path through
+# those loads is a path through the hierarchical pin.
+set list [open $::env(BUDGET_INSTANCES)]
+set instances [split [string trim [read $list]] "\n"]
+close $list
+set out [open $::env(BUDGET_PINS) w]
+set count 0
+foreach name $instances {
+  set instance [sta::find_instance $name]
+  if {$instance eq "NULL" || $instance eq ""} {
+    puts "pnr_budget: no instance $name in $::env(BUDGET_UNIT)"
+    exit 1
+  }
+  set prefix "[get_full_name $instance]/"
+  foreach pin [get_pins -of_objects $instance] {
+    if {[$pin port_name] eq "clk"} {
+      continue
+    }
+    set direction [get_property $pin direction]
+    set drivers {}
+    set crossing {}
+    set iterator [$pin connected_pin_iterator]
+    while {[$iterator has_next]} {
+      set other [$iterator next]
+      if {![$other is_leaf] && ![$other is_top_level_port]} {
+        continue
+      }
+      set other_name [get_full_name $other]
+      if {[$other is_driver]} {
+        lappend drivers $other_name
+      } elseif {([string first $prefix $other_name] == 0) == ($direction eq "input")} {
+        lappend crossing $other_name
+      }
+    }
+    $iterator finish
+    if {[llength $drivers] == 1 && [llength $crossing] > 0} {
+      puts $out [join [list $name [get_full_name $pin] $direction [lindex $drivers 0] {*}$crossing] "\t"]
+      incr count
+    }
+  }
+}
+close $out
+puts "pnr_budget: $count pin bits of [llength $instances] instances with a driver and a load across"
