@@ -197,8 +197,11 @@ def main():
             progress(f"timing of {unit} up to date")
         else:
             time_unit(unit, folder, listing, scripts, arguments)
+        lines = paths_file.read_text().splitlines()
+        if not lines or lines[-1] != "complete":
+            raise BudgetError(f"the timing of {unit} did not finish, log in {folder / (unit + '.paths.log')}")
         period = None
-        for line in paths_file.read_text().splitlines():
+        for line in lines[:-1]:
             fields = line.split("\t")
             if fields[0] == "period":
                 period = float(fields[1])

@@ -97,5 +97,6 @@ foreach line $lines {
     [get_full_name [get_property $path_end startpoint]] \
     [get_full_name [get_property $path_end endpoint]]] "\t"]
 }
+puts $out "complete"
 close $out
 puts "pnr_budget: $done pins timed in [expr {[clock seconds] - $start_time}] s"

@@ -375,6 +375,43 @@ A remainder block must have the clear at its cut ports 7.0 ns after the edge
 | remainder block output `u_*_clear` | 5.5 (at the port by 7.0) | −0.5 |
 | sub-module input `clear` | 8.5 | 0.5 |
 
+A block cut inside a unit, a sub-module laid out alone or a remainder, also
+has ports that run between two sub-modules of one unit, where a path from a
+flop in one to a flop in another has a whole cycle. Those ports get budgets
+of their own from `make pnr-budget`, which `make pnr` runs for the cut blocks
+before the flow. Each unit that holds a cut block is cut whole from the
+netlist of `make synth` and timed at the slow corner with the unit budgets at
+its own ports, after the same pre-placement buffering as `make synth`. Every
+register and macro clock pin gets 1.0 ns of clock latency
+(`PNR_BUDGET_LATENCY`), which stands for the clock tree of a block of 10,000
+to 50,000 cells, while the ports count from the edge at the block's clock pin
+as above. A block whose tree is longer loses the difference at its outputs
+and gains it at its inputs. On the worst path through each cut pin, the
+budget point T is placed so that the path's slack is shared in proportion to
+the delay on each side:
+
+T = a + (R − E) · (a − a₀) / (E − a₀)
+
+Here a₀ is the start of the path (the clock latency for a register, the input
+delay for a unit port), a the arrival at the driver of the cut net, E the
+arrival at the endpoint and R its required time. The block that drives the
+port must have it there by T and the block that receives it gets it at T, so
+the two budgets add up to the unit path.
+
+| Cut port | Maximum delay (ns) | Minimum delay (ns) |
+| --- | --- | --- |
+| block input, a path through it | T, the latest over the module's instances | 0.5 |
+| block output, a path through it | 12.5 − T, with the earliest T over the instances | −0.5 |
+| no path through it, or a port of the unit | unit budgets above | unit budgets above |
+
+A cut pin whose worst path already misses setup in the unit stops
+`make pnr-budget` with the path named, and its block gets no budgets. The
+budgets of a block are written to `budget/<block>.sdc` in the build's layout
+folder (`build/pnr-small/budget/`, for example), and `syn/tcj_top.sdc` sources
+the fragment of the current design when the flow names that folder in
+`TCJ_BUDGET_DIR`. `make synth` and every block without a fragment keep the
+unit budgets.
+
 ### Blocks
 
 A block's netlist comes from one of three sources:
@@ -449,10 +486,11 @@ the unit's output (`sum_lo` of `tcj_jet_eta`, for example) or logic formed
 from an input, such as the select decode that the eta-sum and seed modules
 send to their slices. The clear that a unit sends to its sub-modules has a
 budget of its own and is not counted. The unit budgets assume that every
-block output leaves from a flop. An input arrives 5.5 ns after the edge and an output must be at
-its port by 4.0 ns, so such a path misses setup by 1.5 ns plus its own delay,
-whatever the floorplan. In the chip these paths run inside one unit between
-the flops of its sub-modules, where no unit budget applies. Note also that
+block output leaves from a flop. Under them an input arrives 5.5 ns after the
+edge and an output must be at its port by 4.0 ns, so such a path would miss
+setup by 1.5 ns plus its own delay, whatever the floorplan. In the chip these
+paths run inside one unit between the flops of its sub-modules, and their
+ports take the cut-port budgets of "Unit budgets" instead. Note also that
 the tower budget in `syn/tcj_top.sdc` names `tcj_cal`, so `tcj_cal_rest`
 takes `raw.tower` at the unit input budget of 5.5 ns instead of 9.0 ns.
 
@@ -593,8 +631,9 @@ output misses setup whatever its floorplan, because the unit budgets of
 output 4.0 ns before the next, which leaves −1.5 ns before the first gate.
 Such paths run between sub-modules inside one unit (the eta-sum and seed
 modules' select decode to their slices, and the sorters' network to merge),
-where in the chip no unit budget applies. They need budgets of their own for
-a cut, or a register at the cut.
+where in the chip no unit budget applies. Every run in the tables above was
+made with the unit budgets alone, before the cut-port budgets of "Unit
+budgets".
 
 The miss of `tcj_jet_rest` at the slow corner is of another kind. The gain
 banks answer an APB read of their RAM window (`ram.rdata`) through the bank
