@@ -410,7 +410,36 @@ budgets of a block are written to `budget/<block>.sdc` in the build's layout
 folder (`build/pnr-small/budget/`, for example), and `syn/tcj_top.sdc` sources
 the fragment of the current design when the flow names that folder in
 `TCJ_BUDGET_DIR`. `make synth` and every block without a fragment keep the
-unit budgets.
+unit budgets. At the smallest build the timing of `tcj_jet` takes about
+55 minutes, most of it one search for each of its 14,569 cut pin bits, and
+the sorters take 2 to 3 minutes each.
+
+The blocks below were timed before placement at the slow corner, with the
+same buffering and clock latency, first with the unit budgets alone and then
+with their fragments. `tcj_egc_rest` and `tcj_cal_rest` have not been
+budgeted yet.
+
+| Block | Worst setup, unit budgets (ns) | Worst setup, with budgets (ns) | Worst path with budgets |
+| --- | --- | --- | --- |
+| `tcj_sort_merge_0` | −2.787 | 2.553 | `add[28]` to `merged[28]` |
+| `tcj_sort_merge_1` | −3.080 | 3.346 | `add[63]` to `merged[30]` |
+| `tcj_sort_0_rest` | −2.269 | −9.479 | `u_net_dout[102]` to `u_merge_ahead[126]` |
+| `tcj_sort_1_rest` | −2.182 | −9.479 | `u_net_dout[102]` to `u_merge_ahead[126]` |
+| `tcj_jet_eta_rest` | −2.810 | −0.192 | `ctl_next[116]` to `g_slice_0_u_slice_next_select[0]` |
+| `tcj_jet_seed_rest` | −2.849 | −0.366 | `ctl_next[83]` to `g_slice_0_u_slice_next_select[3]` |
+| `tcj_jet_eta_slice` | 1.933 | 0.887 | `next_select[25]` to a select copy |
+| `tcj_jet_seed_slice` | 2.676 | 0.017 | `next_select[10]` to a select copy |
+| `tcj_jet_rest` | −3.475 | −3.475 | `rst_n` to `u_eta_ctl_next[83]` |
+
+The misses that remain are on paths that no unit path matches. In the
+sorter remainders the path ends at a bit of the merge's `ahead` input that
+the merge never reads, so that port keeps the unit budget while the
+network's `dout` bit before it takes almost the whole cycle from its own
+worst path, a wire straight into a flop. In `tcj_jet_rest` the path ends at
+a bit of the eta-sum module's `ctl_next` that nothing inside reads. In the
+eta-sum and seed remainders `ctl_next` is wired straight through to a
+slice's `next_select`, so both ports get the same budget point and the
+buffer that the block adds between them misses by its own delay.
 
 ### Blocks
 
