@@ -416,8 +416,7 @@ the sorters take 2 to 3 minutes each.
 
 The blocks below were timed before placement at the slow corner, with the
 same buffering and clock latency, first with the unit budgets alone and then
-with their fragments. `tcj_egc_rest` and `tcj_cal_rest` have not been
-budgeted yet.
+with their fragments. `tcj_egc_rest` has not been budgeted yet.
 
 | Block | Worst setup, unit budgets (ns) | Worst setup, with budgets (ns) | Worst path with budgets |
 | --- | --- | --- | --- |
@@ -430,6 +429,7 @@ budgeted yet.
 | `tcj_jet_eta_slice` | 1.933 | 0.887 | `next_select[25]` to a select copy |
 | `tcj_jet_seed_slice` | 2.676 | 0.017 | `next_select[10]` to a select copy |
 | `tcj_jet_rest` | −3.475 | −3.475 | `rst_n` to `u_eta_ctl_next[83]` |
+| `tcj_cal_rest` | −3.764 | −0.025 | `u_banks_ram_ack` to `ram.ack` |
 
 The misses that remain are on paths that no unit path matches. In the
 sorter remainders the path ends at a bit of the merge's `ahead` input that
@@ -439,7 +439,9 @@ worst path, a wire straight into a flop. In `tcj_jet_rest` the path ends at
 a bit of the eta-sum module's `ctl_next` that nothing inside reads. In the
 eta-sum and seed remainders `ctl_next` is wired straight through to a
 slice's `next_select`, so both ports get the same budget point and the
-buffer that the block adds between them misses by its own delay.
+buffer that the block adds between them misses by its own delay. The
+calibration remainder passes the banks' `ram.ack` to the unit output the
+same way.
 
 ### Blocks
 
