@@ -88,11 +88,38 @@ def read_ports(netlist, block):
     return ports
 
 
-# Place the budget point on a path in proportion to the delay on each side
-def budget_point(start, arrival, end, required):
-    if end <= start:
-        return arrival
-    return arrival + (required - end) * (arrival - start) / (end - start)
+# Read the block boundaries of a path as (arrival, from, to)
+def read_crossings(crossings):
+    boundaries = []
+    for crossing in crossings:
+        time, _, owners = crossing.partition(":")
+        source, _, target = owners.partition(">")
+        boundaries.append((float(time), source, target))
+    return boundaries
+
+
+# Place the budget point at one block boundary of a path. Every block on the
+# path first gets the allowance for its port buffers out of the slack, and
+# the rest of the slack is shared in proportion to the delay before the point.
+def budget_point(start, end, required, boundaries, index, allowance):
+    blocks = len(boundaries) + 1
+    slack = required - end
+    reserve = min(allowance, slack / blocks)
+    delay = end - start
+    share = (slack - blocks * reserve) / delay if delay > 0 else 0.0
+    arrival = boundaries[index][0]
+    return arrival + (arrival - start) * share + (index + 1) * reserve
+
+
+# Find the boundary of a path at an instance pin
+def boundary_index(boundaries, holder, direction, arrival):
+    matches = []
+    for index, (time, source, target) in enumerate(boundaries):
+        inward = target == holder and not source.startswith(holder + "/")
+        outward = source == holder and not target.startswith(holder + "/")
+        if (direction == "input" and inward) or (direction == "output" and outward):
+            matches.append((abs(time - arrival), index))
+    return min(matches)[1] if matches else None
 
 
 def run(command, log, environment):
@@ -136,6 +163,8 @@ def main():
     parser.add_argument("--libs", required=True)
     parser.add_argument("--lefs", required=True)
     parser.add_argument("--latency", required=True, type=float)
+    parser.add_argument("--allowance", required=True, type=float,
+                        help="time (ns) for the port buffers of every block on a path")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--sta", default="sta")
     parser.add_argument("--openroad", default="openroad")
@@ -208,19 +237,25 @@ def main():
             elif fields[0] == "latency":
                 continue
             elif fields[3] == "path":
-                timing[(unit, fields[1])] = (fields[2], *map(float, fields[4:9]), fields[9], fields[10])
+                crossings = fields[11].split() if len(fields) > 11 else []
+                timing[(unit, fields[1])] = (fields[2], "path", *map(float, fields[4:9]),
+                                             fields[9], fields[10], crossings)
+            else:
+                timing[(unit, fields[1])] = (fields[2], fields[3])
         if period is None:
             raise BudgetError(f"no clock period in the timing of {unit}")
         timing[(unit, "period")] = period
 
-    # Give every cut port the worst budget over the instances
+    # Give every cut port the worst budget over the instances, and a false
+    # path to every cut port without a timing path in the unit
     failures = []
     for block, (unit, paths, ports, rest, instances) in plans.items():
         budgets = {}
+        unconstrained = {}
         for (timed_unit, pin), values in timing.items():
             if timed_unit != unit or pin == "period":
                 continue
-            direction, start, arrival, end, required, slack, start_name, end_name = values
+            direction, status = values[:2]
             holder, _, name = pin.rpartition("/")
             port = None
             if holder in paths:
@@ -235,18 +270,27 @@ def main():
                 continue
             if ports[port] != port_direction:
                 raise BudgetError(f"{block} port {port} is an {ports[port]}, the cut pin {pin} says {port_direction}")
+            if status != "path":
+                unconstrained.setdefault(port, status)
+                continue
+            start, arrival, end, required, slack, start_name, end_name, crossings = values[2:]
             if slack < 0:
                 failures.append(f"{block} port {port} ({pin}): the unit path from {start_name} to "
                                 f"{end_name} misses by {-slack:.3f} ns")
                 continue
-            point = budget_point(start, arrival, end, required)
+            boundaries = read_crossings(crossings)
+            index = boundary_index(boundaries, holder, direction, arrival)
+            if index is None:
+                raise BudgetError(f"the worst path through {pin} has no boundary at {holder}: {' '.join(crossings)}")
+            point = budget_point(start, end, required, boundaries, index, arguments.allowance)
             worse = max if port_direction == "input" else min
-            if port in budgets:
-                point = worse(point, budgets[port][0])
-                if point != budgets[port][0]:
-                    budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required)
-            else:
-                budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required)
+            if port not in budgets or worse(point, budgets[port][0]) != budgets[port][0]:
+                budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required,
+                                 len(boundaries) + 1)
+
+        # A port with a path on one instance takes its budget
+        for port in budgets:
+            unconstrained.pop(port, None)
 
         # Write the fragment, and keep an unchanged file's date
         target = out / f"{block}.sdc"
@@ -261,16 +305,26 @@ def main():
                 lines.append(f"set_input_delay -max {point:.3f} -clock clk [get_ports {{{port}}}]")
             else:
                 lines.append(f"set_output_delay -max {period - point:.3f} -clock clk [get_ports {{{port}}}]")
+        if unconstrained:
+            lines.append("")
+            lines.append("# Cut ports without a timing path in the unit: nothing drives them, nothing")
+            lines.append("# reads them across the cut, or no constrained path runs through them")
+        for port in sorted(unconstrained):
+            side = "-from" if ports[port] == "input" else "-to"
+            lines.append(f"set_false_path {side} [get_ports {{{port}}}]")
         text = "\n".join(lines) + "\n"
         if not target.exists() or target.read_text() != text:
             target.write_text(text)
         with open(out / f"{block}.paths", "w") as table:
-            table.write("port\tbudget\tpin\tstart\tend\tstart_arrival\tarrival\tend_arrival\trequired\n")
+            table.write("port\tbudget\tpin\tstart\tend\tstart_arrival\tarrival\tend_arrival\trequired\tblocks\n")
             for port in sorted(budgets):
-                point, pin, start_name, end_name, start, arrival, end, required = budgets[port]
+                point, pin, start_name, end_name, start, arrival, end, required, blocks = budgets[port]
                 table.write(f"{port}\t{point:.3f}\t{pin}\t{start_name}\t{end_name}\t"
-                            f"{start:.3f}\t{arrival:.3f}\t{end:.3f}\t{required:.3f}\n")
-        progress(f"{block}: {len(budgets)} of {len(ports)} port bits budgeted in {target}")
+                            f"{start:.3f}\t{arrival:.3f}\t{end:.3f}\t{required:.3f}\t{blocks}\n")
+            for port in sorted(unconstrained):
+                table.write(f"{port}\t{unconstrained[port]}\n")
+        progress(f"{block}: {len(budgets)} of {len(ports)} port bits budgeted, "
+                 f"{len(unconstrained)} without a path, in {target}")
 
     if failures:
         for failure in failures:

@@ -31,24 +31,170 @@ foreach macro [get_cells -quiet -filter "is_memory == 1" *] {
 set_clock_latency $latency $clock_pins
 puts "pnr_budget: $latency ns of clock latency on [llength $clock_pins] clock pins"
 
+# Note the cells of the netlist, because the buffers added below belong to
+# no block
+set original [dict create]
+foreach cell [get_cells *] {
+  dict set original [get_full_name $cell] 1
+}
+set sequential [dict create]
+foreach cell [concat [all_registers -cells] [get_cells -quiet -filter "is_memory == 1" *]] {
+  dict set sequential [get_full_name $cell] 1
+}
+
 # Buffer the nets as make synth does before timing
 puts "pnr_budget: buffering high-fanout nets with repair_design -pre_placement"
 set_max_fanout 32 [current_design]
 repair_design -pre_placement
 puts [format "pnr_budget: worst setup slack %.3f ns" [expr {[sta::worst_slack_cmd max] * 1e9}]]
 
-# Take the worst path through each cut pin
+# Read the instances that own a block, deepest first
 set list [open $::env(BUDGET_PINS)]
 set lines [split [string trim [read $list]] "\n"]
 close $list
+set owners [dict create "" 1]
+foreach line $lines {
+  dict set owners [lindex [split $line "\t"] 0] 1
+}
+set owners [lsort -decreasing -command {apply {{x y} {expr {[string length $x] - [string length $y]}}}} [dict keys $owners]]
+
+# Find the block owner of a leaf pin, or - for a buffer added above
+proc owner {pin} {
+  global owners original
+  if {[$pin is_top_level_port]} {
+    return ""
+  }
+  set cell [get_full_name [$pin instance]]
+  if {![dict exists $original $cell]} {
+    return -
+  }
+  foreach name $owners {
+    if {$name eq "" || [string first "$name/" $cell] == 0} {
+      return $name
+    }
+  }
+}
+
+# List the owners a net passes from one owner to another: up to the common
+# parent, then down
+proc owner_chain {from to} {
+  set up [list $from]
+  set node $from
+  while {$node ne "" && [string first "$node/" "$to/"] != 0} {
+    set node [parent_owner $node]
+    lappend up $node
+  }
+  set down {}
+  set node $to
+  while {$node ne [lindex $up end]} {
+    set down [linsert $down 0 $node]
+    set node [parent_owner $node]
+  }
+  return [concat $up $down]
+}
+
+proc parent_owner {name} {
+  global owners
+  foreach node $owners {
+    if {$node ne $name && ($node eq "" || [string first "$node/" $name] == 0)} {
+      return $node
+    }
+  }
+  return ""
+}
+
+proc worst_arrival {pin} {
+  set arrival -1e30
+  foreach edge {rise fall} {
+    set value [get_property $pin arrival_max_$edge]
+    if {$value ne "" && $value > $arrival} {
+      set arrival $value
+    }
+  }
+  return $arrival
+}
+
+proc slack_of {pin} {
+  set slack [get_property $pin slack_max]
+  if {$slack eq "" || abs($slack) > 1e6} {
+    return ""
+  }
+  return $slack
+}
+
+# Pick the pin of a list with the least slack
+proc worst_of {pins} {
+  set worst ""
+  set least ""
+  foreach pin $pins {
+    set slack [slack_of $pin]
+    if {$slack ne "" && ($least eq "" || $slack < $least)} {
+      set worst $pin
+      set least $slack
+    }
+  }
+  return $worst
+}
+
+# Follow the least slack from a pin to its endpoint. On a net every load
+# has the driver's arrival, so the least slack is the earliest required time.
+proc trace_forward {pin} {
+  global sequential
+  set pins [list $pin]
+  while {1} {
+    if {[$pin is_top_level_port]} {
+      if {[get_property $pin direction] eq "output"} {
+        break
+      }
+      set next [net_loads $pin]
+    } elseif {[get_property $pin direction] eq "input"} {
+      set cell [$pin instance]
+      if {[dict exists $sequential [get_full_name $cell]]} {
+        break
+      }
+      set next [get_pins -quiet -of_objects $cell -filter "direction == output"]
+    } else {
+      set next [net_loads $pin]
+    }
+    set pin [worst_of $next]
+    if {$pin eq ""} {
+      break
+    }
+    lappend pins $pin
+  }
+  return $pins
+}
+
+proc net_loads {driver} {
+  set loads {}
+  set iterator [$driver connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {$other eq $driver} {
+      continue
+    }
+    if {[$other is_top_level_port]} {
+      if {[get_property $other direction] eq "output"} {
+        lappend loads $other
+      }
+    } elseif {[$other is_leaf] && ![$other is_driver]} {
+      lappend loads $other
+    }
+  }
+  $iterator finish
+  return $loads
+}
+
+# Take the worst path through each cut pin from one timing update: the worst
+# slack path into its worst load across, then the least slack onwards
 set out [open $::env(BUDGET_PATHS) w]
 puts $out [format "period\t%.4f" $period]
 puts $out [format "latency\t%.4f" $latency]
-set done 0
+set counts [dict create path 0 none 0 unread 0 undriven 0]
 set start_time [clock seconds]
 foreach line $lines {
   set fields [split $line "\t"]
-  lassign $fields instance pin direction driver
+  lassign $fields instance pin direction driver_name
   set loads {}
   foreach name [lrange $fields 4 end] {
     set load [sta::find_pin $name]
@@ -58,45 +204,108 @@ foreach line $lines {
     }
     lappend loads $load
   }
-  set path_ends [find_timing_paths -through $loads -path_delay max]
-  incr done
-  if {$done % 500 == 0} {
+  if {$driver_name eq "-"} {
+    set status undriven
+  } elseif {[llength $loads] == 0} {
+    set status unread
+  } else {
+    set load [worst_of $loads]
+    set status [expr {$load eq "" ? "none" : "path"}]
+  }
+  dict incr counts $status
+  set done [tcl::mathop::+ {*}[dict values $counts]]
+  if {$done % 1000 == 0} {
     puts "pnr_budget: $done of [llength $lines] pins after [expr {[clock seconds] - $start_time}] s"
   }
-  if {[llength $path_ends] == 0} {
-    puts $out [join [list $instance $pin $direction none] "\t"]
+  if {$status ne "path"} {
+    puts $out [join [list $instance $pin $direction $status] "\t"]
     continue
   }
 
-  # Start at the launching clock edge for a register, at the port otherwise
-  set path_end [lindex $path_ends 0]
-  set points [get_property $path_end points]
-  set first [get_property [lindex $points 0] pin]
-  if {[$first is_top_level_port]} {
-    set start_arrival [get_property [lindex $points 0] arrival]
-  } else {
-    set start_arrival $latency
+  # Take the start and the arrivals from the worst slack path into the load
+  set driver [sta::find_pin $driver_name]
+  set path [sta::vertex_worst_slack_path [lindex [$load vertices] 0] max]
+  set back [lreverse [$path pins]]
+  if {[lindex $back end] ne $load} {
+    set back [lreverse $back]
   }
+  set first [lindex $back 0]
+  set start_arrival [worst_arrival $first]
 
-  # Cross at the driver of the cut net
-  set arrival ""
-  foreach point $points {
-    if {[get_full_name [get_property $point pin]] eq $driver} {
-      set arrival [get_property $point arrival]
+  # Start a register path at its output, with the clock latency
+  for {set index 0} {$index < [llength $back]} {incr index} {
+    set point [lindex $back $index]
+    if {![$point is_top_level_port] && [get_property $point direction] eq "output" &&
+        [dict exists $sequential [get_full_name [$point instance]]]} {
+      set back [lrange $back $index end]
+      set first $point
+      set start_arrival $latency
+      break
     }
   }
-  if {$arrival eq ""} {
-    puts "pnr_budget: worst path through $pin misses its driver $driver"
+  if {[lsearch -exact $back $driver] < 0} {
+    puts "pnr_budget: worst path through $pin misses its driver $driver_name"
     exit 1
   }
-  set end_arrival [get_property [lindex $points end] arrival]
-  set slack [get_property $path_end slack]
+
+  # Take the driver's arrival on the path. The path object keeps no arrival
+  # per point, so behind added buffers take the later edge that reaches the
+  # load in time.
+  set load_arrival [expr {[$path arrival] * 1e9}]
+  if {[lindex $back end-1] eq $driver} {
+    set arrival $load_arrival
+  } else {
+    set arrival ""
+    foreach edge {rise fall} {
+      set value [get_property $driver arrival_max_$edge]
+      if {$value <= $load_arrival + 1e-4 && ($arrival eq "" || $value > $arrival)} {
+        set arrival $value
+      }
+    }
+    if {$arrival eq ""} {
+      set arrival [worst_arrival $driver]
+    }
+  }
+
+  # Find the endpoint and its required time
+  set forward [trace_forward $load]
+  set endpoint [lindex $forward end]
+  set slack [slack_of $load]
+  set required ""
+  foreach edge {rise fall} {
+    set edge_slack [get_property $endpoint slack_max_$edge]
+    set value [expr {[get_property $endpoint arrival_max_$edge] + $edge_slack}]
+    if {$required eq "" || abs($edge_slack - $slack) < 1e-4} {
+      set required $value
+    }
+  }
+  set end_arrival [expr {$required - $slack}]
+
+  # List the block boundaries on the path with their arrivals
+  set crossings {}
+  set pins [concat [lrange $back 0 end-1] $forward]
+  set previous ""
+  set previous_owner -
+  foreach point $pins {
+    set node [owner $point]
+    if {$node eq "-"} {
+      continue
+    }
+    if {$previous_owner ne "-" && $node ne $previous_owner} {
+      set time [format %.4f [worst_arrival $previous]]
+      set chain [owner_chain $previous_owner $node]
+      foreach from [lrange $chain 0 end-1] to [lrange $chain 1 end] {
+        lappend crossings "$time:$from>$to"
+      }
+    }
+    set previous $point
+    set previous_owner $node
+  }
   puts $out [join [list $instance $pin $direction path \
     [format %.4f $start_arrival] [format %.4f $arrival] [format %.4f $end_arrival] \
-    [format %.4f [expr {$end_arrival + $slack}]] [format %.4f $slack] \
-    [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]] "\t"]
+    [format %.4f $required] [format %.4f $slack] \
+    [get_full_name $first] [get_full_name $endpoint] [join $crossings " "]] "\t"]
 }
 puts $out "complete"
 close $out
-puts "pnr_budget: $done pins timed in [expr {[clock seconds] - $start_time}] s"
+puts "pnr_budget: [llength $lines] pins timed in [expr {[clock seconds] - $start_time}] s, $counts"

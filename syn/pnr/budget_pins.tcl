@@ -51,11 +51,18 @@ foreach name $instances {
       }
     }
     $iterator finish
-    if {[llength $drivers] == 1 && [llength $crossing] > 0} {
-      puts $out [join [list $name [get_full_name $pin] $direction [lindex $drivers 0] {*}$crossing] "\t"]
-      incr count
+    if {[llength $drivers] > 1} {
+      puts "pnr_budget: [get_full_name $pin] has [llength $drivers] drivers"
+      exit 1
     }
+
+    # Keep the pins that nothing drives or nothing reads across, for a false path
+    if {[llength $drivers] == 0} {
+      set drivers [list -]
+    }
+    puts $out [join [list $name [get_full_name $pin] $direction [lindex $drivers 0] {*}$crossing] "\t"]
+    incr count
   }
 }
 close $out
-puts "pnr_budget: $count pin bits of [llength $instances] instances with a driver and a load across"
+puts "pnr_budget: $count pin bits of [llength $instances] instances"
