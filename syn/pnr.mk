@@ -18,9 +18,12 @@ PNR_ALONE ?=
 PNR_CUT = $(filter-out $(PNR_ALONE),$(PNR_BLOCKS))
 
 # Blocks cut inside a unit get port budgets from the unit's own timing, with
-# this clock latency (ns) at every register standing for a block clock tree
+# this clock latency (ns) at every register standing for a block clock tree.
+# Every block on a path first gets the allowance (ns) for an input and an
+# output port buffer at the slow corner.
 PNR_BUDGET_DIR = $(PNR_DIR)/budget
 PNR_BUDGET_LATENCY ?= 1.0
+PNR_BUDGET_ALLOWANCE ?= 0.4
 STA ?= sta
 
 # Call the flow with make flags of its own, because it fails to find its
@@ -29,7 +32,7 @@ PNR_FLOW = TCJ_BUDGET_DIR=$(PNR_BUDGET_DIR) MAKEFLAGS= make --no-print-directory
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(PNR_CORES) TCJ_BUILD=$(PNR_BUILD) \
   PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr/final.tcl
 
-.PHONY: pnr pnr-extract pnr-budget pnr-elab
+.PHONY: pnr pnr-extract pnr-budget pnr-budget-check pnr-elab
 
 # Lay out every block, at most PNR_JOBS at once, then check and tabulate
 pnr: synth-check-env
@@ -59,7 +62,23 @@ pnr-budget: pnr-extract
 	@$(PYTHON) scripts/pnr_budget.py --netlist $(PNR_NETLIST) --blocks "$(PNR_CUT)" \
 	  --block-dir $(PNR_DIR)/netlist --out $(PNR_BUDGET_DIR) --sdc $(CURDIR)/syn/tcj_top.sdc \
 	  --libs "$(SYNTH_LIBS_slow)" --lefs "$(SYNTH_LEFS)" --latency $(PNR_BUDGET_LATENCY) \
-	  --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)
+	  --allowance $(PNR_BUDGET_ALLOWANCE) --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)
+
+# Time every cut block before placement with the unit budgets and with its
+# fragment, one block at a time, and tabulate the worst setup slack
+pnr-budget-check: pnr-budget
+	@rm -f $(PNR_BUDGET_DIR)/check.tsv
+	@for block in $(PNR_CUT); do \
+	  echo "pnr: timing $$block before placement, log in $(PNR_BUDGET_DIR)/$$block.check.log"; \
+	  CHECK_NETLIST=$(PNR_DIR)/netlist/$$block.v CHECK_BLOCK=$$block CHECK_LIBS="$(SYNTH_LIBS_slow)" \
+	    CHECK_LEFS="$(SYNTH_LEFS)" CHECK_SDC=$(CURDIR)/syn/tcj_top.sdc CHECK_LATENCY=$(PNR_BUDGET_LATENCY) \
+	    CHECK_BUDGET_DIR=$(PNR_BUDGET_DIR) CHECK_OUT=$(PNR_BUDGET_DIR)/$$block.check \
+	    $(OPENROAD) -no_init -no_splash -threads 2 -exit syn/pnr/budget_check.tcl \
+	    > $(PNR_BUDGET_DIR)/$$block.check.log 2>&1 || { tail -n 20 $(PNR_BUDGET_DIR)/$$block.check.log; exit 1; }; \
+	  cat $(PNR_BUDGET_DIR)/$$block.check >> $(PNR_BUDGET_DIR)/check.tsv; \
+	done
+	@echo "pnr: worst setup before placement (ns), unit budgets then budgets, in $(PNR_BUDGET_DIR)/check.tsv"
+	@column -t -s "$$(printf '\t')" $(PNR_BUDGET_DIR)/check.tsv
 
 # Elaborate the whole build (PNR_BUILD) once for the blocks synthesized alone.
 # read_slang takes no unit with interface ports as its top, and an interface
