@@ -281,24 +281,34 @@ foreach line $lines {
   }
   set end_arrival [expr {$required - $slack}]
 
-  # List the block boundaries on the path with their arrivals
+  # List the block boundaries on the path with their arrivals. A pin may
+  # have later arrivals from other paths, so bound every arrival by the
+  # driver's before it and read it from the required time after it.
   set crossings {}
+  set times {}
+  foreach point [lrange $back 0 end-1] {
+    lappend times [expr {min([worst_arrival $point], $arrival)}]
+  }
+  foreach point $forward {
+    set time [expr {[worst_arrival $point] + [slack_of $point] - $slack}]
+    lappend times [expr {min(max($time, $arrival), $end_arrival)}]
+  }
   set pins [concat [lrange $back 0 end-1] $forward]
-  set previous ""
+  set previous_time 0
   set previous_owner -
-  foreach point $pins {
+  foreach point $pins point_time $times {
     set node [owner $point]
     if {$node eq "-"} {
       continue
     }
     if {$previous_owner ne "-" && $node ne $previous_owner} {
-      set time [format %.4f [worst_arrival $previous]]
+      set time [format %.4f $previous_time]
       set chain [owner_chain $previous_owner $node]
       foreach from [lrange $chain 0 end-1] to [lrange $chain 1 end] {
         lappend crossings "$time:$from>$to"
       }
     }
-    set previous $point
+    set previous_time $point_time
     set previous_owner $node
   }
   puts $out [join [list $instance $pin $direction path \
