@@ -544,6 +544,143 @@ gate), and a sub-module laid out alone receives it 1.5 ns later, at 8.5 ns.
      - 8.5
      - 0.5
 
+Cut-port budgets
+~~~~~~~~~~~~~~~~
+
+A block cut inside a unit (a sub-module laid out alone or a remainder) also has
+ports between two sub-modules of that unit, where a path from a flop in one to
+a flop in the other has a whole cycle. ``make pnr-budget``, which ``make pnr``
+runs before the flow, gives these ports budgets from the unit's own timing.
+Each unit that holds a cut block is cut whole from the netlist of ``make
+synth``, buffered as ``make synth`` does and timed once at the slow corner with
+the unit budgets at its own ports. Every register and macro clock pin gets 1.0
+ns of clock latency (``PNR_BUDGET_LATENCY``), which stands for the clock tree
+of a block of 10,000 to 50,000 cells, while the ports count from the edge at
+the block's clock pin as above. The worst path through each cut pin is read
+from that one timing update. Every block on the path first gets 0.4 ns of its
+slack (``PNR_BUDGET_ALLOWANCE``) for an input and an output port buffer at the
+slow corner, and the rest is shared in proportion to the delay. The budget
+point at the k-th block boundary of a path is then T = t + (t − a₀) · (S − n·g)
+/ (E − a₀) + k·g, where a₀ is the start of the path (the clock latency for a
+register), t the arrival at the boundary, E the arrival at the endpoint, S the
+path's slack, n the number of blocks on the path and g the allowance, or S/n
+when the slack is smaller than n·g. The block that drives a port must have it
+there by T and the block that receives it gets it at T, so the budgets of the
+blocks along a path add up to the unit path, and a block that only passes a
+wire through still gets g. A module with several instances takes the latest
+input point and the earliest output point over its instances. A cut port that
+nothing drives, that nothing reads on the far side or that no constrained path
+runs through has no timing path in the chip, and gets a false path (``-from``
+on an input, ``-to`` on an output). Minimum delays keep the unit figures. A cut
+pin whose worst path already misses in the unit stops ``make pnr-budget`` with
+the path named, and its block gets no fragment. The fragments are written to
+``budget/<block>.sdc`` in the build's layout folder (``build/pnr-
+small/budget/``, for example), and ``syn/tcj_top.sdc`` sources the fragment of
+the current design when the flow names that folder in ``TCJ_BUDGET_DIR``.
+``make synth`` and every block without a fragment keep the unit budgets. ``make
+pnr-budget-check`` times every cut block before placement at the slow corner,
+first with the unit budgets and then with its fragment, and writes
+``budget/check.tsv``. At the smallest build the unit timing of ``tcj_jet``
+takes about 5 minutes, 1.5 of them for its 17,017 cut pin bits, where a path
+search per pin took 55 minutes for 14,569 bits. The table gives the results of
+``make pnr-budget-check`` at the smallest build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Worst setup, unit budgets (ns)
+     - Worst setup, with budgets (ns)
+     - Worst path with budgets
+   * - ``tcj_sort_merge_0``
+     - −2.787
+     - 2.562
+     - ``add[28]`` to ``merged[28]``
+   * - ``tcj_sort_merge_1``
+     - −3.080
+     - 3.283
+     - ``add[63]`` to ``merged[30]``
+   * - ``tcj_sort_0_rest``
+     - −2.269
+     - 0.372
+     - ``cand.slot[428]`` to ``u_net_din[107]``
+   * - ``tcj_sort_1_rest``
+     - −2.182
+     - 0.371
+     - ``cand.slot[428]`` to ``u_net_din[107]``
+   * - ``tcj_sort_net_0``
+     - 2.705
+     - 1.336
+     - ``dout[161]$_DFF_P_/Q`` to ``dout[161]``
+   * - ``tcj_sort_net_1``
+     - 2.705
+     - 1.224
+     - ``dout[323]$_DFF_P_/Q`` to ``dout[323]``
+   * - ``tcj_jet_eta_rest``
+     - −2.810
+     - 0.208
+     - ``ctl_next[116]`` to ``g_slice_0_u_slice_next_select[0]``
+   * - ``tcj_jet_seed_rest``
+     - −2.849
+     - 0.034
+     - ``ctl_next[83]`` to ``g_slice_0_u_slice_next_select[3]``
+   * - ``tcj_jet_eta_slice``
+     - 1.883
+     - 1.139
+     - ``next_select[25]`` to ``u_side_copies/g_copy[0].u_copy/q[1]$_DFF_P_/D``
+   * - ``tcj_jet_seed_slice``
+     - 2.676
+     - 0.417
+     - ``next_select[10]`` to ``u_copy/q[10]$_DFF_P_/D``
+   * - ``tcj_jet_rest``
+     - −3.475
+     - 0.375
+     - ``u_cal_slot[0]`` to ``cand.slot[0]``
+   * - ``tcj_jet_pu``
+     - 2.705
+     - 0.398
+     - ``seed[0]`` to ``seed_q[0]$_DFF_P_/D``
+   * - ``tcj_jet_cal``
+     - 2.509
+     - 0.398
+     - ``slot_et[168]`` to ``_452_[10]$_DFF_P_/D``
+   * - ``tcj_jet_ring``
+     - 2.705
+     - 1.700
+     - ``sum_lo[112]$_DFF_P_/Q`` to ``sum_lo[112]``
+   * - ``tcj_cal_rest``
+     - −3.764
+     - 0.375
+     - ``u_banks_ram_ack`` to ``ram.ack``
+   * - ``tcj_egc_rest``
+     - −3.026
+     - 1.723
+     - ``g_slot[0].win_et[124]$_DFF_P_/Q`` to ``g_slot_0_u_slot_et[124]``
+   * - ``tcj_egc_slot``
+     - 2.705
+     - 0.416
+     - ``seed[0]`` to ``seed_q[0]$_DFF_P_/D``
+   * - ``tcj_sum_met``
+     - 2.698
+     - 1.409
+     - ``req_ax[42]$_DFFE_PP_/Q`` to ``req_ax[42]``
+   * - ``tcj_sum_mht``
+     - 2.142
+     - 1.193
+     - ``u_req_pick/g_copy[1].u_copy/q$_SDFF_PP0_/Q`` to ``req_pick[1]``
+   * - ``tcj_cordic``
+     - 0.502
+     - 2.634
+     - ``out_kind$_DFF_P_/Q`` to ``out_kind``
+   * - ``tcj_sum_rest``
+     - 0.238
+     - 0.583
+     - ``rst_n`` to ``u_mht_clear``
+   * - ``tcj_lut_banks_1``
+     - 1.207
+     - 1.383
+     - ``u_bank_copies/g_copy[12].u_copy/q$_DFF_P_/Q`` to ``rd_gain[227]``
+
 Blocks
 ~~~~~~
 
