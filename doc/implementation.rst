@@ -96,11 +96,13 @@ triplicated register keeps three copies that its voter reads.
      - 213,201
      - 33.37 (34 macros)
 
-These figures are from ``make synth`` on this release's RTL before its last two
-changes, the spy's window answer register and the two registers that the bank
-lock's refill request and the event schedule's ARM_PENDING now have of their
-own. Those move a few flops in ``tcj_spy`` and add six to ``tcj_csr``, and were
-not synthesized in this release. The synthesis took 37 minutes with a peak of
+These figures are from ``make synth`` on the RTL before this release's changes:
+the spy's window answer register, the two registers that the bank lock's refill
+request and the event schedule's ARM_PENDING now have of their own, the LUT
+banks' window answer register, and the frame spy's sample register that a soft
+reset no longer clears. Those move a few flops in ``tcj_spy``, add six to
+``tcj_csr`` and at most 33 to each of ``tcj_cal`` and ``tcj_jet``, and were not
+synthesized at the default build in this release. The synthesis took 37 minutes with a peak of
 4.2 GB, and the timing of both corners 48 minutes with a peak of 6.6 GB, on a
 machine that ran layouts and CI beside it.
 

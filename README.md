@@ -145,8 +145,11 @@ result of every block are in
 
 The figures below were measured on the default build unless a build is
 named. Each row names the make target that measured it. The `make synth` rows
-are from the RTL before the spy's window answer register and the bank lock's
-two new registers, which were not synthesized in this release.
+of the default build are from the RTL before this release's changes to the
+spy's window answer, the bank lock's two new registers, the LUT banks' window
+answer and the frame spy's soft reset, which were not synthesized at the
+default build in this release. The smallest build was synthesized again with
+all but the last two of them ([Smallest build](doc/implementation.rst#smallest-build)).
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -163,7 +166,7 @@ two new registers, which were not synthesized in this release.
 | Synthesis of the full default build | completes within two hours of wall time | completes in 37 minutes on a loaded machine with a peak of 4.2 GB; 2,040,857 cells, 213,201 flops, 33.37 mm² with the SRAM macros | `make synth` |
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
-| Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter, on the RTL before the bank lock's refill request and schedule ARM_PENDING took registers of their own (21 registers since, not synthesized) | `make synth` |
+| Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter, on the RTL before the bank lock's refill request and schedule ARM_PENDING took registers of their own. At the smallest build, synthesized again with them, 21 triplicated registers in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass, and `tcj_ctl` at the default build; `tcj_spy` misses hold by 0.217 ns at SRAM pins on its third run; `tcj_jet_eta_rest`, `tcj_jet_seed_rest`, `tcj_jet_rest` and `tcj_sort_1_rest` miss setup; the other blocks were stopped for time or not laid out (see [Results](doc/implementation.rst#results) and the known issues) | `make pnr` |
 
 Other checks:
@@ -176,9 +179,9 @@ Other checks:
 | Coverage | line 98.3% and branch 97.5% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.2% and 92.5% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
 | Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive as proved equivalent with eqy on an earlier RTL (not proved again, although `tcj_jet_pkg.sv` and `tcj_spy_play.sv` changed since), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the last two changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before this release's changes (395,942 cells once 71,901 buffers are merged) with nothing emptied | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before the last two changes (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before this release's changes (2,040,857 cells besides the SRAM macros): 149 frames checked against the model, no mismatch, in 59 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 737 s and the rest with the bench in 380 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
