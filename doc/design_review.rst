@@ -235,5 +235,33 @@ but not tested for assertions that cannot fail. These findings stay open:
 * ``tcj_csr`` decodes the access address twice, once for the setup-edge
   selects and once for the lookup, and the jet eta-sum slice registers its
   select groups in six copy modules where one per column would do.
-* The spy checker states the input buffers' column and byte counts as
-  constants, so it must change with their column split.
+
+A further finding of that review is closed. The spy checker stated the input
+buffers' column and byte counts as constants, and the read selects are now
+checked by a checker bound to ``tcj_spy_in`` that takes them from the module
+itself.
+
+The changes after it were read whole in a second review outside them: the LUT
+banks' window answer register, the frame spy's sample register that a soft
+reset no longer clears, the new input buffer checker and a hold margin at the
+SRAM macro pins in ``syn/tcj_top.sdc``. Lint and the calibration, jet and spy
+unit tests were run. The review worked the window answer through a reset, a
+soft reset, back-to-back and refused accesses and a bank swap, and the frame
+spy through a soft reset at each edge around a frame's last word. It found one
+fault and four weaknesses, and all five are closed:
+
+* The hold margin was a hold uncertainty at the macro clock pins, which the
+  final report applies as well as the repair, so it could not clear the spy's
+  hold miss. It was removed.
+* The csr checker still allowed a window acknowledge one to three cycles after
+  the request. It now requires exactly three.
+* The answer flops had no reset, so the checker skipped the first cycle after
+  a reset. They now reset with the acknowledge.
+* No test pulled ``rst_n`` low during a window access. The calibration unit
+  test now does so at each edge of a read and of a write.
+* No directed test covered a freeze on a frame completed at a soft reset.
+  ``spy_soft_reset_frame`` now freezes on such a frame.
+
+``tcj_spy_in`` takes its read column from one bit of the lane number, so it
+holds exactly two columns, although its checker takes the column count as a
+parameter. That stays open.

@@ -194,14 +194,18 @@ slack, and several blocks miss or are not laid out.
   pass, `tcj_spy` misses hold by 0.217 ns at SRAM macro pins, four
   remainders miss setup, and the others missed hold, were stopped for time
   or were not laid out ([Results](doc/implementation.rst#results)).
-- A block cut inside a unit is timed with the unit budgets, which leave an
-  input-to-output path 1.5 ns short, so the remainders of the jet eta-sum and
-  seed modules and of the sorters, and the sorters' merges, cannot pass
-  ([Setup misses](doc/implementation.rst#setup-misses)).
-- `rst_n` reaches flops through logic after its 5.5 ns input budget in
-  `tcj_jet_rest` and `tcj_cal_rest`, and needs a budget of its own or a
-  registered copy in each unit
-  ([Setup misses](doc/implementation.rst#setup-misses)).
+- The cut-port budgets of `make pnr-budget` rest on an assumed block clock
+  latency of 1.0 ns and share a path's slack in proportion to its delay, so
+  a block with little logic on a long-slack path gets a large share and
+  `tcj_jet_seed_rest` keeps only +0.034 ns before placement. A cut port with
+  a driver and loads but no constrained path gets a false path (645 pin bits
+  in `tcj_jet`), which was not checked against a path search. `make
+  pnr-budget-check` re-times every unit on each run (24 minutes for 22
+  blocks) ([Cut-port budgets](doc/implementation.rst#cut-port-budgets)).
+- The sub-module blocks laid out before the cut-port budgets were timed with
+  the unit budgets. Their pre-layout slack with the budgets is positive, but
+  their layouts were not timed again with them
+  ([Results](doc/implementation.rst#results)).
 - The calibration gain is selected in the stage where its row leaves the RAM
   output register, because the first two strips of an event cannot be read
   two strips ahead. Booth rows hold that stage to 4.54 ns ([Jet and cluster
@@ -230,10 +234,21 @@ slack, and several blocks miss or are not laid out.
   `make check-ports` does not see them, and a sub-module block laid out alone
   is timed as if they left from flops
   ([Unit outputs](doc/design.rst#unit-outputs)).
-- A review of the RTL changes since the previous release found no functional
+- The testbench decides a RAM window access's refusal and read data at its
+  completion edge, where the specification decides them at the setup edge.
+  No test can tell the two apart, because the bank lock changes only through
+  serialised APB writes or at the unlock edge. An upset of the lock copies
+  during a window access could. The top-level bench models no transfer
+  abandoned by `rst_n`, so that case is tested in the calibration unit test
+  alone.
+- `tcj_spy_in` takes its read column from one bit of the lane number, so it
+  holds exactly two input buffer columns, although its checker takes the
+  column count as a parameter.
+- A review of the RTL changes of the release before found no functional
   fault. Its open findings (select fanout in the spy, a gated answer, a
-  doubled decode, extra select copies and the spy checker's constants) are
-  in [doc/design_review.rst](doc/design_review.rst).
+  doubled decode and extra select copies) are in
+  [doc/design_review.rst](doc/design_review.rst), with those of this
+  release's review, which are closed.
 - A link map with no exchange stage (D_MIN 0) passes the reorderer's markers
   through from the arrival stream without a register. No shipped build has
   such a map.
