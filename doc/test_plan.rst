@@ -556,32 +556,31 @@ run on it. The proofs of ``make formal`` work in ``build/formal``, apart from
 the unit folders that their steps delete.
 
 The last ``.ci/run`` on a fresh clone of this release, with an empty HOME and
-8 cores, passed 23 steps and failed none in 2,408 s, with ``test-top-known``
-failing as listed and two paused layouts beside it. That is longer than the aim
-of half an hour. The longest steps, all started together, took these times:
+8 cores, passed 39 steps and failed none in 1,725 s, package installation
+included, with ``test-top-known`` failing as listed and layouts running at low
+priority beside it. That is within the aim of half an hour. The longest steps,
+which start first, took these times:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Time (s)
-   * - ``test-corners-other``
-     - 2,141
-   * - ``test-corners-eta``
-     - 2,121
-   * - ``mutants``
-     - 1,931
-   * - ``coverage``
-     - 1,753
    * - ``test-top``
-     - 1,652
-   * - ``lint``
-     - 1,510
+     - 1,331
+   * - ``coverage``
+     - 1,316
+   * - ``test-corner-phi128``
+     - 1,252
+   * - ``test-corner-eta64``
+     - 1,236
+   * - ``test-corner-eta16``
+     - 1,196
+   * - ``mutants``
+     - 1,188
 
-The run before it, on the same tree but for the planted-fault runner, failed
-because ``M07`` and ``M17`` ran past the 1,200 s time-out of a row while
-layouts loaded the machine. A top-level suite run for a planted fault now stops
-at its first failing case.
+The release before took 2,408 s for the same checks in 23 steps, with the
+lint and corner builds in three steps that built one build after another.
 
 Build time and disk
 ~~~~~~~~~~~~~~~~~~~

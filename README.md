@@ -281,9 +281,6 @@ slack, and several blocks miss or are not laid out.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
-- CI takes longer than the aim of half an hour. The last `.ci/run` on 8
-  cores passed every step in 2,408 s, with `test-top-known` failing as listed
-  ([Running the checks](doc/test_plan.rst#running-the-checks)).
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
