@@ -874,11 +874,18 @@ from the RTL before the timing-pin capture, and ``tcj_tx``'s pass from the
 release before, whose framer RTL is unchanged. ``tcj_perm``, the second
 ``tcj_egc_box_slice`` run and every run of this release drive their outputs
 through delay cells. The earlier runs kept port buffers, because they were
-started before that setting. The blocks cut from the full netlist in this
-release come from ``make synth SYNTH_BUILD=small`` on the RTL before the spy's
-window answer and the lock's two new registers, which touch neither them nor
-their units' logic. ``tcj_spy`` and ``tcj_csr`` were synthesized alone from the
-RTL of this release.
+started before that setting. The blocks of the release before that were cut
+from the full netlist come from ``make synth SYNTH_BUILD=small`` on the RTL
+before the spy's window answer and the lock's two new registers, which touch
+neither them nor their units' logic. ``tcj_spy`` and ``tcj_csr`` were
+synthesized alone. In this release ``tcj_sort_net_1``, ``tcj_jet_ring``,
+``tcj_sum_met`` and ``tcj_sum_mht`` were cut from that same netlist, whose RTL
+for them has not changed since, and ``tcj_egc_slot`` from the smallest build's
+new synthesis (see "Smallest build"). Every block in this table but the two
+remainder runs marked "with budgets" was laid out with the unit budgets alone,
+before the cut-port budgets. Their pre-layout
+slack with the budgets is positive (``make pnr-budget-check``), but their
+layouts were not timed again with them.
 
 .. list-table::
    :header-rows: 1
@@ -1048,6 +1055,61 @@ RTL of this release.
      - 0
      - passes
      - 75 min
+   * - ``tcj_sort_net_1``
+     - small
+     - full netlist
+     - 33,563
+     - 492,537
+     - 31%
+     - 2.134 / 3.158
+     - 0.461 / 0.186
+     - 0
+     - passes
+     - 123 min
+   * - ``tcj_jet_ring``
+     - small
+     - full netlist
+     - 33,149
+     - 472,201
+     - 35%
+     - 2.120 / 3.156
+     - 0.424 / 0.171
+     - 0
+     - passes
+     - 191 min
+   * - ``tcj_sum_met``
+     - small
+     - full netlist
+     - 32,113
+     - 436,311
+     - 41%
+     - 2.125 / 3.145
+     - 0.439 / 0.184
+     - 0
+     - passes
+     - 195 min
+   * - ``tcj_sum_mht``
+     - small
+     - full netlist
+     - 37,038
+     - 464,568
+     - 39%
+     - 1.181 / 2.791
+     - 0.408 / 0.170
+     - 0
+     - passes
+     - 211 min
+   * - ``tcj_egc_slot``
+     - small
+     - full netlist, second run
+     - 10,491
+     - 128,666
+     - 45%
+     - 2.428 / 3.316
+     - 0.316 / 0.151
+     - 0
+     - passes
+     - 86 min
    * - ``tcj_sort_1_rest``
      - small
      - full netlist, remainder
@@ -1061,7 +1123,7 @@ RTL of this release.
      - 49 min
    * - ``tcj_jet_eta_rest``
      - small
-     - full netlist, remainder
+     - full netlist, remainder, first run, unit budgets
      - 325
      - 5,766
      - 2%
@@ -1073,7 +1135,7 @@ RTL of this release.
      - 10 min
    * - ``tcj_jet_seed_rest``
      - small
-     - full netlist, remainder
+     - full netlist, remainder, first run, unit budgets
      - 510
      - 8,208
      - 5%
@@ -1083,6 +1145,28 @@ RTL of this release.
      - misses setup from ``ctl_next`` to the slices' select decode, an
        input-to-output path
      - 9 min
+   * - ``tcj_jet_eta_rest``
+     - small
+     - full netlist, remainder, second run, with budgets
+     - 296
+     - 4,153
+     - 1%
+     - 0.191 / 0.319
+     - 0.023 / 0.009
+     - 0
+     - passes
+     - 4 min
+   * - ``tcj_jet_seed_rest``
+     - small
+     - full netlist, remainder, second run, with budgets
+     - 476
+     - 6,080
+     - 4%
+     - 0.031 / 0.247
+     - 0.023 / 0.009
+     - 0
+     - passes
+     - 4 min
    * - ``tcj_jet_rest`` (6 macros)
      - small
      - full netlist, remainder with the jet gain banks, second run
@@ -1114,10 +1198,18 @@ is met, but hold misses on 41 paths from flops to SRAM macro pins (the worst
 ``u_in``'s port 2 control to lane 2's ``A_ADDR[0]`` at the slow corner, and
 ``u_frame``'s ``sample_data[137]`` to frame column 2's ``A_DIN[9]`` at both
 corners). The hold repair after global routing had left them 0.2 ns above zero
-on estimated wires, and the flow repairs no hold after detailed routing.
+on estimated wires, and the flow repairs no hold after detailed routing. A
+fourth run held the macro inputs 0.5 ns past their hold time with a hold
+uncertainty at the macro clock pins. Its hold repair put so many delay cells at
+the macros' pin edges that global routing ended with 24 overflows on Metal3 and
+Metal5 (setup 0.453 ns and hold 0.200 ns after the clock tree). Such an
+uncertainty cannot clear the miss anyway, because the final report applies it
+as well as the repair, so it was removed. The third run stays the spy's best.
 
 These blocks did not reach the final report. The ones still running were
-stopped for time, so only the slack of the last finished stage is known.
+stopped for time or were still running when this release was made, so only the
+slack of the last finished stage is known. The runs marked "with budgets" use
+the cut-port budgets, on the smallest build's new synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1187,13 +1279,6 @@ stopped for time, so only the slack of the last finished stage is known.
      - 1.554 after the clock tree
      - 0.200
      - stopped for time
-   * - ``tcj_egc_slot``
-     - small
-     - full netlist
-     - detailed routing, first pass
-     - 2.166 after global routing
-     - 0.208
-     - stopped for time
    * - ``tcj_jet_cal``
      - small
      - full netlist
@@ -1216,35 +1301,96 @@ stopped for time, so only the slack of the last finished stage is known.
      - 0.010
      - stopped to free a slot for ``tcj_jet_rest``
 
-Not laid out at the smallest build: ``tcj_lut_banks_0`` and
-``tcj_lut_banks_1``, ``tcj_jet_ring``, ``tcj_sum_met``, ``tcj_sum_mht``,
-``tcj_sort_net_1`` and ``tcj_sort_merge_1``. They were queued behind the blocks
-above. The e/γ box's own logic (``tcj_egc_box_rest``) holds no cells, so it is
-no block.
+   * - ``tcj_spy`` (12 macros)
+     - small
+     - synthesized alone, fourth run, 0.5 ns hold uncertainty at the macro clock pins
+     - global routing, 24 overflows on Metal3 and Metal5
+     - 0.453 after the clock tree
+     - 0.200
+     - failed in global routing, margin removed
+   * - ``tcj_jet_rest`` (6 macros)
+     - small
+     - new synthesis with the banks' answer register, third run, unit budgets
+     - global routing
+     - −4.01 after the clock tree, from ``rst_n`` to the cut port ``u_eta_ctl_next[119]``
+     - not reached
+     - stopped to run again with budgets
+   * - ``tcj_lut_banks_1`` (8 macros)
+     - small
+     - new synthesis, first run, unit budgets
+     - global routing, overflow
+     - −1.09 after the clock tree, the parity tree to ``rd_parity_err``
+     - not reached
+     - stopped to run again with budgets
+   * - ``tcj_jet_cal``
+     - small
+     - new synthesis, second run
+     - detailed routing
+     - 1.216 after global routing
+     - not reached
+     - running
+   * - ``tcj_jet_eta_slice``
+     - small
+     - new synthesis, third run
+     - detailed routing
+     - 0.459 after global routing
+     - not reached
+     - running
+   * - ``tcj_jet_pu``
+     - small
+     - new synthesis, second run
+     - detailed routing
+     - 1.875 after global routing
+     - not reached
+     - running
+   * - ``tcj_sort_net_0``
+     - small
+     - new synthesis, second run
+     - detailed routing
+     - 1.544 after global routing
+     - not reached
+     - running
+   * - ``tcj_cal_rest``, ``tcj_jet_rest``, ``tcj_sort_0_rest``
+     - small
+     - new synthesis, with budgets
+     - placement to the clock tree
+     - not reached
+     - not reached
+     - running
+   * - ``tcj_sort_1_rest``, ``tcj_lut_banks_1``, ``tcj_egc_rest``, ``tcj_sort_merge_0``, ``tcj_sort_merge_1``
+     - small
+     - new synthesis, with budgets
+     - queued
+     - not reached
+     - not reached
+     - queued behind the runs above
+
+Every block of the smallest build has had a run or is queued for one.
+``tcj_sort_merge_1``, the e/γ sorter's merge, has not yet reached a figure. ``tcj_lut_banks_0`` is
+no block of its own: at 3,636 cells it stays in ``tcj_jet_rest``. The e/γ
+box's own logic (``tcj_egc_box_rest``) holds no cells, so it is no block.
 
 Setup misses
 ~~~~~~~~~~~~
 
-Every block cut inside a unit whose ports carry a path from an input to an
-output misses setup whatever its floorplan, because the unit budgets of
-``syn/tcj_top.sdc`` let an input arrive 5.5 ns after the edge and want an
-output 4.0 ns before the next, which leaves −1.5 ns before the first gate. Such
-paths run between sub-modules inside one unit (the eta-sum and seed modules'
-select decode to their slices, and the sorters' network to merge), where in the
-chip no unit budget applies. The remainders of the jet eta-sum and seed
-modules and of the sorters, and the sorters' merges, cannot pass until a cut
-gets budgets of its own or a register.
+Under the unit budgets alone, every block cut inside a unit whose ports carry a
+path from an input to an output misses setup whatever its floorplan, because
+an input arrives 5.5 ns after the edge and an output must be at its port by
+4.0 ns, which leaves −1.5 ns before the first gate. Such paths run between
+sub-modules inside one unit (the eta-sum and seed modules' select decode to
+their slices, the sorters' network to merge, and ``rst_n`` through a unit's
+clear into the read enable of its gain banks in ``tcj_cal_rest`` and
+``tcj_jet_rest``), where in the chip no unit budget applies. With the cut-port
+budgets (see "Cut-port budgets") every cut block has positive slack before
+placement, and the eta-sum and seed remainders, which missed by 2.214 and
+2.568 ns, pass. The other remainders and the merges were running or queued
+with the budgets when this release was made.
 
-The miss of ``tcj_jet_rest`` at the slow corner (4.899 ns) is of another
-kind. The gain banks answer an APB read of their RAM window (``ram.rdata``)
-through the bank select after the macro output, so the macro's clock to output
-and the select reach the unit output in one cycle, as the spy's window read did
-before this release. ``tcj_cal`` uses the same banks, which were not laid out.
-The answer must be registered after the select, which costs the LUT window
-reads one more wait state, as the spy's window reads took one.
-
-``rst_n`` reaches flops through logic after its 5.5 ns input budget in
-``tcj_jet_rest``, where it is the worst path at the fast corner, and in
-``tcj_cal_rest``, which misses by 3.631 ns after global routing. The flops
-reset synchronously, so the reset reaches their data inputs. The reset needs a
-budget of its own or a registered copy in each unit.
+The miss of ``tcj_jet_rest`` at the slow corner in its second run (4.899 ns) was
+of another kind. The gain banks answered an APB read of their RAM window
+(``ram.rdata``) through the bank and word selects after the RAM output register,
+with no flop before the unit port. The banks now load the selected word into an
+answer register, which costs every served window access one more wait state.
+The third run, on that RTL and with the unit budgets, no longer shows the
+window read. Its worst path is ``rst_n`` to a cut port after the clock tree
+(−4.01 ns), which the budgets cover.

@@ -167,7 +167,7 @@ all but the last two of them ([Smallest build](doc/implementation.rst#smallest-b
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.813 ns slow and +5.546 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.021 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,254 endpoints over 2.344 ns at the slow corner, in stages each within the rule, the worst 5.507 ns (an SRAM macro's clock to output) and 4.831 ns in logic (the csr's ARM check); no row is a miss ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 19 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter, on the RTL before the bank lock's refill request and schedule ARM_PENDING took registers of their own. At the smallest build, synthesized again with them, 21 triplicated registers in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build `tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`, `tcj_jet_seed_slice`, `tcj_cordic`, `tcj_sum_rest` and `tcj_sort_2` pass, and `tcj_ctl` at the default build; `tcj_spy` misses hold by 0.217 ns at SRAM pins on its third run; `tcj_jet_eta_rest`, `tcj_jet_seed_rest`, `tcj_jet_rest` and `tcj_sort_1_rest` miss setup; the other blocks were stopped for time or not laid out (see [Results](doc/implementation.rst#results) and the known issues) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build 17 blocks pass (`tcj_ctl`, `tcj_tx`, `tcj_perm`, `tcj_csr`, `tcj_rx`, `tcj_egc_box_slice`, `tcj_egc_slot`, `tcj_jet_seed_slice`, `tcj_jet_ring`, `tcj_jet_eta_rest` and `tcj_jet_seed_rest` with the cut-port budgets, `tcj_cordic`, `tcj_sum_met`, `tcj_sum_mht`, `tcj_sum_rest`, `tcj_sort_net_1` and `tcj_sort_2`), and `tcj_ctl` at the default build; `tcj_spy` misses hold by 0.217 ns at SRAM pins (its best of four runs); the other blocks were running or queued when this release was made (see [Results](doc/implementation.rst#results) and the known issues) | `make pnr` |
 
 Other checks:
 
@@ -190,10 +190,13 @@ test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` for every block of the layout table with no negative
 slack, and several blocks miss or are not laid out.
 
-- `make pnr` does not pass for every block of the smallest build. Ten blocks
-  pass, `tcj_spy` misses hold by 0.217 ns at SRAM macro pins, four
-  remainders miss setup, and the others missed hold, were stopped for time
-  or were not laid out ([Results](doc/implementation.rst#results)).
+- `make pnr` does not pass for every block of the smallest build. 17 blocks
+  pass. `tcj_spy` misses hold by 0.217 ns at 41 SRAM macro pins, because the
+  flow repairs no hold after detailed routing. The jet calibration, eta-sum
+  slice and pile-up blocks, the tau sorter's network, and, with the cut-port
+  budgets, the calibration and jet remainders, the sorters' remainders and
+  merges, the calibration banks and the e/γ remainder were running or queued
+  when this release was made ([Results](doc/implementation.rst#results)).
 - The cut-port budgets of `make pnr-budget` rest on an assumed block clock
   latency of 1.0 ns and share a path's slack in proportion to its delay, so
   a block with little logic on a long-slack path gets a large share and
