@@ -219,7 +219,8 @@ def main():
         if not listing.exists() or listing.read_text() != listed:
             listing.write_text(listed)
         inputs = [Path(arguments.netlist), Path(arguments.sdc), listing,
-                  scripts / "extract.tcl", scripts / "budget_pins.tcl", scripts / "budget_paths.tcl"]
+                  scripts / "extract.tcl", scripts / "budget_read.tcl", scripts / "budget_pins.tcl",
+                  scripts / "budget_paths.tcl"]
         latency = f"latency\t{arguments.latency:.4f}\n"
         if paths_file.exists() and latency in paths_file.read_text() and \
                 all(path.stat().st_mtime < paths_file.stat().st_mtime for path in inputs):

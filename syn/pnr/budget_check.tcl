@@ -1,32 +1,18 @@
 # Pre-layout timing of a cut block with and without its budgets
 
-foreach name {CHECK_NETLIST CHECK_BLOCK CHECK_LIBS CHECK_LEFS CHECK_SDC CHECK_LATENCY
-  CHECK_BUDGET_DIR CHECK_OUT} {
-  if {![info exists ::env($name)] || $::env($name) eq ""} {
-    puts "pnr_budget: $name is not set"
-    exit 1
-  }
-}
+source [file join [file dirname [info script]] budget_read.tcl]
+
+require_env {CHECK_NETLIST CHECK_BLOCK CHECK_LIBS CHECK_LEFS CHECK_SDC CHECK_LATENCY
+  CHECK_BUDGET_DIR CHECK_OUT}
 set block $::env(CHECK_BLOCK)
 
 # Read the block
-foreach lef $::env(CHECK_LEFS) {
-  read_lef $lef
-}
-foreach lib $::env(CHECK_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(CHECK_NETLIST)
-link_design $block
+read_design $::env(CHECK_LEFS) $::env(CHECK_LIBS) $::env(CHECK_NETLIST) $block
 
 # Apply the constraints and the clock latency of the unit timing
 proc constrain {} {
   read_sdc $::env(CHECK_SDC)
-  set clock_pins [all_registers -clock_pins]
-  foreach macro [get_cells -quiet -filter "is_memory == 1" *] {
-    lappend clock_pins {*}[get_pins -quiet -of_objects $macro -filter "is_clock == 1"]
-  }
-  set_clock_latency $::env(CHECK_LATENCY) $clock_pins
+  set_block_latency $::env(CHECK_LATENCY)
 }
 
 # Report the worst setup path as slack, start and end

@@ -1,35 +1,19 @@
 # Worst paths through the cut pins of a unit
 
-foreach name {BUDGET_NETLIST BUDGET_UNIT BUDGET_LIBS BUDGET_LEFS BUDGET_SDC BUDGET_LATENCY
-  BUDGET_PINS BUDGET_PATHS} {
-  if {![info exists ::env($name)] || $::env($name) eq ""} {
-    puts "pnr_budget: $name is not set"
-    exit 1
-  }
-}
+source [file join [file dirname [info script]] budget_read.tcl]
+
+require_env {BUDGET_NETLIST BUDGET_UNIT BUDGET_LIBS BUDGET_LEFS BUDGET_SDC BUDGET_LATENCY
+  BUDGET_PINS BUDGET_PATHS}
 set latency $::env(BUDGET_LATENCY)
 
 # Read the unit flat, with the unit budgets at its own ports
-foreach lef $::env(BUDGET_LEFS) {
-  read_lef $lef
-}
-foreach lib $::env(BUDGET_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(BUDGET_NETLIST)
-link_design $::env(BUDGET_UNIT)
+read_design $::env(BUDGET_LEFS) $::env(BUDGET_LIBS) $::env(BUDGET_NETLIST) $::env(BUDGET_UNIT)
 read_sdc $::env(BUDGET_SDC)
 set period [get_property [get_clocks clk] period]
 
-# Give the register and macro clock pins the latency of a block clock tree.
-# The ports keep none, because the unit budgets count from the clock edge at
-# the block's clock pin.
-set clock_pins [all_registers -clock_pins]
-foreach macro [get_cells -quiet -filter "is_memory == 1" *] {
-  lappend clock_pins {*}[get_pins -quiet -of_objects $macro -filter "is_clock == 1"]
-}
-set_clock_latency $latency $clock_pins
-puts "pnr_budget: $latency ns of clock latency on [llength $clock_pins] clock pins"
+# Give the clock pins the latency of a block clock tree
+set clock_count [set_block_latency $latency]
+puts "pnr_budget: $latency ns of clock latency on $clock_count clock pins"
 
 # Note the cells of the netlist, because the buffers added below belong to
 # no block

@@ -1,18 +1,11 @@
 # Cut pins of a unit
 
-foreach name {BUDGET_NETLIST BUDGET_UNIT BUDGET_LIBS BUDGET_INSTANCES BUDGET_PINS} {
-  if {![info exists ::env($name)] || $::env($name) eq ""} {
-    puts "pnr_budget: $name is not set"
-    exit 1
-  }
-}
+source [file join [file dirname [info script]] budget_read.tcl]
+
+require_env {BUDGET_NETLIST BUDGET_UNIT BUDGET_LIBS BUDGET_INSTANCES BUDGET_PINS}
 
 # Read the unit with its hierarchy
-foreach lib $::env(BUDGET_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(BUDGET_NETLIST)
-link_design $::env(BUDGET_UNIT)
+read_design {} $::env(BUDGET_LIBS) $::env(BUDGET_NETLIST) $::env(BUDGET_UNIT)
 
 # List every pin bit of the named instances with the leaf pin that drives it
 # and the leaf pins that take it across the boundary: the loads inside for an
