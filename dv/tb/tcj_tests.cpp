@@ -1454,6 +1454,14 @@ void test_accuracy(Bench& b) {
 
 }  // namespace
 
+ApbRequest soft_reset_request() {
+  ApbRequest request;
+  request.write = true;
+  request.addr = TCJ_CTRL;
+  request.wdata = TCJ_CTRL_SOFT_RESET;
+  return request;
+}
+
 bool frame_on_slot(const Bench& b, const Event& e) {
   return e.last_frame_edge == e.edge + b.build.frame_l() + b.build.frame_words() - 1;
 }

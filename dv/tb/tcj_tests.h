@@ -19,6 +19,9 @@ const std::map<std::string, TestFunction>& spy_test_table();
 bool frame_on_slot(const Bench& b, const Event& e);
 void count_objects(const Bench& b, const Event& e, long& expected, long& seen);
 
+// A soft reset write, to place at a chosen edge with Bench::apb_at
+ApbRequest soft_reset_request();
+
 }  // namespace tcjtb
 
 #endif

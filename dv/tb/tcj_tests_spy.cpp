@@ -1202,10 +1202,7 @@ void test_spy_resets(Bench& b) {
 
   // Pick an edge in the middle of an event, away from its registration edge
   auto mid_event = [&](long index) { return b.predict_event_edge(index) + 4 + b.rng() % (n - 8); };
-  ApbRequest soft;
-  soft.write = true;
-  soft.addr = TCJ_CTRL;
-  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  const ApbRequest soft = soft_reset_request();
   ApbRequest status;
   status.addr = TCJ_SPY_STATUS;
 
@@ -1311,10 +1308,7 @@ void test_spy_soft_reset_frame(Bench& b) {
   const int n = b.build.n_eta;
   const int events = spy.held_events;
   const uint64_t last_word = static_cast<uint64_t>(b.build.frame_l() + b.build.frame_words() - 1);
-  ApbRequest soft;
-  soft.write = true;
-  soft.addr = TCJ_CTRL;
-  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  const ApbRequest soft = soft_reset_request();
   ApbRequest status;
   status.addr = TCJ_SPY_STATUS;
   spy_write(b, TCJ_SPY_FLAG_MASK, 0);
@@ -1548,10 +1542,7 @@ void test_spy_random(Bench& b) {
   // Run random operations, each a random time apart
   long total = b.options.events > 0 ? b.options.events : 400;
   long compared = 0, refused = 0;
-  ApbRequest soft;
-  soft.write = true;
-  soft.addr = TCJ_CTRL;
-  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  const ApbRequest soft = soft_reset_request();
   for (long op = 0; op < total; ++op) {
     b.run(static_cast<long>(b.rng() % (2 * n)));
     int pick = static_cast<int>(b.rng() % 100);
@@ -2112,10 +2103,7 @@ void test_play_frame_spy_cases(Bench& b) {
   // Soft reset in mid-playback with the frame spy armed
   b.note("soft reset in mid-playback with the frame spy armed");
   auto mid_event = [&](long index) { return b.predict_event_edge(index) + 4 + b.rng() % (n - 8); };
-  ApbRequest soft;
-  soft.write = true;
-  soft.addr = TCJ_CTRL;
-  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  const ApbRequest soft = soft_reset_request();
   ApbRequest status;
   status.addr = TCJ_SPY_STATUS;
   configure_playback(b, 0, count, 0);

@@ -9,6 +9,7 @@
 
 #include "tcj_bench.h"
 #include "tcj_regs.h"
+#include "tcj_tests.h"
 
 namespace tcjtb {
 
@@ -621,10 +622,7 @@ void window_resets(Bench& b) {
   const BankImage image = start(b);
   const int n = b.build.n_eta;
   IdleWords idle;
-  ApbRequest soft;
-  soft.write = true;
-  soft.addr = TCJ_CTRL;
-  soft.wdata = TCJ_CTRL_SOFT_RESET;
+  const ApbRequest soft = soft_reset_request();
   Answer register_answer;
   register_answer.waits = kRegisterWaits;
 
