@@ -204,7 +204,9 @@ slack, and several blocks miss or are not laid out.
   a driver and loads but no constrained path gets a false path (645 pin bits
   in `tcj_jet`), which was not checked against a path search. `make
   pnr-budget-check` re-times every unit on each run (24 minutes for 22
-  blocks) ([Cut-port budgets](doc/implementation.rst#cut-port-budgets)).
+  blocks). At the default build `make pnr` times the full-size units of its
+  cut blocks first, which was not run
+  ([Cut-port budgets](doc/implementation.rst#cut-port-budgets)).
 - The sub-module blocks laid out before the cut-port budgets were timed with
   the unit budgets. Their pre-layout slack with the budgets is positive, but
   their layouts were not timed again with them
