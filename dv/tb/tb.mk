@@ -22,6 +22,8 @@ TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 pl
 	spy_window_reset:1 tmr_upset:1 tmr_two_copies:1 tmr_double_upset:1 tmr_swap_edge:1 tmr_spy_settings:1
 TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
 TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
+# The window and ARM edges around a swap follow N_ETA and the frame slot
+TB_CORNER_CASES_small := window_swap:1 window_swap_cancel:1 arm_boundary:1
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
 # Schedule checks at elaboration stop the build, although other warnings do not.
@@ -43,6 +45,9 @@ TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_
 # RAM window wait states, refusals and read-after-write across the bank lock and the resets, and writes cut by rst_n
 TB_SRCS += $(TB_DIR)/tcj_tests_window.cpp
 TB_TESTS += window_timing window_sequences window_refused window_lock window_cancel window_resets window_write_reset
+
+# Window accesses at each edge around a bank swap, its cancel and its unlock, and ARM boundary values
+TB_TESTS += window_swap window_swap_cancel arm_boundary
 
 # The N_ETA corners carry the spy tests
 TB_SPY_CORNERS := eta16 eta64

@@ -1505,6 +1505,9 @@ void test_window_lock(Bench& b);
 void test_window_cancel(Bench& b);
 void test_window_resets(Bench& b);
 void test_window_write_reset(Bench& b);
+void test_window_swap(Bench& b);
+void test_window_swap_cancel(Bench& b);
+void test_arm_boundary(Bench& b);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1559,6 +1562,9 @@ const std::map<std::string, TestFunction>& test_table() {
       {"window_cancel", test_window_cancel},
       {"window_resets", test_window_resets},
       {"window_write_reset", test_window_write_reset},
+      {"window_swap", test_window_swap},
+      {"window_swap_cancel", test_window_swap_cancel},
+      {"arm_boundary", test_arm_boundary},
   };
   return table;
 }

@@ -780,3 +780,596 @@ void test_window_cancel(Bench& b) { window_cancel(b); }
 void test_window_resets(Bench& b) { window_resets(b); }
 
 }  // namespace tcjtb
+
+// Window accesses around a bank swap, and ARM boundary values
+
+namespace tcjtb {
+
+namespace {
+
+enum class Access { CalRead, CalWrite, JetRead, JetWrite };
+constexpr Access kAccessOrder[] = {Access::CalRead, Access::CalWrite, Access::JetRead, Access::JetWrite};
+
+// Events on its bank within which a landed write must change a frame
+constexpr long kVisibleEvents = 12;
+
+bool is_write(Access access) { return access == Access::CalWrite || access == Access::JetWrite; }
+
+bool is_jet(Access access) { return access == Access::JetRead || access == Access::JetWrite; }
+
+// The lock of one update as the specification gives it. An access set up at edge t sees the lock after edge
+// t - 1: locked from the ARM write's completing edge a, open again at c + 1 after a cancel completing at c < s,
+// and otherwise at the unlock edge u, where the copy event's last frame word is sent.
+struct LockPlan {
+  uint64_t armed = UINT64_MAX;
+  uint64_t swap = UINT64_MAX;
+  uint64_t cancel = UINT64_MAX;
+  uint64_t unlock = UINT64_MAX;
+
+  bool cancelled() const { return cancel < swap; }
+  bool open_at(uint64_t setup) const {
+    const uint64_t seen = setup - 1;
+    if (seen < armed) return true;
+    if (cancelled()) return seen >= cancel + 1;
+    return seen >= unlock;
+  }
+};
+
+// A served write, followed into the frames of the events on its bank
+struct Landed {
+  int bank = 0;
+  WindowWord word;
+  uint32_t value = 0;
+  uint32_t prior = 0;
+  uint64_t setup = 0;
+  std::string what;
+  long events = 0;
+  bool seen = false;
+  bool superseded = false;
+};
+
+struct SwapRun {
+  explicit SwapRun(Bench& bench) : b(bench) {}
+  Bench& b;
+  std::vector<int> jet_rows;   // rows with a placed jet
+  std::vector<int> jet_phis;   // phi of the placed jet of each row
+  std::vector<int> jet_words;  // gain word that the jet of each row uses
+  std::vector<Landed> landed;
+  std::vector<WindowWord> touched;
+  long served = 0;
+  long refused = 0;
+  long served_writes_seen = 0;
+  int cal_row = 0;
+  int jet_turn = 0;
+};
+
+// Add one jet of about 140 GeV in each listed row, far apart in phi, over the generated event. Jet gain word 5
+// holds the bins of 96 to 191 GeV, so pile-up and the gains that the test moves keep the jet on that word.
+std::vector<tcjm::RawTower> event_with_jets(Bench& b, const std::vector<int>& rows, const std::vector<int>& phis) {
+  std::vector<tcjm::RawTower> towers = tcjm::generate_event(b.build, b.gen, b.rng);
+  const int n_phi = b.build.n_phi;
+  for (size_t i = 0; i < rows.size(); ++i) {
+    const int phi = phis[i];
+    for (int de = -1; de <= 1; ++de)
+      for (int dp = -1; dp <= 1; ++dp) {
+        const int eta = rows[i] + de;
+        if (eta < 0 || eta >= b.build.n_eta) continue;
+        tcjm::RawTower& t = towers[eta * n_phi + (phi + dp + n_phi) % n_phi];
+        t.et = static_cast<uint16_t>(std::min(510, t.et + (de == 0 && dp == 0 ? 100 : 22)));
+      }
+  }
+  return towers;
+}
+
+uint16_t moved_gain(uint16_t gain) { return static_cast<uint16_t>(gain < 640 ? gain + 300 : gain - 300); }
+
+// Find, with the model, the jet gain word that the placed jet of each row uses most often
+void pick_jet_words(SwapRun& run) {
+  Bench& b = run.b;
+  const tcjm::Bank bank = b.model_bank(b.live_bank());
+  std::vector<std::array<int, 8>> hits(run.jet_rows.size(), std::array<int, 8>{});
+  for (int probe = 0; probe < 8; ++probe) {
+    tcjm::EventIn in;
+    in.tower = event_with_jets(b, run.jet_rows, run.jet_phis);
+    const auto base = tcjm::run_event(b.build, bank, in).frame;
+    for (size_t i = 0; i < run.jet_rows.size(); ++i)
+      for (int m = 0; m < 8; ++m) {
+        tcjm::Bank moved = bank;
+        auto& gains = moved.jet_gain[run.jet_rows[i]];
+        gains[2 * m] = moved_gain(gains[2 * m]);
+        gains[2 * m + 1] = moved_gain(gains[2 * m + 1]);
+        if (tcjm::run_event(b.build, moved, in).frame != base) ++hits[i][m];
+      }
+  }
+  run.jet_words.clear();
+  for (size_t i = 0; i < run.jet_rows.size(); ++i) {
+    const int best = static_cast<int>(std::max_element(hits[i].begin(), hits[i].end()) - hits[i].begin());
+    if (hits[i][best] == 0) throw std::runtime_error("no jet gain word of row " + std::to_string(run.jet_rows[i]) +
+                                                     " changes the model's frame");
+    run.jet_words.push_back(best);
+    b.note("jet at eta %d phi %d uses gain word %d in %d of 8 probe events", run.jet_rows[i], run.jet_phis[i], best,
+           hits[i][best]);
+  }
+}
+
+// Draw a word value whose two gains are far from those stored
+uint32_t far_gains(Bench& b, uint32_t prior) {
+  auto far = [&b](uint32_t gain) {
+    const uint32_t step = 200 + static_cast<uint32_t>(b.rng() % 180);
+    return gain < 640 ? gain + step : gain - step;
+  };
+  return far(prior & 0x3FFu) | (far((prior >> 16) & 0x3FFu) << 16) | (static_cast<uint32_t>(b.rng()) & ~kGainBits);
+}
+
+const StoredWord& stored(const Bench& b, int bank, const WindowWord& w) {
+  const BankState& state = b.bank_state(bank);
+  return w.window == Window::JetGain ? state.jet[w.row][w.word] : state.cal[w.row][w.word];
+}
+
+// Follow every landed write into the frames of its bank
+void watch_frames(SwapRun& run) {
+  Bench& b = run.b;
+  b.on_frame = [&run, &b](const Event& e) {
+    if (!e.data_known || e.expected.frame != e.frame_seen) return;
+    tcjm::EventIn in;
+    in.tower = e.towers;
+    in.bunch = e.bunch;
+    in.orbit = e.orbit;
+    in.flags = e.flags;
+    for (Landed& item : run.landed) {
+      if (item.seen || item.superseded || e.bank != item.bank || e.edge <= item.setup) continue;
+      tcjm::Bank without = e.bank_model;
+      auto& gains = item.word.window == Window::JetGain ? without.jet_gain[item.word.row]
+                                                        : without.cal_gain[item.word.row];
+      const int m = item.word.window == Window::JetGain ? item.word.word : item.word.word - mask_words(b);
+      gains[2 * m] = static_cast<uint16_t>(item.prior & 0x3FFu);
+      gains[2 * m + 1] = static_cast<uint16_t>((item.prior >> 16) & 0x3FFu);
+      ++item.events;
+      if (tcjm::run_event(b.build, without, in).frame != e.frame_seen) item.seen = true;
+    }
+  };
+}
+
+// Fail a landed write that its bank's frames have not shown, and forget those resolved
+void settle_landed(SwapRun& run, bool at_end) {
+  Bench& b = run.b;
+  std::vector<Landed> open;
+  for (Landed& item : run.landed) {
+    if (item.superseded) continue;
+    if (item.seen) {
+      ++run.served_writes_seen;
+      continue;
+    }
+    if (item.events >= kVisibleEvents || at_end) {
+      Mismatch m;
+      m.what = item.what + ", frames of bank " + std::to_string(item.bank) + " after " + std::to_string(item.events) +
+               " events on it";
+      m.expected = "the_written_gains_" + hex_text(item.value);
+      m.seen = "frames_equal_to_the_old_gains_" + hex_text(item.prior);
+      b.fail(m);
+      continue;
+    }
+    open.push_back(item);
+  }
+  run.landed = open;
+}
+
+// Place one window access at its setup edge and check it against the lock plan
+ApbResult place(SwapRun& run, Access access, uint64_t setup, const LockPlan& plan, const std::string& label) {
+  Bench& b = run.b;
+  if (setup < b.edge()) throw std::runtime_error("setup edge " + text(setup) + " (" + label + ") already passed");
+  b.run_until_edge(setup);
+  const int idle = b.live_bank() ^ 1;
+  const bool open = plan.open_at(setup);
+
+  // Pick the word: writes go to words that the frames show, reads anywhere in the row
+  WindowWord w;
+  if (is_jet(access)) {
+    const size_t turn = static_cast<size_t>(run.jet_turn++) % run.jet_rows.size();
+    w = make_word(b, Window::JetGain, run.jet_rows[turn], run.jet_words[turn]);
+  } else {
+    run.cal_row = (run.cal_row + 7) % b.build.n_eta;
+    w = make_word(b, Window::CalGain, run.cal_row, 0);
+    if (!is_write(access) && b.rng() % 2)
+      w = make_word(b, Window::CalMask, run.cal_row, static_cast<int>(b.rng() % mask_words(b)));
+  }
+  const StoredWord before = stored(b, idle, w);
+  ApbRequest request = window_read(w);
+  if (is_write(access)) request = window_write(w, far_gains(b, before.value));
+
+  Answer answer = refused();
+  if (open) {
+    answer = served(Bench::WINDOW_WAITS);
+    answer.compare_data = !is_write(access) && before.known;
+    answer.rdata = before.value & stored_bits(w);
+  }
+  const std::string what = word_name(w) + " set up at " + label + " (edge " + text(setup) + ")";
+  ApbResult result = expect_access_at(b, request, setup, answer, what);
+  open ? ++run.served : ++run.refused;
+  run.touched.push_back(w);
+
+  // Follow a served write into the idle bank of its setup edge
+  if (open && is_write(access)) {
+    for (Landed& item : run.landed)
+      if (item.bank == idle && address_of(item.word) == address_of(w)) item.superseded = true;
+    Landed item;
+    item.bank = idle;
+    item.word = w;
+    item.value = request.wdata & stored_bits(w);
+    item.prior = before.value & stored_bits(w);
+    item.setup = setup;
+    item.what = "write " + what + " into bank " + std::to_string(idle);
+    run.landed.push_back(item);
+  }
+  return result;
+}
+
+Access access_at(int phase, int index) { return kAccessOrder[(phase + index) % 4]; }
+
+// Read back every word the round touched from the idle bank, as the model holds it
+void read_touched(SwapRun& run, const std::string& what) {
+  Bench& b = run.b;
+  const int idle = b.live_bank() ^ 1;
+  for (const WindowWord& w : run.touched) {
+    const StoredWord& word = stored(b, idle, w);
+    Answer answer = served(Bench::WINDOW_WAITS);
+    answer.compare_data = word.known;
+    answer.rdata = word.value & stored_bits(w);
+    expect_access(b, window_read(w), answer, word_name(w) + " read back " + what);
+  }
+  run.touched.clear();
+}
+
+ApbRequest register_write(uint32_t addr, uint32_t value) {
+  ApbRequest request;
+  request.write = true;
+  request.addr = addr;
+  request.wdata = value;
+  return request;
+}
+
+void expect_status(Bench& b, uint32_t expected, const std::string& what) {
+  const uint32_t mask = TCJ_STATUS_LIVE_BANK | TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED;
+  ApbResult result = b.apb_read(TCJ_STATUS, false);
+  if (result.error || (result.rdata & mask) != expected) {
+    Mismatch m;
+    m.what = "STATUS lock and bank bits " + what + " (read completing at edge " + text(result.edge) + ")";
+    m.expected = hex_text(expected);
+    m.seen = result.error ? std::string("PSLVERR") : hex_text(result.rdata & mask);
+    b.fail(m);
+  }
+}
+
+uint32_t bank_bit(int bank) { return bank ? TCJ_STATUS_LIVE_BANK : 0u; }
+
+// Follow a swap into the refill and place accesses at the unlock edge u: u - 1 and u + 1, or u and u + 2
+void through_refill(SwapRun& run, LockPlan& plan, int phase, int parity, int live_before) {
+  Bench& b = run.b;
+  b.run_until_edge(plan.swap + 3);
+  b.check(b.last_swap_edge() == plan.swap, "banks swapped at edge " + text(plan.swap));
+  expect_status(b, bank_bit(live_before ^ 1) | TCJ_STATUS_IDLE_LOCKED, "after the swap");
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+
+  // Probe through the drain and the copy event until the unlock edge is near
+  int index = 8;
+  while (b.unlock_edge_prediction() == 0 || b.edge() + 24 < b.unlock_edge_prediction()) {
+    place(run, access_at(phase, index++), b.edge(), plan, "the drain or the refill");
+    b.run(static_cast<long>(b.rng() % 12));
+  }
+  plan.unlock = b.unlock_edge_prediction();
+  const uint64_t first = plan.unlock - 1 + static_cast<uint64_t>(parity);
+  b.note("the lock ends at edge u = %s, accesses set up at %s", text(plan.unlock).c_str(),
+         parity ? "u and u + 2" : "u - 1 and u + 1");
+  place(run, access_at(phase, 0), first, plan, parity ? "u" : "u - 1");
+  place(run, access_at(phase, 1), first + 2, plan, parity ? "u + 2" : "u + 1");
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  expect_status(b, bank_bit(live_before ^ 1), "after the unlock edge");
+}
+
+// Served writes into the idle bank and an ARM write that completes one edge after the counter advances, the
+// closest that a served access and a swap can come: s = a - 1 + 2 * ORBIT_LENGTH
+LockPlan arm_closest(SwapRun& run, int phase) {
+  Bench& b = run.b;
+  LockPlan open;
+  const uint64_t advance = b.next_marker_edge(b.edge() + 4 * (Bench::WINDOW_WAITS + 2) + 8);
+  const uint64_t arm_setup = advance;
+  const uint64_t jet_setup = arm_setup - 1 - static_cast<uint64_t>(Bench::WINDOW_WAITS + 1);
+  const uint64_t cal_setup = jet_setup - 1 - static_cast<uint64_t>(Bench::WINDOW_WAITS + 1);
+  b.run_until_edge(cal_setup);
+  const uint32_t counter = b.orbit();
+  place(run, phase % 2 ? Access::JetWrite : Access::CalWrite, cal_setup, open, "two accesses before the ARM write");
+  place(run, phase % 2 ? Access::CalWrite : Access::JetWrite, jet_setup, open, "the edge before the ARM write");
+
+  // ARM names the counter before the advance plus two, which is one orbit ahead once it completes
+  ApbRequest request = register_write(TCJ_ARM, counter + 2);
+  Answer answer;
+  answer.waits = kRegisterWaits;
+  ApbResult armed = expect_access_at(b, request, arm_setup, answer,
+                                     "ARM for orbit " + std::to_string(counter + 2) + " set up at the advance edge");
+  LockPlan plan;
+  plan.armed = armed.edge;
+  plan.swap = b.orbit_edge(counter + 2);
+  const uint64_t period = 2 * static_cast<uint64_t>(b.orbit_length());
+  b.check(plan.swap == armed.edge - 1 + period,
+          "swap one orbit after the advance, expected edge " + text(armed.edge - 1 + period) + ", model " +
+              text(plan.swap));
+  b.note("ARM for orbit %u completed at edge a = %s, swap at edge s = %s", counter + 2, text(armed.edge).c_str(),
+         text(plan.swap).c_str());
+  return plan;
+}
+
+void swap_round(SwapRun& run, int phase, int parity) {
+  Bench& b = run.b;
+  const int live = b.live_bank();
+  b.note("swap round, accesses set up from s - %d to s + %d every second edge, a %s first", 6 - parity, 6 + parity,
+         is_write(access_at(phase, 1)) ? "write" : "read");
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  LockPlan plan = arm_closest(run, phase);
+  place(run, access_at(phase, 0), b.edge(), plan, "the edge after the ARM write");
+
+  // Setup edges from six edges before s to six edges after s + 1
+  int index = 1;
+  for (int offset = parity - 6; offset <= 7; offset += 2) {
+    std::string label = "s " + std::string(offset < 0 ? "- " : "+ ") + std::to_string(offset < 0 ? -offset : offset);
+    place(run, access_at(phase, index++), plan.swap + static_cast<uint64_t>(static_cast<int64_t>(offset)), plan,
+          offset == 0 ? "s" : label);
+  }
+  through_refill(run, plan, phase, parity, live);
+  read_touched(run, "after the unlock");
+  b.run_events(2);
+  settle_landed(run, false);
+}
+
+// ARM_CANCEL completing at s - 1, s or s + 1, with accesses set up five and three edges before it and after it
+void cancel_round(SwapRun& run, int cancel_offset, int phase, int parity) {
+  Bench& b = run.b;
+  const int live = b.live_bank();
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  away_from_marker(b, 40);
+  LockPlan open;
+  place(run, access_at(phase, 0), b.edge(), open, "the lock open before the ARM write");
+  ApbResult armed;
+  const uint32_t target = arm(b, &armed);
+  if (armed.error) throw std::runtime_error("ARM write refused");
+  LockPlan plan;
+  plan.armed = armed.edge;
+  plan.swap = b.orbit_edge(target);
+  plan.cancel = plan.swap + static_cast<uint64_t>(static_cast<int64_t>(cancel_offset));
+  const std::string at = cancel_offset == 0 ? "s" : (cancel_offset < 0 ? "s - 1" : "s + 1");
+  b.note("ARM_CANCEL to complete at edge c = %s (%s), accesses after it from c + %d", text(plan.cancel).c_str(),
+         at.c_str(), parity + 1);
+
+  place(run, access_at(phase, 1), plan.cancel - 5, plan, "c - 5");
+  place(run, access_at(phase, 2), plan.cancel - 3, plan, "c - 3");
+  ApbResult cancelled = b.apb_at(register_write(TCJ_ARM_CANCEL, 1), plan.cancel);
+  b.check(!cancelled.error && cancelled.edge == plan.cancel,
+          "ARM_CANCEL served at edge " + text(plan.cancel) + ", seen " + (cancelled.error ? "PSLVERR" : "OKAY") +
+              " at edge " + text(cancelled.edge));
+
+  // Three accesses after the cancel, the first at c + 1 or c + 2 and the others back to back
+  uint64_t setup = plan.cancel + 1 + static_cast<uint64_t>(parity);
+  for (int index = 3; index < 6; ++index) {
+    place(run, access_at(phase, index), setup, plan, "c + " + std::to_string(setup - plan.cancel));
+    setup = b.edge();
+  }
+
+  if (plan.cancelled()) {
+    b.run_until_edge(plan.swap + 3);
+    b.check(b.last_swap_edge() != plan.swap, "no swap at edge " + text(plan.swap) + " after the cancel");
+    expect_status(b, bank_bit(live), "after a cancel at " + at);
+    b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  } else {
+    through_refill(run, plan, phase, parity, live);
+  }
+  read_touched(run, "after the cancel at " + at);
+  b.run_events(2);
+  settle_landed(run, false);
+}
+
+SwapRun& prepare(SwapRun& run) {
+  Bench& b = run.b;
+  start(b);
+  const int h = (b.build.jet_win - 1) / 2;
+  for (int row = h + 1; row < b.build.n_eta; row += b.build.jet_win + 1) run.jet_rows.push_back(row);
+
+  // Place each jet where neither bank masks a tower of its core, far from the others in phi
+  const tcjm::Bank banks[] = {b.model_bank(0), b.model_bank(1)};
+  for (size_t i = 0; i < run.jet_rows.size(); ++i) {
+    const int row = run.jet_rows[i];
+    int phi = static_cast<int>(5 + 21 * i) % b.build.n_phi;
+    auto dead = [&](int centre) {
+      for (const tcjm::Bank& bank : banks)
+        for (int de = -1; de <= 1; ++de)
+          for (int dp = -1; dp <= 1; ++dp) {
+            const int eta = row + de;
+            if (eta >= 0 && eta < b.build.n_eta && bank.cal_mask[eta][(centre + dp + b.build.n_phi) % b.build.n_phi])
+              return true;
+          }
+      return false;
+    };
+    for (int tries = 0; dead(phi) && tries < b.build.n_phi; ++tries) phi = (phi + 1) % b.build.n_phi;
+    run.jet_phis.push_back(phi);
+  }
+  const std::vector<int> rows = run.jet_rows, phis = run.jet_phis;
+
+  // Keep one generated jet, so that the placed jets are rarely crowded out in the smallest build
+  b.gen.n_jets = 1;
+  b.source = [&b, rows, phis](const Event&) { return event_with_jets(b, rows, phis); };
+  pick_jet_words(run);
+  watch_frames(run);
+  return run;
+}
+
+// Make every landed write live, then check that the frames showed each one
+void finish_swaps(SwapRun& run) {
+  Bench& b = run.b;
+  b.note("a last update, so that every landed write is live");
+  b.arm_ahead(2);
+  b.wait_unlock();
+  b.run_events(kVisibleEvents + 4);
+  b.drain();
+  settle_landed(run, true);
+  b.on_frame = nullptr;
+  b.note("%ld window accesses served and %ld refused, %ld served writes seen in the frames", run.served,
+         run.refused, run.served_writes_seen);
+  b.check(run.refused > 0 && run.served > 0 && run.served_writes_seen > 0, "accesses of both outcomes placed");
+}
+
+void window_swap(Bench& b) {
+  SwapRun run(b);
+  prepare(run);
+  for (int parity = 0; parity < 2; ++parity)
+    for (int phase = 0; phase < 4; ++phase) swap_round(run, phase, parity);
+  finish_swaps(run);
+}
+
+void window_swap_cancel(Bench& b) {
+  SwapRun run(b);
+  prepare(run);
+  for (int cancel_offset = -1; cancel_offset <= 1; ++cancel_offset)
+    for (int parity = 0; parity < 2; ++parity)
+      for (int phase = 0; phase < 4; ++phase) cancel_round(run, cancel_offset, phase, parity);
+  finish_swaps(run);
+}
+
+// ARM values around the smallest accepted difference and the signed wrap
+
+// Write ARM as the counter O plus a difference, where O is what an ORBIT read completing with it returns, and
+// return the value written
+uint32_t arm_write(Bench& b, uint32_t difference, bool accept, uint32_t last_accepted, const std::string& where,
+                   bool pending = false) {
+  away_from_marker(b, 16);
+  const uint32_t counter = b.orbit();
+  b.expect_read(TCJ_ORBIT, counter);
+  const uint32_t value = counter + difference;
+  ApbRequest request = register_write(TCJ_ARM, value);
+  Answer answer;
+  answer.waits = kRegisterWaits;
+  answer.error = !accept;
+  const std::string name = "ARM " + hex_text(value) + " with O = " + hex_text(counter) + " (ARM - O = " +
+                           std::to_string(static_cast<int32_t>(difference)) + ") " + where;
+  ApbResult result = expect_access(b, request, answer, name);
+  b.note("%s: %s", name.c_str(), result.error ? "PSLVERR" : "accepted");
+
+  // A read completing two edges after the write sees the lock it set
+  const uint32_t lock = accept || pending ? TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED : 0u;
+  expect_status(b, bank_bit(b.live_bank()) | lock, "after " + name);
+  b.expect_read(TCJ_ARM, accept ? value : last_accepted);
+  return value;
+}
+
+void cancel_arm(Bench& b, const std::string& what) {
+  const int live = b.live_bank();
+  ApbResult cancelled = b.apb(register_write(TCJ_ARM_CANCEL, 1));
+  b.check(!cancelled.error, "ARM_CANCEL served " + what);
+  b.run(2);
+  expect_status(b, bank_bit(live), "after the cancel " + what);
+  b.expect_read(TCJ_IRQ_STATUS, TCJ_IRQ_UNLOCK, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+}
+
+// STATUS reads completing at x + 2 and x + 4 around an orbit advance at edge x
+void expect_advance(Bench& b, uint64_t x, uint32_t before, uint32_t after, const std::string& what) {
+  const uint32_t mask = TCJ_STATUS_LIVE_BANK | TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED;
+  ApbRequest read;
+  read.addr = TCJ_STATUS;
+  read.check_data = false;
+  for (uint64_t offset : {2u, 4u}) {
+    ApbResult result = b.apb_at(read, x + offset);
+    const uint32_t expected = offset == 2 ? before : after;
+    if (result.error || result.edge != x + offset || (result.rdata & mask) != expected) {
+      Mismatch m;
+      m.what = "STATUS completing at edge " + text(x + offset) + " = x + " + std::to_string(offset) + ", " + what;
+      m.expected = hex_text(expected) + "_at_edge_" + text(x + offset);
+      m.seen =
+          (result.error ? std::string("PSLVERR") : hex_text(result.rdata & mask)) + "_at_edge_" + text(result.edge);
+      b.fail(m);
+    }
+  }
+}
+
+// An accepted ARM swaps at the advance to its orbit and at no earlier advance
+void expect_swap_at(Bench& b, uint32_t target, const std::string& what) {
+  const int live = b.live_bank();
+  const uint32_t armed = TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED;
+  while (static_cast<int32_t>(target - b.orbit()) > 1) {
+    const uint64_t x = b.orbit_edge(b.orbit() + 1);
+    b.note("%s: advance to orbit %u at edge %s, no swap", what.c_str(), b.orbit() + 1, text(x).c_str());
+    expect_advance(b, x, bank_bit(live) | armed, bank_bit(live) | armed, what + ", advance before the armed orbit");
+  }
+  const uint64_t swap = b.orbit_edge(target);
+  b.note("%s: advance to orbit %u at edge %s, the swap", what.c_str(), target, text(swap).c_str());
+  expect_advance(b, swap, bank_bit(live) | armed, bank_bit(live ^ 1) | TCJ_STATUS_IDLE_LOCKED,
+                 what + ", advance to the armed orbit");
+  b.check(b.last_swap_edge() == swap, what + ": swap at edge " + text(swap));
+  b.wait_unlock();
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+}
+
+// Differences that are refused, then the largest accepted one, which a cancel withdraws
+uint32_t arm_differences(Bench& b, uint32_t last, const std::string& where) {
+  const uint32_t refused_differences[] = {0xFFFFFFFFu, 0u, 1u, 0x80000000u, 0x80000001u};
+  for (uint32_t difference : refused_differences) arm_write(b, difference, false, last, where);
+  const uint32_t far = arm_write(b, 0x7FFFFFFFu, true, last, where);
+  expect_access(b, window_read(make_word(b, Window::JetGain, 0, 0)), refused(),
+                "jet gain window while armed far ahead");
+  arm_write(b, 2, false, far, "while the first is pending " + where, true);
+  return far;
+}
+
+void arm_boundary(Bench& b) {
+  start(b);
+  b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SWAP | TCJ_IRQ_UNLOCK);
+  uint32_t last = b.apb_read(TCJ_ARM).rdata;
+
+  b.note("ARM - O from -1 to 3 and at the signed wrap, with the counter at %u", b.orbit());
+  last = arm_differences(b, last, "in traffic");
+  const uint32_t far = last;
+  const int live = b.live_bank();
+  b.note("ARM %u orbits ahead held through two advances", 0x7FFFFFFFu);
+  for (int advance = 0; advance < 2; ++advance) {
+    const uint64_t x = b.orbit_edge(b.orbit() + 1);
+    const uint32_t armed = bank_bit(live) | TCJ_STATUS_ARM_PENDING | TCJ_STATUS_IDLE_LOCKED;
+    expect_advance(b, x, armed, armed, "armed 2^31 - 1 orbits ahead");
+  }
+  b.expect_read(TCJ_ARM, far);
+  cancel_arm(b, "of the far arm");
+
+  for (uint32_t ahead : {2u, 3u}) {
+    last = arm_write(b, ahead, true, last, "in traffic");
+    expect_swap_at(b, last, "ARM - O = " + std::to_string(ahead));
+  }
+
+  // rst_n clears the counter, and the reset orbit length keeps it at zero under the test's markers
+  b.note("rst_n, so that the orbit counter is zero");
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
+  b.set_rst_n(false);
+  b.run(4);
+  b.set_rst_n(true);
+  b.run(2);
+  b.check(b.orbit() == 0, "orbit counter zero after rst_n");
+  last = arm_differences(b, 0, "with the counter at zero");
+  cancel_arm(b, "of the far arm after rst_n");
+  last = arm_write(b, 2, true, last, "with the counter at zero");
+
+  // Restore the orbit length, so that the counter advances to the armed orbit
+  restore_after_rst_n(b, length);
+  if (b.orbit() < 2)
+    expect_swap_at(b, 2, "ARM 2 written with the counter at zero");
+  else
+    b.check(false, "the counter passed orbit 2 while the orbit length was restored");
+
+  b.note("ARM - O at the signed wrap with the counter at %u", b.orbit());
+  last = arm_differences(b, last, "after the restore");
+  cancel_arm(b, "of the far arm after the restore");
+  b.run_events(3);
+  b.drain();
+}
+
+}  // namespace
+
+void test_window_swap(Bench& b) { window_swap(b); }
+void test_window_swap_cancel(Bench& b) { window_swap_cancel(b); }
+void test_arm_boundary(Bench& b) { arm_boundary(b); }
+
+}  // namespace tcjtb
