@@ -180,7 +180,9 @@ cover the corner cases of the requirements:
 ``make test-corners`` builds each corner of the tested range and the smallest
 build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6), and runs a short random
 regression, the random fault regression, back-to-back events and the latency
-measurement on each.
+measurement on each. The smallest build also runs ``window_swap``,
+``window_swap_cancel`` and ``arm_boundary``, whose edges follow N_ETA and the
+frame slot.
 
 The timing pins are captured in input flops, so each rule acts one edge after
 the pin's edge. Three directed tests place the pins on the edges where that
@@ -191,6 +193,16 @@ that first edge. ``resync_strobe_edges`` drives resync one pin edge before, at
 and after the strobe pin of a slot match. ``marker_strobe_edges`` drives an
 orbit marker one pin edge before and after its strobe, which the block must
 ignore, with the lanes waiting to lock.
+
+``arm_boundary`` writes ARM with ARM − O, as a signed 32-bit number, at −1,
+0, 1, −2^31 and −2^31 + 1, which must be refused with no lock, at 2^31 − 1,
+which is accepted and then withdrawn by a cancel, and at 2 and 3, which must
+swap at the advance to the armed orbit and no earlier. STATUS and ARM are read
+back after each write. It runs in traffic, with O at zero after rst_n, where
+ARM 0xFFFFFFFF is the case O − 1, and again once the counter has advanced.
+The wrap of the counter itself is not tested. The counter advances at most
+once every two strobe edges and only rst_n sets it, to zero, so it would take
+more than 10^10 cycles to bring it near 2^32 − 1.
 
 ``pileup_rounding`` sends jets whose ET changes when a pile-up rounding
 constant of the specification moves by one, in K or in P, up or down. In the
@@ -220,6 +232,28 @@ rst_n low in the middle of a transfer abandons it: the testbench stops waiting
 for pready, expects no answer until its next transfer, and keeps what the
 transfer did before that edge. A transfer whose pready is already high at the
 first edge with rst_n low completes there with its answer.
+
+Without a double upset of the lock, no served window access can meet a bank
+swap. The lock is set at the edge where the ARM write completes, and it ends at
+the unlock edge u, or one edge after a cancel that completes before the swap
+edge s. A served access therefore completes before the ARM write is set up, or
+is set up at u + 1 or later. The closest approach before a swap is a window
+write that completes one edge before the ARM write's setup edge, where ARM
+completes one edge after the orbit counter advances and names the counter
+before the advance plus two, so that s follows 2 · ORBIT_LENGTH − 1 edges
+after the ARM write. After a cancel that completes at s − 1, an access set up
+at s + 1 is served, with no swap. ``window_swap`` and ``window_swap_cancel``
+place window reads and writes on these edges and on every edge around them.
+They take the wait states of a served access from the testbench's
+``WINDOW_WAITS``, so a change of the wait states needs no change in the tests.
+
+A served write is followed into the frames. Once its bank is live, the test
+runs the model on each event with the word's old value and requires an event
+whose frame differs, while the scoreboard requires every frame to equal the
+model with the new value. The tests place a jet of about 140 GeV in rows apart
+by more than the jet window, in towers that neither bank masks, and write the
+jet gain word that the model shows those jets to use, and the calibration gain
+word of the lowest ET bins, which the pile-up reaches in every row.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +290,22 @@ first edge with rst_n low completes there with its answer.
        edge on, answered at its completing edge, each word read back after
        rst_n and then through an armed update
      - ``window_write_reset``
+   * - a calibration gain word and a jet gain word written back to back
+       before an ARM write that completes one edge after the orbit counter
+       advances, then window reads and writes of both windows set up at the
+       edge after the ARM write, at every edge from s − 6 to s + 7, through
+       the drain and the refill, and at u − 1, u, u + 1 and u + 2. Over
+       eight updates every one of these edges, other than those of the drain
+       and the refill, takes a read and a write in each window
+     - ``window_swap``
+   * - ARM_CANCEL completing at s − 1, s and s + 1, with window reads and
+       writes set up five and three edges before it and three after it, the
+       first one or two edges after it and the others back to back. After a
+       cancel at s − 1 they are refused up to c + 1 and served from c + 2 on
+       from the bank that stays idle, and nothing swaps. After a cancel at s
+       or s + 1 the swap and the refill go on, and the accesses are refused
+       up to the unlock edge
+     - ``window_swap_cancel``
 
 Triplicated configuration
 -------------------------
