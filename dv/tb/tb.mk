@@ -3,7 +3,7 @@
 TB_DIR := dv/tb
 TB_SRCS := $(TB_DIR)/tcj_tb_main.cpp $(TB_DIR)/tcj_bench.cpp $(TB_DIR)/tcj_tests.cpp
 TB_SRCS += $(TB_DIR)/tcj_tests_spy.cpp $(TB_DIR)/tcj_tests_timing.cpp
-TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h
+TB_HDRS := $(TB_DIR)/tcj_bench.h $(TB_DIR)/tcj_tests.h $(TB_DIR)/tcj_spy_model.h
 TB_MODEL_SRCS := dv/model/tcj_model.cpp dv/model/tcj_evgen.cpp dv/model/tcj_dump.cpp
 TB_CORNERS := eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturation slip_late slip_early slip_out \
@@ -19,7 +19,8 @@ TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 # The spy's buffers and held counts follow N_ETA
 TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 play_live_lanes:1 play_mid_event:1 \
 	spy_resets:1 spy_soft_reset_frame:1 spy_registers:1 spy_random:1 play_frame_spy:1 play_frame_spy_cases:1 \
-	spy_window_reset:1 tmr_upset:1 tmr_two_copies:1 tmr_double_upset:1 tmr_swap_edge:1 tmr_spy_settings:1
+	spy_window_reset:1 tmr_upset:1 tmr_two_copies:1 tmr_double_upset:1 tmr_swap_edge:1 tmr_spy_settings:1 \
+	spy_window_freeze_edge:1 spy_frame_playback:1 spy_window_refused:1 spy_in_lanes:1 spy_window_first_edge:1
 TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
 TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
 TB_JOBS ?= 2
@@ -43,6 +44,11 @@ TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_
 # RAM window wait states, refusals and read-after-write across the bank lock and the resets, and writes cut by rst_n
 TB_SRCS += $(TB_DIR)/tcj_tests_window.cpp
 TB_TESTS += window_timing window_sequences window_refused window_lock window_cancel window_resets window_write_reset
+
+# Spy window accesses at the freeze edge, during playback, at refused addresses, on every lane and at edge R
+TB_SRCS += $(TB_DIR)/tcj_tests_spy_window.cpp
+TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge
+TB_TESTS += $(TB_SPY_WINDOW_TESTS)
 
 # The N_ETA corners carry the spy tests
 TB_SPY_CORNERS := eta16 eta64

@@ -1506,6 +1506,13 @@ void test_window_cancel(Bench& b);
 void test_window_resets(Bench& b);
 void test_window_write_reset(Bench& b);
 
+// Spy window tests
+void test_spy_window_freeze_edge(Bench& b);
+void test_spy_frame_playback(Bench& b);
+void test_spy_window_refused(Bench& b);
+void test_spy_in_lanes(Bench& b);
+void test_spy_window_first_edge(Bench& b);
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"random", test_random},
@@ -1559,6 +1566,11 @@ const std::map<std::string, TestFunction>& test_table() {
       {"window_cancel", test_window_cancel},
       {"window_resets", test_window_resets},
       {"window_write_reset", test_window_write_reset},
+      {"spy_window_freeze_edge", test_spy_window_freeze_edge},
+      {"spy_frame_playback", test_spy_frame_playback},
+      {"spy_window_refused", test_spy_window_refused},
+      {"spy_in_lanes", test_spy_in_lanes},
+      {"spy_window_first_edge", test_spy_window_first_edge},
   };
   return table;
 }
