@@ -487,6 +487,36 @@ checks each played frame on its slot against the model of the stored towers.
        The word, its neighbour, the row of lane 0 and the row of the lane the
        held write was set up on are read back after rst_n
      - ``spy_window_reset``
+   * - a SPY_IN and a SPY_FRAME read and write acting one edge before, at
+       and one edge after a condition freeze, on a bunch and on FLAG_ET_SAT.
+       The first two are refused and the third is served, so a read one edge
+       after the freeze returns the frame's last word. The word and its
+       neighbours are read back after each freeze
+     - ``spy_window_freeze_edge``
+   * - SPY_FRAME reads and writes, RECORD reads and SPY_IN reads during
+       playback, acting at and around the played events' reference edges,
+       their last frame words and the end of playback, with the spy never
+       armed, frozen, and armed by ARM_FRAME and then frozen. SPY_FRAME is
+       served unless the spy is armed, SPY_IN is refused until the edge after
+       playback ends, exactly the counted events are played with their
+       frames checked, and every buffer word is read back afterwards
+     - ``spy_frame_playback``
+   * - unaligned SPY_IN and SPY_FRAME addresses, SPY_IN rows 256 to 511,
+       frame rows past the frame length and past the last slot, and the
+       same words above 0x6000, each read and written and refused with zero
+       read data, then its neighbours and at the end every lane row and
+       frame row read back
+     - ``spy_window_refused``
+   * - a different word in every lane of one SPY_IN row, in rows 0, 255 and
+       one between, before any ARM and in a row of an event held by a bunch
+       freeze, each lane read back, and the rewritten event played
+     - ``spy_in_lanes``
+   * - a SPY_IN and a SPY_FRAME read and write set up at edge R after rst_n
+       low for one to four edges while armed by ARM, while playing and while
+       frozen after ARM_FRAME. Each is served with its own wait states on
+       lane 0, and the words of lane 0 and of the lane selected before
+       rst_n are read back
+     - ``spy_window_first_edge``
 
 The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
 of ``make test-corners``, because the spy's geometry and held counts follow

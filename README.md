@@ -272,12 +272,8 @@ slack, and seven blocks miss.
   the later upset hardening of the datapath control. This weakness was found
   by reasoning.
 - No test serves a RAM window access while the banks actually swap, except
-  under a double upset of the bank lock, and no directed test places a spy
-  window access at the condition-freeze edge, a SPY_FRAME access while
-  playback runs, an unaligned or out-of-range SPY_IN or SPY_FRAME address
-  with its neighbours read back, different words in every lane of one SPY_IN
-  row, or a window access set up at the first edge after `rst_n`. These gaps
-  were found by reading the tests against the specification.
+  under a double upset of the bank lock. This gap was found by reading the
+  tests against the specification.
 - The row contents that a RAM window access sees at its setup edge and at its
   completing edge can differ only if a double upset of the bank lock ends the
   lock while the copy event writes the idle bank. The specification does not
