@@ -161,7 +161,9 @@ void spy_window_freeze_edge(Bench& b) {
   for (Condition condition : {Condition::Bunch, Condition::Flags})
     for (bool frame : {false, true})
       for (bool write : {false, true})
-        for (int offset = -1; offset <= 1; ++offset) {
+        for (int variant = 0; variant < (write ? 4 : 3); ++variant) {
+          const int offset = std::min(variant, 2) - 1;
+          const bool on_selected = !write || variant == 3;
           const int lane = static_cast<int>(b.rng() % b.n_lanes);
           spy_write(b, TCJ_SPY_COND, 0);
           spy_write(b, TCJ_SPY_FLAG_MASK, condition == Condition::Flags ? TCJ_FLAG_ET_SAT : 0u);
@@ -185,15 +187,16 @@ void spy_window_freeze_edge(Bench& b) {
           const uint64_t act = freeze + static_cast<uint64_t>(offset);
 
           // Read a row of the selected event, which holds its last frame word from the freeze edge on. Write a
-          // row of the event before it, which is stored well before the freeze and kept after it.
+          // row of the event before it, which is stored well before the freeze and kept after it, and once one
+          // edge after the freeze the row of the selected event's last frame word, stored at the freeze edge.
           const int selected_slot = spy.slot_of(k);
           const int earlier_slot = spy.slot_of(k - 1);
           if (selected_slot < 0 || earlier_slot < 0) {
             b.check(false, "events " + std::to_string(k - 1) + " and " + std::to_string(k) + " are captured");
             return;
           }
-          const int slot = write ? earlier_slot : selected_slot;
-          const int row = frame ? 8 * slot + (write ? static_cast<int>(b.rng() % frame_words) : frame_words - 1)
+          const int slot = on_selected ? selected_slot : earlier_slot;
+          const int row = frame ? 8 * slot + (on_selected ? frame_words - 1 : static_cast<int>(b.rng() % frame_words))
                                 : slot * n + static_cast<int>(b.rng() % n);
           const int part = static_cast<int>(b.rng() % (frame ? 8 : 2));
           const uint32_t addr = frame ? TCJ_SPY_FRAME(row, part) : TCJ_SPY_IN(row, part);
@@ -201,9 +204,13 @@ void spy_window_freeze_edge(Bench& b) {
 
           // The earlier event's record is valid by the setup edge, so its rows are known then
           b.run_until_edge(setup_for_act(act) - 1);
-          const uint32_t captured = frame ? frame_word(spy, row, part) : lane_word(spy, lane, row, part);
+          uint32_t captured = frame ? frame_word(spy, row, part) : lane_word(spy, lane, row, part);
+          if (on_selected && selected_event->data_known)
+            captured = frame ? static_cast<uint32_t>(selected_event->expected.frame[frame_words - 1][part / 2] >>
+                                                     (32 * (part % 2)))
+                             : half_of(selected_event->delivered[lane][row % n], part);
           const uint32_t value = other_value(b, captured);
-          if (write)
+          if (write && !on_selected)
             b.check(spy.slots[earlier_slot].valid && (frame ? frame_word_known(spy, row, part)
                                                             : lane_word_known(spy, lane, row, part)),
                     "the word of event " + std::to_string(k - 1) + " is held before the access");
@@ -212,7 +219,8 @@ void spy_window_freeze_edge(Bench& b) {
                              std::to_string(k) + " at edge " + std::to_string(freeze) + ", " +
                              (frame ? "SPY_FRAME row " : "SPY_IN lane " + std::to_string(lane) + " row ") +
                              std::to_string(row) + " word " + std::to_string(part) + " acting at freeze edge " +
-                             (offset < 0 ? "- 1" : offset > 0 ? "+ 1" : "itself");
+                             (offset < 0 ? "- 1" : offset > 0 ? "+ 1" : "itself") +
+                             (on_selected ? ", a word of the selected event" : ", a word of the event before it");
           b.note("%s", what.c_str());
 
           const ApbRequest request = window_request(write, addr, value);
@@ -259,13 +267,13 @@ void spy_window_freeze_edge(Bench& b) {
                   expect_window_word(b, TCJ_SPY_IN(neighbour, half), lane_word(spy, lane, neighbour, half),
                                      what + ": row " + std::to_string(neighbour) + " half " + std::to_string(half));
           }
-          if (offset == 1 && write) {
+          if (variant == 3) {
             b.drain();
             read_back(b, spy, what.c_str());
           }
         }
   b.note("%ld window accesses served and %ld refused around the freeze edge", served, refused);
-  b.check(served == 8 && refused == 16, "every case ran");
+  b.check(served == 12 && refused == 16, "every case ran");
   spy_write(b, TCJ_SPY_FLAG_MASK, 0);
   b.run_events(2);
   b.drain();
