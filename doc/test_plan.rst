@@ -490,8 +490,9 @@ checks each played frame on its slot against the model of the stored towers.
    * - a SPY_IN and a SPY_FRAME read and write acting one edge before, at
        and one edge after a condition freeze, on a bunch and on FLAG_ET_SAT.
        The first two are refused and the third is served, so a read one edge
-       after the freeze returns the frame's last word. The word and its
-       neighbours are read back after each freeze
+       after the freeze returns the frame's last word, and a write there
+       replaces it. The word and its neighbours are read back after each
+       freeze
      - ``spy_window_freeze_edge``
    * - SPY_FRAME reads and writes, RECORD reads and SPY_IN reads during
        playback, acting at and around the played events' reference edges,
