@@ -1509,6 +1509,13 @@ void test_window_swap(Bench& b);
 void test_window_swap_cancel(Bench& b);
 void test_arm_boundary(Bench& b);
 
+// Spy window tests
+void test_spy_window_freeze_edge(Bench& b);
+void test_spy_frame_playback(Bench& b);
+void test_spy_window_refused(Bench& b);
+void test_spy_in_lanes(Bench& b);
+void test_spy_window_first_edge(Bench& b);
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"random", test_random},
@@ -1565,6 +1572,11 @@ const std::map<std::string, TestFunction>& test_table() {
       {"window_swap", test_window_swap},
       {"window_swap_cancel", test_window_swap_cancel},
       {"arm_boundary", test_arm_boundary},
+      {"spy_window_freeze_edge", test_spy_window_freeze_edge},
+      {"spy_frame_playback", test_spy_frame_playback},
+      {"spy_window_refused", test_spy_window_refused},
+      {"spy_in_lanes", test_spy_in_lanes},
+      {"spy_window_first_edge", test_spy_window_first_edge},
   };
   return table;
 }
