@@ -727,7 +727,7 @@ Registers
 
 The APB4 slave runs on ``clk``. Addresses are byte addresses of 32-bit
 registers. Register accesses complete with no wait state. A served RAM window
-access, read or write, has four wait states, and a refused one has none.
+access, read or write, has five wait states, and a refused one has none.
 ``pprot`` is ignored. For registers, pstrb selects the bytes written.
 
 PRDATA, PREADY and PSLVERR come straight from flops. A register access is
@@ -736,8 +736,10 @@ before that edge. A read that completes at edge a therefore returns the value af
 the updates of edge a − 2, and every PSLVERR check below uses the state after
 edge a − 2 as well. A write that is accepted takes effect at edge a. A RAM
 window access is checked at its setup edge in the same way, and the RAM owner
-takes its request at the next edge. A RAM window or spy access completes one
-edge after the RAM owner or the spy unit answers.
+takes its request at the next edge. A served RAM window access whose setup
+edge is S therefore completes at edge S + 6, and it reads or writes the bank
+that was idle after edge S (`Banks and arming`_). A RAM window or spy access
+completes one edge after the RAM owner or the spy unit answers.
 
 Every access at 0x3000 or above goes to the spy unit, aligned or not, with
 its address, direction, write data and pstrb unchanged. The spy unit decides
@@ -1019,6 +1021,15 @@ and UNLOCK is not set. After the swap, a cancel has no effect. The bank
 pointer, a pending arm and the lock survive a soft reset. A soft reset during
 the lock restarts the copy with the next event on the live bank, and the lock
 ends with that event's frame.
+
+A served RAM window access never meets a swap or the refill's copy. Its setup
+edge S sees IDLE_LOCKED clear after edge S − 1, so no arm is pending and no
+swap is being taken then, and no ARM write can complete before the access
+does. LIVE_BANK therefore keeps its value from edge S − 1 until the access
+completes, and no copy writes the idle bank in that time. After a cancel that
+completes at edge c, an access set up at edge c + 1 is refused. One set up at
+edge c + 2 is refused too if the banks swapped at edge c, and otherwise it is
+served and no swap can follow.
 
 After rst_n, bank 0 is live and both banks hold the reset thresholds, but the
 RAM rows are undefined. To load both banks, write the rows and thresholds,
@@ -1361,6 +1372,9 @@ Requests that meet
    * - APB access to a RAM window while the datapath reads it
      - cannot happen, because the datapath reads the live bank, APB reaches
        the idle bank, and the idle bank is locked while the datapath uses it
+   * - a served RAM window access and a swap, a cancel or the refill's copy
+     - cannot happen while the access waits, see `Banks and arming`_. The
+       access reads or writes the bank that was idle after its setup edge
    * - ARM for an orbit already started or passed
      - PSLVERR, no arm
    * - ARM write for the orbit after O, whether or not the orbit counter
