@@ -129,13 +129,15 @@ module tcj_cal
     end
   end
 
-  // Read the next strip's row one cycle ahead
-  // The strips of an event follow each other, so the row after a strip that
-  // is not the last is the next eta in the same bank. Otherwise, and after a
-  // reset, the next strip can only open an event, and row zero is read ahead
-  // in both banks. A clear cycle reads ahead too, even under a strip that is
-  // not the last, because the strip after a clear can open an event at once.
-  logic rd_next;
+  // Read the row of the strip after next from a registered request
+  // The strips of an event follow each other, so the strip after next of a
+  // strip below N_ETA - 2 is two etas on in the same bank. Otherwise, and
+  // after a clear, that strip can only open an event or be the second strip
+  // of one whose bank is not known yet. Row one is then read ahead in both
+  // banks, and the first row of an event comes from the held copies.
+  logic read_next;
+  logic rd_en;
+  logic rd_bank;
   logic [ETA_BITS-1:0] rd_row;
   logic [N_PHI-1:0] rd_mask;
   logic [GainCopies-1:0][N_BINS-1:0][GAIN_W-1:0] rd_gain;
@@ -145,20 +147,35 @@ module tcj_cal
   logic [ETA_BITS-1:0] in_eta;
   logic in_bank;
 
-  assign rd_next = raw.valid && !raw.last && !clear;
-  assign rd_row  = rd_next ? raw.eta + 1'b1 : '0;
+  assign read_next = raw.valid && raw.eta < ETA_BITS'(N_ETA - 2) && !clear;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      rd_en <= 1'b0;
+    end else begin
+      rd_en <= read_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_bank <= raw.bank;
+    rd_row  <= read_next ? raw.eta + ETA_BITS'(2) : ETA_BITS'(1);
+  end
 
   tcj_lut_banks #(
       .ROWS(N_ETA),
       .MASK_WORDS(MaskWords),
-      .GAIN_COPIES(GainCopies)
+      .GAIN_COPIES(GainCopies),
+      .HELD_FIRST_ROW(1'b1)
   ) u_banks (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_en(rd_next),
-      .rd_bank(raw.bank),
-      .rd_ahead(!rd_next),
+      .rd_en(rd_en),
+      .rd_bank(rd_bank),
+      .rd_ahead(!rd_en),
       .rd_row(rd_row),
+      .next_bank(raw.bank),
+      .next_first(raw.first),
       .data_valid(in_valid),
       .data_bank(in_bank),
       .data_row(in_eta),

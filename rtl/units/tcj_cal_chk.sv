@@ -11,6 +11,8 @@ module tcj_cal_chk
     input logic raw_valid,
     input logic raw_first,
     input logic raw_last,
+    input logic [ETA_BITS-1:0] raw_eta,
+    input logic raw_bank,
     input logic [TAG_W-1:0] raw_tag,
     input logic strip_valid,
     input logic strip_first,
@@ -66,6 +68,26 @@ module tcj_cal_chk
   a_first_opens :
   assert property (@(posedge clk) disable iff (clear) raw_valid |-> raw_first == !open);
 
+  // The rows are read two strips ahead on this order
+  logic before_valid;
+  logic before_bank;
+  logic [ETA_BITS-1:0] before_eta;
+
+  always_ff @(posedge clk) begin
+    before_valid <= raw_valid;
+    before_bank  <= raw_bank;
+    before_eta   <= raw_eta;
+  end
+
+  a_eta_order :
+  assert property (@(posedge clk) disable iff (clear)
+    raw_valid && !raw_first |-> before_valid && raw_bank == before_bank
+      && raw_eta == before_eta + 1'b1);
+
+  a_eta_ends :
+  assert property (@(posedge clk) disable iff (clear)
+    raw_valid |-> (raw_first == (raw_eta == '0)) && (raw_last == (raw_eta == ETA_BITS'(N_ETA - 1))));
+
   // Parity posts and refill completion
   a_flag_with_count :
   assert property (@(posedge clk) disable iff (!rst_n) flag_valid == cal_parity);
@@ -84,6 +106,8 @@ bind tcj_cal tcj_cal_chk u_cal_chk (
     .raw_valid(raw.valid),
     .raw_first(raw.first),
     .raw_last(raw.last),
+    .raw_eta(raw.eta),
+    .raw_bank(raw.bank),
     .raw_tag(raw.tag),
     .strip_valid(strip.valid),
     .strip_first(strip.first),

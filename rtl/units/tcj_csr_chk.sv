@@ -172,16 +172,16 @@ module tcj_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) jet_req |=> !jet_req);
 
   a_cal_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_req |-> ##3 cal_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) cal_req |-> ##4 cal_ack);
 
   a_cal_ack_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_ack |-> $past(cal_req, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) cal_ack |-> $past(cal_req, 4));
 
   a_jet_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_req |-> ##3 jet_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) jet_req |-> ##4 jet_ack);
 
   a_jet_ack_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_ack |-> $past(jet_req, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) jet_ack |-> $past(jet_req, 4));
 
   // Decide the lock at the setup edge, because the request leaves one edge
   // later and a lock voted in by an upset at that edge must not refuse it

@@ -154,10 +154,13 @@ module tcj_jet
   // Read the gain row three cycles ahead of the bin
   logic read_valid;
   logic data_valid;
-  logic data_first;
   logic data_last;
   logic data_bank;
   logic [ETA_BITS-1:0] data_row;
+  logic next_valid;
+  logic next_first;
+  logic next_last;
+  logic next_bank;
   logic refill_event;
   logic refill_spent;
   logic refill_now;
@@ -169,28 +172,34 @@ module tcj_jet
 
   assign read_valid = ctl[GAIN_READ_AGE].valid;
   assign data_valid = ctl[GAIN_DATA_AGE].valid;
-  assign data_first = ctl[GAIN_DATA_AGE].first;
   assign data_last = ctl[GAIN_DATA_AGE].last;
   assign data_bank = ctl[GAIN_DATA_AGE].bank;
   assign data_row = ctl[GAIN_DATA_AGE].eta;
 
-  // Copy one event per lock
+  // Copy one event per lock, decided one edge before each row is decoded
   // A second copy must not start, because the next event's first centre is read
   // before the lock ends and its copy would overwrite rows written after the unlock.
-  assign refill_now = data_first ? (cfg.refill_req && (data_bank == cfg.live_bank) && !refill_spent)
+  // The write at a soft reset edge is not held back, because it copies a live
+  // row that the restarted copy writes again.
+  assign next_valid = ctl[GAIN_DATA_AGE-1].valid;
+  assign next_first = ctl[GAIN_DATA_AGE-1].first;
+  assign next_last = ctl[GAIN_DATA_AGE-1].last;
+  assign next_bank = ctl[GAIN_DATA_AGE-1].bank;
+  assign refill_now = next_first ? (cfg.refill_req && (next_bank == cfg.live_bank) && !refill_spent)
       : refill_event;
-  assign refill_wr = !cfg.soft_rst && data_valid && refill_now;
 
   always_ff @(posedge clk) begin
     if (clear) begin
+      refill_wr <= 1'b0;
       refill_event <= 1'b0;
       refill_spent <= 1'b0;
     end else begin
-      if (data_valid && data_first) refill_event <= refill_now;
-      if (data_valid && data_last) refill_event <= 1'b0;
+      refill_wr <= next_valid && refill_now;
+      if (next_valid && next_first) refill_event <= refill_now;
+      if (next_valid && next_last) refill_event <= 1'b0;
       if (!cfg.refill_req) begin
         refill_spent <= 1'b0;
-      end else if (data_valid && data_first && refill_now) begin
+      end else if (next_valid && next_first && refill_now) begin
         refill_spent <= 1'b1;
       end
     end
@@ -217,6 +226,8 @@ module tcj_jet
       .rd_bank(ctl[GAIN_READ_AGE].bank),
       .rd_ahead(1'b0),
       .rd_row(ctl[GAIN_READ_AGE].eta),
+      .next_bank(next_bank),
+      .next_first(1'b0),
       .data_valid(data_valid),
       .data_bank(data_bank),
       .data_row(data_row),

@@ -2,7 +2,8 @@
 
 module tcj_lut_banks_chk #(
     parameter int ROW_W  = 5,
-    parameter int COPIES = 1
+    parameter int COPIES = 1,
+    parameter bit HELD   = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,7 @@ module tcj_lut_banks_chk #(
     input logic data_bank,
     input logic [ROW_W-1:0] data_row,
     input logic [COPIES-1:0] bank_copy,
+    input logic [COPIES-1:0] held_copy,
     input logic refill_wr,
     input logic [1:0] apb_blocked,
     input logic req,
@@ -35,15 +37,20 @@ module tcj_lut_banks_chk #(
   a_apb_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) apb_blocked == '0);
 
-  // The decoded row is the one read two cycles before, ahead or not
+  // The decoded row is the one read two cycles before, ahead or not, or the
+  // held first row
+  logic data_held;
+
+  assign data_held = HELD && data_row == '0;
+
   a_data_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_valid |-> read_line[1][data_bank] && row_line[1] == data_row);
+    data_valid && !data_held |-> read_line[1][data_bank] && row_line[1] == data_row);
 
-  // Every bank select copy names the bank of the decoded row
+  // Every source select copy names the bank and the source of the decoded row
   a_bank_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_valid |-> bank_copy == {COPIES{data_bank}});
+    data_valid |-> bank_copy == {COPIES{data_bank}} && held_copy == {COPIES{data_held}});
 
   a_ahead_alone :
   assert property (@(posedge clk) disable iff (!rst_n) rd_ahead |-> !rd_en);
@@ -56,12 +63,12 @@ module tcj_lut_banks_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     refill_wr |-> !(rd_en && rd_bank != data_bank));
 
-  // Every request answered three cycles later
+  // Every request answered four cycles later
   a_ack_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) req |-> ##3 ack);
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> ##4 ack);
 
   a_no_stray_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(req, 4));
 
   // Read data stays zero outside the acknowledge
   a_rdata_with_ack :
@@ -71,7 +78,8 @@ endmodule
 
 bind tcj_lut_banks tcj_lut_banks_chk #(
     .ROW_W (RowAddrW),
-    .COPIES(BankCopies)
+    .COPIES(BankCopies),
+    .HELD  (HELD_FIRST_ROW)
 ) u_lut_banks_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -84,6 +92,7 @@ bind tcj_lut_banks tcj_lut_banks_chk #(
     .data_bank(data_bank),
     .data_row(data_row),
     .bank_copy(bank_copy),
+    .held_copy(held_copy),
     .refill_wr(refill_wr),
     .apb_blocked(apb_blocked),
     .req(ram.req),

@@ -144,10 +144,12 @@ struct Event {
   uint32_t tag;
   uint32_t bank;
   std::vector<std::vector<uint32_t>> tower;
+  int idle_before = 0;
 };
 std::vector<Event> stream;
 size_t stream_event = 0;
 int stream_strip = 0;
+int stream_idle = 0;
 
 enum class Refill { kWait, kCopy, kDone };
 Refill refill = Refill::kWait;
@@ -168,6 +170,7 @@ void drive_strip() {
   top->raw_last = 0;
   if (stream_event >= stream.size()) return;
   const Event& ev = stream[stream_event];
+  if (stream_strip == 0 && stream_idle < ev.idle_before) return;
   top->raw_valid = 1;
   top->raw_first = stream_strip == 0;
   top->raw_last = stream_strip == n_eta - 1;
@@ -211,8 +214,13 @@ void model_strip(uint64_t edge) {
 
 void advance_stream() {
   if (stream_event >= stream.size()) return;
+  if (!top->raw_valid) {
+    stream_idle++;
+    return;
+  }
   if (++stream_strip == n_eta) {
     stream_strip = 0;
+    stream_idle = 0;
     stream_event++;
   }
 }
@@ -280,7 +288,7 @@ void tick() {
   cycle++;
   model_strip(cycle);
   if (!in_rst_n || in_soft_rst) drop_in_flight(cycle);
-  if (top->raw_valid) advance_stream();
+  advance_stream();
   if (refill == Refill::kDone && !in_refill_req) refill = Refill::kWait;
 
   Verilated::timeInc(5);
@@ -293,6 +301,7 @@ void tick() {
   top->gain_req = 0;
   top->gain_rd_en = 0;
   top->gain_rd_ahead = 0;
+  top->gain_next_bank = 0;
   top->gain_data_valid = 0;
   top->gain_refill_wr = 0;
   check_outputs(cycle);
@@ -307,11 +316,12 @@ void run_until_idle() {
   stream.clear();
   stream_event = 0;
   stream_strip = 0;
+  stream_idle = 0;
 }
 
-// RAM window access, answered exactly three cycles after the request
+// RAM window access, answered exactly four cycles after the request
 // Neither window acknowledges or drives read data before then.
-constexpr int kWindowAckCycles = 3;
+constexpr int kWindowAckCycles = 4;
 
 uint32_t window(bool gain_banks, bool write, int row, int word, uint32_t wdata) {
   if (gain_banks) {
@@ -421,8 +431,8 @@ uint32_t random_et() {
 
 uint32_t next_tag = 0;
 
-void queue_event(uint32_t bank, bool saturated = false) {
-  Event ev{next_tag, bank, {}};
+void queue_event(uint32_t bank, bool saturated = false, int idle_before = 0) {
+  Event ev{next_tag, bank, {}, idle_before};
   next_tag = (next_tag + 1) % kTagMod;
   for (int eta = 0; eta < n_eta; eta++) {
     std::vector<uint32_t> strip;
@@ -499,6 +509,8 @@ void gain_bank_test() {
   }
 
   // Issue one read per cycle and decode each row two cycles after its read
+  // A read ahead reads both banks, and the bank it decodes in is drawn at random
+  // and given to the banks as the next bank in the cycle before its decode.
   struct Read {
     bool valid;
     bool ahead;
@@ -517,6 +529,7 @@ void gain_bank_test() {
     top->gain_rd_ahead = next.valid && next.ahead;
     top->gain_rd_bank = next.bank;
     top->gain_rd_row = next.row;
+    top->gain_next_bank = in_flight.empty() ? 0 : in_flight.front().bank;
     top->gain_data_valid = due.valid;
     top->gain_data_bank = due.bank;
     top->gain_data_row = due.row;
@@ -535,8 +548,6 @@ void gain_bank_test() {
       }
     }
     tick();
-    // A read ahead decodes in the bank asked for in the cycle after it
-    if (!in_flight.empty() && in_flight.back().ahead) in_flight.back().bank = next.bank;
     in_flight.push_back(next);
   };
   auto drain = [&]() {
@@ -617,6 +628,34 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 24; i++) queue_event(rand_below(2));
   queue_event(0, true);
   queue_event(1, true);
+  run_until_idle();
+  phase_end();
+
+  // The first row of an event is held in flops and row one is read ahead in both
+  // banks, so events after every short gap and a first row rewritten between
+  // events check the held copies
+  phase("events after gaps of zero to three idle cycles, first rows rewritten");
+  in_live_bank = false;
+  for (int i = 0; i < 24; i++) queue_event(rand_below(2), false, static_cast<int>(rand_below(4)));
+  run_until_idle();
+  int bad_word = 0;
+  for (int i = 0; i < 6; i++) {
+    int idle = i % 2;
+    in_live_bank = idle == 0;
+    int word = rand_below(mask_words + kGainWords);
+    in_parity_test = i == 4;
+    if (in_parity_test) bad_word = word;
+    write_word(cal_model.bank[idle], false, mask_words, 0, word,
+               word < mask_words ? random_mask_word() : random_gain_word());
+    in_parity_test = false;
+    write_word(cal_model.bank[idle], false, mask_words, 1, rand_below(mask_words + kGainWords), rng());
+    queue_event(idle, false, static_cast<int>(rand_below(3)));
+    queue_event(idle ^ 1, false, static_cast<int>(rand_below(3)));
+    run_until_idle();
+  }
+  in_live_bank = true;
+  write_word(cal_model.bank[0], false, mask_words, 0, bad_word, random_gain_word());
+  queue_event(0, false, 1);
   run_until_idle();
   phase_end();
 

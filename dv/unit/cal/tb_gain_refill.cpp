@@ -99,16 +99,18 @@ void idle(int cycles) {
   for (int i = 0; i < cycles; i++) tick();
 }
 
-// Window access, answered three cycles after the request, read data zero until then
+// Window access, answered four cycles after the request, read data zero until then
+constexpr int kWindowAckCycles = 4;
+
 uint32_t window(bool write, int row, int word, uint32_t wdata) {
   top->ram_req = 1;
   top->ram_we = write;
   top->ram_row = row;
   top->ram_word = word;
   top->ram_wdata = wdata;
-  for (int wait = 1; wait < 3; wait++) {
+  for (int wait = 1; wait < kWindowAckCycles; wait++) {
     tick();
-    check("no window ack before the third cycle", 0, top->ram_ack);
+    check("no window ack before the fourth cycle", 0, top->ram_ack);
     check("window read data zero before the ack", 0, top->ram_rdata);
   }
   tick();

@@ -159,8 +159,8 @@ struct RamSlave {
 };
 RamSlave cal_slave;
 RamSlave jet_slave;
-// The LUT banks acknowledge a window request three edges after it
-constexpr int kBankDelay = 3;
+// The LUT banks acknowledge a window request four edges after it
+constexpr int kBankDelay = 4;
 
 // Spy responder: answers after spy_delay edges, refuses addresses with bit 1 set
 struct SpySlave {
@@ -734,7 +734,7 @@ Response apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strb = 0xFu)
       break;
     }
     tick();
-    if (++r.waits > (spy_page(addr) ? spy_delay + 1 : 5)) {
+    if (++r.waits > (spy_page(addr) ? spy_delay + 1 : kBankDelay + 2)) {
       check("pready in time", 1, 0);
       break;
     }
@@ -1071,7 +1071,7 @@ int main(int argc, char** argv) {
   check("no arm from the refused write", 0, read_reg(TCJ_STATUS) & 0x6u);
   phase_end();
 
-  phase("RAM windows: data through to the RAM owners, four wait states");
+  phase("RAM windows: data through to the RAM owners, five wait states");
   for (int i = 0; i < 18; i++) {
     uint32_t row = rand_below(n_eta);
     uint32_t cal_addr = TCJ_CAL_ROW(row, rand_below(n_phi / 32 + 8));
