@@ -136,7 +136,7 @@ class Bench {
   // RAM window access
   static constexpr int SPY_WAITS = 3;
   static constexpr int SPY_READ_EXTRA_WAITS = 1;
-  static constexpr int WINDOW_WAITS = 4;
+  static constexpr int WINDOW_WAITS = 5;
 
   Bench(VerilatedContext* context, const Options& options);
   ~Bench();
