@@ -426,9 +426,10 @@ a swap that ctl takes at the cancel edge, a cancel first withdraws the arm and
 ends the lock one edge later, once the registers know whether the swap was
 taken.
 
-``tcj_lut_banks`` checks the parity of both banks' registered rows and selects
-the row, the gains and the result with registered copies of the bank. Its
-APB answer and acknowledge leave from flops.
+``tcj_lut_banks`` checks the parity of every registered row that it can
+decode (both banks' RAM rows and, in the calibration unit, the held first
+rows) and selects the row, the gains and the result with registered copies of
+the source. Its APB answer and acknowledge leave from flops.
 ``tcj_tx`` drives only flops. Every output of ``tcj_rx`` leaves from a flop,
 or for the towers and the spy's lane words from the AND of a flop with a mask
 flop, and ``tcj_rx`` loads its word sequence into one kept copy per consumer
@@ -611,10 +612,11 @@ zero, so its product is zero with no select after the adder. Every group of
 eight towers selects its gains from its own copy of the decoded row, whose
 bank selects come from registered copies, so no net of the second stage
 drives more than about 33 loads. The row of a
-strip leaves its RAM output register in the second stage, so the gain is
-selected there. A select one stage earlier would need a read two strips
-ahead, and the first two strips of an event cannot be read that early because
-their bank and their start are not known yet. The three Booth rows keep the
+strip leaves its RAM output register, or for the first strip its held copy, in
+the second stage, so the gain is selected there. The rows are already read
+two strips ahead, and a select one stage earlier would need a read three
+strips ahead, which the first strips of an event do not allow. The three
+Booth rows keep the
 product stage to one carry-save level behind three selects (4.54 ns in the
 `stage table <implementation.rst#stage-rule>`_), at a cost of about 580 flops
 and 128 12-bit adders.
@@ -726,44 +728,68 @@ Each bank of calibration rows and of jet gain rows is one ``tcj_ram_sp`` with
 ``OUT_REG`` set, so a flop takes the array output in the cycle after every
 read and no logic sees a macro output directly. Row data therefore comes two
 cycles after the read, in the macro mapping and in the behavioural model
-alike. Both units issue the read one cycle earlier than the row is used, so
-their latencies do not change.
+alike. Every request that reaches a RAM pin leaves a flop of its unit, and
+only the choice between the registered requests (datapath read, refill write,
+window access and read ahead) lies in front of the RAM. A unit input arrives
+late in the cycle, and the macro's setup leaves it no time to pass that choice
+as well. Both units issue the datapath read early enough that their latencies
+do not change.
 
 The jet finder reads the gain row of a centre from its strip record three
 cycles before its bin select. The row arrives two cycles after the read, and
 the jet finder registers it once more after the bank select, together with the
-parity error, which it posts from that register. Its refill done comes from a
-flop in the cycle after the last refill write. The calibration unit reads the
-row of the strip that follows the one at its input. Within an event that is
-the next eta in the same bank. After the last strip of an event, in idle
-cycles and after a reset, the next strip can only be the first of an event,
-whose bank is not known yet, so row zero is read ahead in both banks. A read
-ahead yields to a datapath read, a refill write and an APB access. The bank
-that the next event will use is never busy at that cycle. APB reaches the idle
-bank only while it is unlocked, and then every event in flight or about to
-start uses the live bank. A refill writes the bank that the following events
-no longer use. The bank checker asserts that every row the datapath decodes
-was read two cycles before in its bank.
+parity error, which it posts from that register. It decides the refill of a
+row from the strip record one edge before the row is decoded and registers
+the write. A write at a soft reset edge is therefore not held back, which is
+harmless because it copies a live row that the restarted copy writes again.
+Its refill done comes from a flop in the cycle after the last refill write.
 
-The bank of a decoded row is known one edge before the row is decoded. It is
-the bank of the datapath read two cycles before, or after a read ahead, the
-``rd_bank`` that the caller gives in the cycle after it (the bank of the strip
-that opens the event). ``tcj_lut_banks`` registers that value into one kept
-copy (``tcj_copies``) per mask word, one per gain word of every gain copy and
-one for the parity and refill selects, so no copy drives more than 33 selects.
-The gains leave in ``GAIN_COPIES`` copies, each word behind its own bank
-select. The calibration unit takes one copy per eight towers, so each gain bit
-reaches eight towers and each RAM output bit N_PHI / 8 selects (eight in the
-default build), and the jet finder takes one. The ``data_bank`` input is kept
-for the checker, which asserts that every copy equals it whenever a row is
-decoded. The row outputs are selects of flops, so the unit has no path from an
-input to an output.
+The calibration unit registers, as each strip enters, the read of the strip
+after next. Within an event that is two etas on in the same bank. When the
+entering strip is the last of its event or the one before it, when none
+enters, and at a clear, the strip after next can only open an event or be the
+second strip of an event whose bank is not known yet, so row one is read
+ahead in both banks. The first row of an event would have to be read before
+any registered request can know that the event starts. ``tcj_lut_banks``
+therefore holds row zero of each bank in flops (``HELD_FIRST_ROW``) and
+decodes the first strip of every event from them. Every write to row zero,
+from the window or from the refill, goes into the held copy at the same edge
+as into the RAM, so the copy always equals the row. The held rows cost
+2 × (33 · N_PHI/32 + 168) flops, 468 in the default build, and one more
+source select in front of every row word.
+
+A read ahead yields to a datapath read, a refill write and a window access.
+The bank that the next event will use is never busy at that cycle. A window
+access reaches the idle bank only while it is unlocked, and then every event
+in flight or about to start uses the live bank. A refill writes the bank that
+the following events no longer use. The bank checker asserts that every row
+the datapath decodes was read two cycles before in its bank, or is the held
+first row, and the calibration checker asserts the strip order that the read
+two strips ahead relies on.
+
+The source of a decoded row is known one edge before the row is decoded. The
+caller gives the bank of the row decoded in the next cycle and, in the
+calibration unit, whether it is the first row of its event. ``tcj_lut_banks``
+registers both into one kept copy (``tcj_copies``) per mask word, one per gain
+word of every gain copy and one for the parity and refill selects, so no copy
+drives more than 33 selects. The gains leave in ``GAIN_COPIES`` copies, each
+word behind its own source select. The calibration unit takes one copy per
+eight towers, so each gain bit reaches eight towers and each RAM output bit
+N_PHI / 8 selects (eight in the default build), and the jet finder takes one.
+The ``data_bank`` input is kept for the checker, which asserts that every
+copy equals it whenever a row is decoded. The row outputs are selects of
+flops, so the unit has no path from an input to an output.
 
 The refill copies the decoded row into the other bank in the cycle the row is
-decoded. An APB read selects its bank and word from the registered row two
+decoded. A window request is registered in ``tcj_lut_banks`` at the edge
+after the csr presents it, together with the bank idle in that cycle and the
+write data with its parity, and the RAM is accessed one edge later. The
+request register has no reset. A write that the csr presented before an edge
+with rst_n low must still reach the RAM, and ``ram.req`` is low from that edge
+on. An APB read selects its bank and word from the registered row three
 cycles after its request and loads the word into an answer register, which
 drives ``ram.rdata`` beside a registered acknowledge. The csr registers the
-answer once more, so a served window access has four wait states. The answer
+answer once more, so a served window access has five wait states. The answer
 register is there because the path from the RAM output through both selects
 to the unit port missed setup in layout.
 
