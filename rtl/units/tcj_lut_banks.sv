@@ -188,9 +188,10 @@ module tcj_lut_banks
   end
 
   // Hold the first row of each bank in flops
-  // The first row of an event must be decoded before any registered request
-  // can know that the event starts, so it is never read from the RAM. Every
-  // write to row zero goes into the held copy at the same edge.
+  // The first row of an event would have to be read before any registered
+  // request can know that the event starts, so the datapath never reads it
+  // from the RAM. Every write to row zero goes into the held copy at the same
+  // edge as into the RAM.
   row_t [Sources-1:0] source_row;
 
   assign source_row[N_BANKS-1:0] = bank_rdata;
