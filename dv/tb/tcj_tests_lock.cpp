@@ -465,7 +465,8 @@ void tmr_lock_advance(Bench& b) {
 // refused access takes no wait state. A lock voted by two copies while a served access waits is the case
 // in which a decision at the setup edge and one at the completing edge differ.
 
-constexpr uint64_t kWindowServed = 5;   // a served window access completes five edges after its setup edge
+// A served window access completes one edge after its last wait state
+constexpr uint64_t kWindowServed = Bench::WINDOW_WAITS + 1;
 constexpr uint64_t kWindowRefused = 1;  // a refused one at the next edge
 constexpr uint32_t kGainBits = 0x03FF03FFu;
 
@@ -571,7 +572,7 @@ void tmr_lock_window(Bench& b) {
 
   // Code 4 with the lock open holds the lock for one cycle. An access set up in that cycle is refused, and one
   // whose setup edge is before it is served, however late in its wait states the code comes.
-  for (int offset = 0; offset <= 5; ++offset) {
+  for (int offset = 0; offset <= static_cast<int>(kWindowServed); ++offset) {
     for (bool write : {false, true}) {
       const std::string what = "code 4 before edge setup + " + std::to_string(offset);
       away_from_marker(b, 40);
@@ -595,7 +596,7 @@ void tmr_lock_window(Bench& b) {
 
   // Code 1 with the lock open arms the last ARM value, which has passed, from that cycle on until a cancel.
   // An access set up before the code is served, and the next one is refused.
-  for (int offset = 0; offset <= 5; ++offset) {
+  for (int offset = 0; offset <= static_cast<int>(kWindowServed); ++offset) {
     const bool write = offset % 2 == 1;
     const std::string what = "code 1 before edge setup + " + std::to_string(offset);
     away_from_marker(b, 40);

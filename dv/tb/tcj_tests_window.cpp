@@ -15,8 +15,8 @@ namespace tcjtb {
 
 namespace {
 
-// Every served access to a calibration or jet gain window has four wait states, a refused one none
-constexpr int kServedWaits = 4;
+// Every served access to a calibration or jet gain window has the bench's window wait states, a refused one none
+constexpr int kServedWaits = Bench::WINDOW_WAITS;
 constexpr int kRefusedWaits = 0;
 constexpr int kRegisterWaits = 0;
 constexpr uint32_t kGainBits = 0x03FF03FFu;
@@ -718,9 +718,10 @@ void window_write_reset(Bench& b) {
   restore_after_rst_n(b, length);
   b.check(b.live_bank() == 0, "bank 0 live after rst_n");
 
-  // rst_n low from edge setup + offset, offsets 0 to 6, the served write completing at setup + 5
+  // rst_n low from edge setup + offset, offsets 0 to kServedWaits + 2, the served write completing at
+  // setup + kServedWaits + 1
   std::vector<WindowWord> words;
-  for (int offset = 0; offset <= 6; ++offset) {
+  for (int offset = 0; offset <= kServedWaits + 2; ++offset) {
     WindowWord w;
     bool fresh = false;
     while (!fresh) {
@@ -740,9 +741,9 @@ void window_write_reset(Bench& b) {
     b.note("%s for %d edges", what.c_str(), hold);
     ApbResult result = access_cut_by_reset(b, window_write(w, value), setup, low, hold);
 
-    // Served writes complete at setup + 5, so rst_n low at that edge or later leaves the answer, and any
-    // earlier edge with rst_n low abandons the transfer
-    const bool answered = offset >= 5;
+    // Served writes complete at setup + kServedWaits + 1, so rst_n low at that edge or later leaves the
+    // answer, and any earlier edge with rst_n low abandons the transfer
+    const bool answered = offset >= kServedWaits + 1;
     const bool written = offset >= 1;
     if (answered) {
       compare(b, window_write(w, value), setup, served(), result, what);
