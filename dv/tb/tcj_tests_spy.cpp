@@ -1089,7 +1089,11 @@ void test_play_mid_event(Bench& b) {
     b.expect_error(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
 
     long stop_event = k + 2 + round;
-    uint64_t stop_edge = b.predict_event_edge(stop_event) + 1 + b.rng() % (n - 4);
+    const uint64_t stop_offset = 1 + b.rng() % (n - 4);
+    uint64_t stop_edge = b.predict_event_edge(stop_event) + stop_offset;
+    // The checks above take about 25 edges, which at N_ETA 16 can run past the STOP edge, so move STOP on by
+    // whole events until its edge is still ahead
+    while (stop_edge < b.edge() + 1) stop_edge = b.predict_event_edge(++stop_event) + stop_offset;
     request.wdata = TCJ_PLAY_CTRL_STOP;
     ApbResult stop = b.apb_at(request, stop_edge);
     b.note("STOP completes %llu edges into event %ld",
