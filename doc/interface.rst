@@ -1204,7 +1204,7 @@ Spy registers
 
 The spy answers every access at 0x3000 and above, served or refused, with
 three wait states, except a served read of SPY_IN or SPY_FRAME, which has
-four. An access acts at edge t, which is a − 3 for a served window read and
+five. An access acts at edge t, which is a − 4 for a served window read and
 a − 2 for any other access, where a is the edge that completes it. A write
 changes the spy's state at edge t. A read returns, and the refusal
 rules below test, the state held just before edge t. For registers, pstrb
