@@ -132,10 +132,10 @@ struct Options {
 
 class Bench {
  public:
-  // Wait states of a spy access, the one more of a served SPY_IN or SPY_FRAME read, and those of a served
+  // Wait states of a spy access, the two more of a served SPY_IN or SPY_FRAME read, and those of a served
   // RAM window access
   static constexpr int SPY_WAITS = 3;
-  static constexpr int SPY_READ_EXTRA_WAITS = 1;
+  static constexpr int SPY_READ_EXTRA_WAITS = 2;
   static constexpr int WINDOW_WAITS = 4;
 
   Bench(VerilatedContext* context, const Options& options);
