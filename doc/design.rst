@@ -238,15 +238,20 @@ registers the answer once more, so a spy access has three wait states at the
 APB unless it is a served window read or a SPY_LANE upset holds it (below).
 The refusal rules, the merged write value and every action and setting load
 are decided in the request cycle, from the request and the state after its
-edge, and registered. The registered request address then only selects the
-read answer, and nothing it decodes reaches the RAM pins or the playback and
-freeze state.
+edge, and registered. The registered request address then selects the read
+answer and gives the row of a window access, and nothing it decodes reaches
+the playback and freeze state.
 
-A window read that will be served reads its RAM already in the request
-cycle, and a flop takes the macro output at the acting edge. The lane, half
-and word selects after that flop end in the answer register one edge later,
-so a served window read has four wait states. The answer leaves the unit from
-a flop because a select across both macro columns to the unit's port did not
+No input of the unit reaches a pin of a ``tcj_ram_sp`` instance (enable,
+write enable, address, data or mask) without a flop between, because an input
+arrives 5.5 ns into the cycle and the macro's setup leaves no room after the
+request selection. Every request at a macro pin is a flop or a select between
+requests that are already registered in the unit. A served window read
+therefore reads its RAM at the acting edge, from the registered request, a
+flop takes the macro output one edge later, and the lane, half and word
+selects after that flop end in the answer register one edge after that, so a
+served window read has five wait states. The answer leaves the unit from a
+flop because a select across both macro columns to the unit's port did not
 fit the unit output budget in layout.
 
 The spy settings (lane select, freeze condition, flag mask and playback
@@ -266,8 +271,8 @@ is registered and goes back to the csr. The unit is split into these parts:
        frames, record fields and VALID bits, last completed slot
    * - tcj_spy_in
      - one ``tcj_ram_sp`` of 256 × 64 per lane, port mux between capture,
-       playback and the window, read register shared by playback and the
-       window
+       playback and the window, staging register shared by capture and
+       playback, read register shared by playback and the window
    * - tcj_spy_frame
      - frame sample register, one ``tcj_ram_sp`` of 8E × 256, read
        register, window port
@@ -281,9 +286,10 @@ of 64-bit macros: 64 × 64 for N_ETA 32 and 64 (64 and 32 rows) and
 rows in both buffers, so a row address is the slot concatenated with the word
 index, with no multiply.
 
-Capture writes the registered lane word of ``tcj_rx`` (aligned and masked,
-with its spare bits) in the cycle that the reorderer takes the towers, so the
-capture adds no register on the lane path. The
+Capture takes the registered lane word of ``tcj_rx`` (aligned and masked,
+with its spare bits) in the cycle that the reorderer takes the towers, into
+the spy's staging register, and writes it one edge later, so the capture adds
+no register on the lane path. The
 lane CRC results reach the record one edge after the last word, from the
 register that also drives the CRC status pulses. The frame
 spy samples ``tx_data`` and writes it one edge later, and the freeze compare
@@ -300,11 +306,18 @@ gives each played word one cycle before its delivery, and whether an event that
 starts now is played is held in the flop ``play_ready``, so that ``tcj_rx``
 selects word 0 in the cycle of the event start from flops and the start strobe
 only. The played word comes from a register after the RAM, not from the macro
-output. Words 0 and 1 of each played event are fetched ahead (after START, or
-at the end of the previous played event) and words 2 onwards are read from the
-event's start, each two edges before ``tcj_rx`` selects it. Word 1 is left at
-the RAM output and taken into the register at the event start, which is safe
-because nothing else reads or writes the input rows while playback runs. The
+output. Words 0, 1 and 2 of each played event are read ahead, at START and the
+two edges after it or at the last three edges of the previous played event,
+and words 3 onwards from the edge after the event's start, each two edges
+before ``tcj_rx`` selects it. So every playback read depends on flops only,
+and the event start, which comes late from ``tcj_ctl``, only chooses what the
+register after the RAM takes. While an event waits, word 0 sits in that
+register, word 1 in a staging register per lane and word 2 at the RAM output,
+which is safe because nothing else reads or writes the input rows while
+playback runs. Word 1 is taken at the start, from the RAM output if the start
+comes at the edge after its read and from the staging register otherwise, and
+word 2 at the next edge. The staging register also holds a captured word
+until it is written, because capture and playback never run together. The
 played event's flag post from ``tcj_rx`` carries FLAG_PLAYBACK and no lane
 flags, and reaches the event record in ``tcj_ctl`` through the same flag
 post as a live event.
@@ -312,14 +325,14 @@ post as a live event.
 The single RAM port of each buffer is shared without a stall. Capture writes
 the input rows only while armed by ARM, playback reads them only while not
 armed by ARM, and the windows are refused while armed (and SPY_IN also while
-playing). The early window read tests the refusal rules on the state after its
-edge, so it reads exactly when the access will be served. It can meet another
-user only at that edge. A capture write at a freeze edge belongs to a slot
-whose record stays invalid, so it is dropped. The frame store at a freeze edge
-is the frozen event's last word, so it moves one edge later, when the port is
-free, and a read of that row returns the stored word from the sample register.
-A playback read at the edge where playback ends is never used, so it is
-dropped. A window write is registered at its acting edge from the served
+playing). Capture registers the lane word, its row and its request, and writes
+them one edge later only if the spy is still armed then. The word taken at a
+freeze edge belongs to a slot whose record stays invalid, so it is dropped,
+and a capture write never meets a window access or the first playback read,
+which need the spy out of the armed state one edge earlier. A window access
+acts at the edge after the state its refusal was tested on, so a window read
+meets neither a capture write nor a frame store, and a SPY_IN read meets no
+playback read. A window write is registered at its acting edge from the served
 request (a SPY_IN write with the lane copies), so the macros take its enable,
 row, data select and mask from flops, and the macro writes it one edge later.
 No other access can reach the row in between. An acting edge that samples
@@ -354,13 +367,14 @@ only while its copies agree.
 
 Such an upset is caught by one more register, ``lane_follow``, which takes the
 next lane select at every edge like the macro copies. While the vote differs
-from it, the copies lag. The difference in the early cycle is registered, and
-a SPY_IN access whose early or acting cycle sees one is held: no answer is given, the
-write is not registered, and the access is tried again two edges later, as if
-it had just been requested, with the request that ``tcj_csr`` holds until the
-answer. The compare feeds only the acknowledge, the retry flop and the write
-registers, never a macro pin. A one-copy upset leaves the vote alone, so it
-never holds an access.
+from it, the copies lag. The difference is registered, and a SPY_IN access
+whose acting cycle sees one, now or one edge earlier, is held: no answer is
+given, the write is not registered, and the access is tried again two edges
+later, as if it had just been requested, with the request that ``tcj_csr``
+holds until the answer. A held read reads the RAM all the same and its answer
+waits for the retry, so the compare feeds only the acknowledge, the answer
+path, the retry flop and the write registers, never a macro pin. A one-copy
+upset leaves the vote alone, so it never holds an access.
 
 After ARM_FRAME the frame spy captures as after ARM while the input rows are
 left to playback, and a played event's record gets zero lane bits from the
@@ -377,8 +391,8 @@ event start, and the played words, the first played event and the end edge of
 playback for START, STOP and a soft reset against its own model of the
 specification. It also captures played and live frames after ARM_FRAME, with a
 freeze, a soft reset and rst_n during playback, and requests window reads in
-the cycle of a flag freeze, while the capture and the frame store still use
-the RAM ports. It pulls rst_n low at each edge of a SPY_IN and a SPY_FRAME
+the cycle of a flag freeze, whose capture and frame store use the RAM ports at
+the freeze edge. It pulls rst_n low at each edge of a SPY_IN and a SPY_FRAME
 window write, for one and for three edges, and reads the row back.
 
 Pipeline rules

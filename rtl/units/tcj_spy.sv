@@ -114,9 +114,10 @@ module tcj_spy
 
   // Decide the access one edge before it acts
   // The request cycle tests the refusal rules on the state after its edge and
-  // registers every action and load, so that the request flops steer nothing
-  // in the cycle the access acts in. A request never meets a pending access,
-  // so the settings it merges with are the ones after the edge.
+  // registers every action and load, so that the access acts at the next edge
+  // from flops alone, the RAM reads and writes included. A request never
+  // meets a pending access, so the settings it merges with are the ones after
+  // the edge.
   logic [3:0] early_page;
   logic [9:0] early_word;
   logic early_aligned;
@@ -383,8 +384,9 @@ module tcj_spy
 
   // Hold a SPY_IN access while the lane copies lag the vote
   // A two-copy upset changes the voted SPY_LANE with no write, and the
-  // per-macro copies take it one edge later. An access that overlaps such a
-  // change is tried again two edges later, so it acts on the new lane.
+  // per-macro copies take it one edge later. An access that acts within two
+  // edges of such a change is tried again two edges later, so it acts on the
+  // new lane.
   logic [LANE_BITS-1:0] lane_follow;
   logic lane_moved;
   logic lane_moved_seen;
@@ -493,9 +495,10 @@ module tcj_spy
 
   // Playback
   logic play_read;
-  logic play_hold;
-  logic play_take;
   logic [SPY_ROW_W-1:0] play_row;
+  logic play_load;
+  logic play_load_ahead;
+  logic play_keep_ahead;
 
   tcj_spy_play u_play (
       .clk(clk),
@@ -511,22 +514,23 @@ module tcj_spy
       .play(lane.play),
       .play_ready(lane.play_ready),
       .read(play_read),
-      .read_hold(play_hold),
-      .take(play_take),
       .read_row(play_row),
+      .load(play_load),
+      .load_ahead(play_load_ahead),
+      .keep_ahead(play_keep_ahead),
       .done(bus.play_done_event)
   );
 
-  // Read a served window in the request cycle
-  // The RAM is read one edge before the access acts, so that a flop takes
-  // the macro output before the answer.
-  logic early_in;
-  logic early_frame;
+  // Read a served window at its acting edge, from the registered request
+  // A held SPY_IN read reads the RAM all the same, and its answer waits for
+  // the retry, so that the hold compare reaches no macro pin.
+  logic in_port_read;
+  logic in_read;
+  logic frame_read;
 
-  assign early_in = (bus.req && !bus.we && early_aligned && early_in_page && !bus.addr[11]
-      && !armed_next && !playing_next) || (in_retry && !req_we);
-  assign early_frame = bus.req && !bus.we && early_aligned && early_frame_page
-      && early_frame_hit && !armed_next;
+  assign in_port_read = in_access && !req_we;
+  assign in_read = in_port_read && !in_hold;
+  assign frame_read = frame_access && !req_we;
 
   // Buffers
   logic in_capture;
@@ -542,18 +546,20 @@ module tcj_spy
       .capture(in_capture),
       .capture_row({capture_slot, lane.index}),
       .capture_word(lane.word),
+      .armed(armed),
       .play_read(play_read),
-      .play_hold(play_hold),
-      .play_take(play_take),
       .play_row(play_row),
+      .play_load(play_load),
+      .play_load_ahead(play_load_ahead),
+      .play_keep_ahead(play_keep_ahead),
       .play_word(lane.play_word),
       .play_port_next(playing_next || (early_play_ctrl && set_bits[PLAY_CTRL_START])),
-      .early_read(early_in),
-      .early_lane(lane_select),
+      .window_read(in_port_read),
+      .window_lane(lane_select),
       .lane_next(lane_select_next),
-      .early_row(bus.addr[10:3]),
-      .early_half(bus.addr[2]),
-      .early_rdata(in_rdata),
+      .window_row(req_addr[10:3]),
+      .window_half(req_addr[2]),
+      .window_rdata(in_rdata),
       .write(in_access && req_we && !in_hold),
       .write_row(req_addr[10:3]),
       .write_half(req_addr[2]),
@@ -575,29 +581,28 @@ module tcj_spy
       .done_slot(done_slot),
       .done_bunch(done_bunch),
       .done_orbit(done_orbit),
-      .early_read(early_frame),
-      .early_row(FRAME_ROW_W'(early_frame_row)),
-      .early_word(bus.addr[4:2]),
-      .early_rdata(frame_rdata),
+      .window_read(frame_read),
       .window_write(frame_access && req_we),
       .window_row(FRAME_ROW_W'(req_addr[11:5])),
       .window_word(req_addr[4:2]),
-      .write_data(req_wdata)
+      .write_data(req_wdata),
+      .window_rdata(frame_rdata)
   );
 
   // Answer from flops only
-  // A served window read is answered one edge later than other accesses,
-  // because its lane, half and word selects work on the flops that took the
-  // macro output at the acting edge, and they must end in a flop before the
-  // answer leaves the unit.
+  // A served window read is answered two edges later than other accesses.
+  // The RAM is read at the acting edge, a flop takes its output at the next,
+  // and the lane, half and word selects on those flops end in the answer
+  // flop one edge after that.
   logic ack;
   logic ack_error;
   logic window_read;
+  logic window_wait;
   logic window_answer;
   logic window_from_frame;
   logic [31:0] answer;
 
-  assign window_read = !req_we && ((in_access && !in_hold) || frame_access);
+  assign window_read = in_read || frame_read;
 
   // Only a refused access answers with an error, and it is answered at the
   // edge after its request cycle, so the error flop takes its own answer
@@ -606,11 +611,13 @@ module tcj_spy
     if (!rst_n) begin
       ack <= 1'b0;
       ack_error <= 1'b0;
+      window_wait <= 1'b0;
       window_answer <= 1'b0;
     end else begin
       ack <= ((pending || in_access) && !in_hold && !window_read) || window_answer;
       ack_error <= pending && error;
-      window_answer <= window_read;
+      window_wait <= window_read;
+      window_answer <= window_wait;
     end
   end
 

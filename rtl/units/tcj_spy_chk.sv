@@ -32,15 +32,15 @@ module tcj_spy_chk
     input logic in_hold,
     input logic in_retry,
     input logic access_we,
-    input logic early_in,
-    input logic early_frame,
+    input logic in_port_read,
+    input logic in_read,
+    input logic frame_read,
+    input logic capture_pending,
     input logic capture_now,
-    input logic play_now,
+    input logic play_load,
+    input logic play_load_ahead,
+    input logic play_keep_ahead,
     input logic frame_store,
-    input logic frame_store_now,
-    input logic frame_deferred,
-    input logic [FRAME_ROW_W-1:0] frame_sample_row,
-    input logic [OUT_W-1:0] frame_sample_data,
     input logic frame_access,
     input logic tx_valid,
     input logic tx_first,
@@ -85,26 +85,26 @@ module tcj_spy_chk
   endclocking
   default disable iff (!rst_n);
 
-  // One request at a time, answered one edge after it is acted on, or two
+  // One request at a time, answered one edge after it is acted on, or three
   // edges after for a served window read
   logic window_read;
 
   assign window_read = !access_we && ((in_access && !in_hold) || frame_access);
 
   a_one_outstanding :
-  assert property (req |-> !pending && !ack && !$past(window_read));
+  assert property (req |-> !pending && !ack && !$past(window_read) && !$past(window_read, 2));
 
   a_ack_after_pending :
   assert property ((pending || in_access) && !in_hold && !window_read |=> ack);
 
   a_ack_after_window_read :
-  assert property (window_read |=> !ack ##1 ack);
+  assert property (window_read |=> !ack ##1 !ack ##1 ack);
 
   a_ack_only_after_pending :
   assert property (ack |-> $past(
       (pending || in_access) && !in_hold && !window_read
   ) || $past(
-      window_read, 2
+      window_read, 3
   ));
 
   // Answer with the refusal decided for the access, from the error flop alone
@@ -126,7 +126,7 @@ module tcj_spy_chk
 
   // Act on a SPY_IN read only with the lane voted just before the acting edge
   a_in_read_lane :
-  assert property (in_access && !in_hold && !access_we |-> $past(in_lane_hit) == N_LANES'(1) << lane_select);
+  assert property (in_read |-> in_lane_hit == N_LANES'(1) << lane_select);
 
   // Write the lane voted just before the acting edge, one edge later
   a_in_write_copy :
@@ -162,10 +162,10 @@ module tcj_spy_chk
   // Keep every byte's copy of the frame word select equal to the word read,
   // from the edge the read acts at until the next window read
   a_frame_read_word_copy :
-  assert property (frame_access && !access_we |-> frame_read_word == {4{access_addr[4:2]}});
+  assert property (frame_read |=> frame_read_word == {4{$past(access_addr[4:2])}});
 
   a_frame_read_word_held :
-  assert property (!early_frame |=> $stable(frame_read_word));
+  assert property (!frame_read |=> $stable(frame_read_word));
 
   // Keep every macro's lane and playback port copy equal to its master
   a_in_lane_copy :
@@ -183,6 +183,9 @@ module tcj_spy_chk
 
   a_capture_not_play_port :
   assert property (capture |-> !(playing || play_start));
+
+  a_capture_write_not_play_port :
+  assert property (capture_now |-> in_play_port == '0);
 
   // Match the compare taken at the sample with the stored word
   a_bunch_sampled :
@@ -248,35 +251,21 @@ module tcj_spy_chk
 
   // Keep every RAM port to one user
   a_in_port_one_user :
-  assert property ($onehot0({capture_now, play_now, early_in, in_access && access_we}));
+  assert property ($onehot0({capture_now, play_read, in_port_read, in_write_hit != '0}));
 
   a_frame_port_one_user :
-  assert property ($onehot0(
-      {frame_store_now, frame_deferred, early_frame, frame_write}
-  ));
+  assert property ($onehot0({frame_store, frame_read, frame_write}));
 
-  // Read the window one edge before exactly the reads that are served
-  a_early_in_served :
-  assert property (early_in |=> in_access && !access_we);
+  // Drop only a captured word taken at the freeze edge
+  a_capture_dropped_at_freeze :
+  assert property (capture_pending && !capture_now |-> $past(freeze));
 
-  a_in_read_early :
-  assert property (in_access && !access_we |-> $past(early_in));
+  // Load the flops after the input RAM from one source at a time
+  a_play_load_one_source :
+  assert property ($onehot0({play_load, play_load_ahead, $past(in_port_read)}));
 
-  a_early_frame_served :
-  assert property (early_frame |=> frame_access && !access_we);
-
-  a_frame_read_early :
-  assert property (frame_access && !access_we |-> $past(early_frame));
-
-  // Meet a window read only where the dropped or moved write allows it
-  a_capture_meets_read_at_freeze :
-  assert property (capture && early_in |-> freeze);
-
-  a_store_meets_read_at_freeze :
-  assert property (frame_store && early_frame |-> freeze);
-
-  a_deferred_word_held :
-  assert property (frame_deferred |-> $stable(frame_sample_row) && $stable(frame_sample_data));
+  a_play_stage_not_capture :
+  assert property (!(play_keep_ahead && capture));
 
   // Drop the rest of a frame that was on the lanes at an arm
   logic first_since_arm;
@@ -386,15 +375,15 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .in_hold(in_hold),
     .in_retry(in_retry),
     .access_we(req_we),
-    .early_in(early_in),
-    .early_frame(early_frame),
+    .in_port_read(in_port_read),
+    .in_read(in_read),
+    .frame_read(frame_read),
+    .capture_pending(u_in.capture_pending),
     .capture_now(u_in.capture_now),
-    .play_now(u_in.play_now),
+    .play_load(play_load),
+    .play_load_ahead(play_load_ahead),
+    .play_keep_ahead(play_keep_ahead),
     .frame_store(u_frame.store),
-    .frame_store_now(u_frame.store_now),
-    .frame_deferred(u_frame.deferred),
-    .frame_sample_row(u_frame.sample_row),
-    .frame_sample_data(u_frame.sample_data),
     .frame_access(frame_access),
     .tx_valid(tx_valid),
     .tx_first(tx_first),

@@ -23,17 +23,14 @@ module tcj_spy_frame
     output logic [BUNCH_W-1:0] done_bunch,
     output logic [ORBIT_W-1:0] done_orbit,
 
-    // Window read, issued one edge before the access acts
-    input logic early_read,
-    input logic [FRAME_ROW_W-1:0] early_row,
-    input logic [FRAME_WORD_W-1:0] early_word,
-    output logic [31:0] early_rdata,
-
-    // Window write, taken at its acting edge and written at the next one
+    // Window access, a read at its acting edge and a write taken there and
+    // written at the next one
+    input logic window_read,
     input logic window_write,
     input logic [FRAME_ROW_W-1:0] window_row,
     input logic [FRAME_WORD_W-1:0] window_word,
-    input logic [31:0] write_data
+    input logic [31:0] write_data,
+    output logic [31:0] window_rdata
 );
 
   localparam int Words = OUT_W / 32;
@@ -81,26 +78,6 @@ module tcj_spy_frame
   assign done_bunch = sample_data[FRAME_BUNCH_LSB+:BUNCH_W];
   assign done_orbit = sample_data[FRAME_ORBIT_LSB+:ORBIT_W];
 
-  // Move a store that meets a window read to the next edge
-  // A served read can only meet the store of the last word of the frame that
-  // freezes the buffer, and nothing is stored after it, so the port is free
-  // one edge later. The sample registers hold the word until then, because
-  // frames are several cycles apart.
-  logic store_now;
-  logic deferred;
-  logic write_row_now;
-
-  assign store_now = store && !early_read;
-  assign write_row_now = store_now || deferred;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      deferred <= 1'b0;
-    end else begin
-      deferred <= store && early_read;
-    end
-  end
-
   logic [OUT_W-1:0] rdata;
 
   // Register the window write at its acting edge, with one data select per
@@ -108,8 +85,8 @@ module tcj_spy_frame
   // from flops only, and write it at the next edge, as the input buffers do.
   // An acting edge that samples rst_n low drops the write, and a write taken
   // before rst_n falls is still written, because the rows are not reset.
-  // Nothing else uses the port at that edge: a store never meets a window
-  // write, because the window is refused while armed, and the next window
+  // Nothing else uses the port at that edge. A store never meets a window
+  // access, because the window is refused while armed, and the next window
   // access is requested after the answer. The mask is all ones but for a write.
   localparam int DataCopies = (OUT_W + 63) / 64;
 
@@ -159,9 +136,9 @@ module tcj_spy_frame
       .WIDTH(OUT_W)
   ) u_ram (
       .clk(clk),
-      .en(early_read || write_row_now || write),
-      .we(write_row_now || write),
-      .addr(early_read ? early_row : write ? write_row : sample_row),
+      .en(window_read || store || write),
+      .we(store || write),
+      .addr(window_read ? window_row : write ? write_row : sample_row),
       .wdata(wdata),
       .wmask(wmask),
       .rdata(rdata)
@@ -175,7 +152,7 @@ module tcj_spy_frame
     if (!rst_n) begin
       read_done <= 1'b0;
     end else begin
-      read_done <= early_read;
+      read_done <= window_read;
     end
   end
 
@@ -183,22 +160,13 @@ module tcj_spy_frame
     if (read_done) read_row <= rdata;
   end
 
-  // Return the word read, or the word of a store moved past the read
+  // Return the word read
   // The word select is registered in one copy per byte of the answer, as the
   // input buffers' lane and half selects are, so that each copy selects the
   // eight bits of its own byte only.
   localparam int Bytes = 4;
 
   logic [Bytes-1:0][FRAME_WORD_W-1:0] read_word;
-  logic bypass;
-  logic [31:0] bypass_data;
-
-  always_ff @(posedge clk) begin
-    if (early_read) begin
-      bypass <= store && (sample_row == early_row);
-      bypass_data <= sample_data[32*early_word+:32];
-    end
-  end
 
   for (genvar b = 0; b < Bytes; b++) begin : g_byte
     tcj_copy #(
@@ -206,11 +174,11 @@ module tcj_spy_frame
     ) u_read_word (
         .clk(clk),
         .clear(1'b0),
-        .d(early_read ? early_word : read_word[b]),
+        .d(window_read ? window_word : read_word[b]),
         .q(read_word[b])
     );
 
-    assign early_rdata[8*b+:8] = bypass ? bypass_data[8*b+:8] : read_row[32*read_word[b]+8*b+:8];
+    assign window_rdata[8*b+:8] = read_row[32*read_word[b]+8*b+:8];
   end
 
 endmodule

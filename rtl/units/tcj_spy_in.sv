@@ -7,28 +7,30 @@ module tcj_spy_in
     input logic clk,
     input logic rst_n,
 
-    // Capture
+    // Capture, written one edge later if still armed then
     input logic capture,
     input logic [SPY_ROW_W-1:0] capture_row,
     input lane_word_t [N_LANES-1:0] capture_word,
+    input logic armed,
 
-    // Playback reads
+    // Playback reads and the loads of the words read
     input logic play_read,
-    input logic play_hold,
-    input logic play_take,
     input logic [SPY_ROW_W-1:0] play_row,
+    input logic play_load,
+    input logic play_load_ahead,
+    input logic play_keep_ahead,
     output lane_word_t [N_LANES-1:0] play_word,
 
     // Playback owns the port in the next cycle
     input logic play_port_next,
 
-    // Window read of one lane, issued one edge before the access acts
-    input logic early_read,
-    input logic [LANE_BITS-1:0] early_lane,
+    // Window read of one lane at its acting edge
+    input logic window_read,
+    input logic [LANE_BITS-1:0] window_lane,
     input logic [LANE_BITS-1:0] lane_next,
-    input logic [SPY_ROW_W-1:0] early_row,
-    input logic early_half,
-    output logic [31:0] early_rdata,
+    input logic [SPY_ROW_W-1:0] window_row,
+    input logic window_half,
+    output logic [31:0] window_rdata,
 
     // Window write to one lane, written one edge after it acts
     input logic write,
@@ -92,31 +94,57 @@ module tcj_spy_in
     write_address <= write_row;
   end
 
-  // Give the window read the port. It only meets a capture at a freeze edge,
-  // which writes a row of a slot that keeps an invalid record, and a playback
-  // read at the edge where playback ends, so both are dropped. Capture and
-  // playback never share the port, so the playback port flag selects between
-  // their rows.
-  logic capture_now;
-  logic play_now;
+  // Register the capture
+  logic capture_pending;
+  logic [SPY_ROW_W-1:0] capture_address;
 
-  assign capture_now = capture && !early_read;
-  assign play_now = play_read && !early_read;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_pending <= 1'b0;
+    end else begin
+      capture_pending <= capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) capture_address <= capture_row;
+  end
+
+  // Stage the captured word, or word 1 of the next played event
+  // Capture and playback never run together, so they share these flops.
+  lane_word_t [N_LANES-1:0] stage;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      stage <= capture_word;
+    end else if (play_keep_ahead) begin
+      stage <= rdata;
+    end
+  end
+
+  // Write a staged word only while still armed
+  // A word taken at the freeze edge belongs to an event whose record stays
+  // invalid, so it is dropped. Capture then never meets a window access or a
+  // playback read, which both wait for the spy to leave the armed state, and
+  // every port request below comes from a flop.
+  logic capture_now;
+
+  assign capture_now = capture_pending && armed;
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
     logic read_hit;
 
-    assign read_hit = early_read && lane_hit[l];
+    assign read_hit = window_read && lane_hit[l];
 
     tcj_ram_sp #(
         .DEPTH(SPY_ROWS),
         .WIDTH(LANE_W)
     ) u_ram (
         .clk(clk),
-        .en(capture_now || play_now || read_hit || write_hit[l]),
+        .en(capture_now || play_read || read_hit || write_hit[l]),
         .we(capture_now || write_hit[l]),
-        .addr(write_hit[l] ? write_address : read_hit ? early_row : play_port[l] ? play_row : capture_row),
-        .wdata(write_data_select[l] ? {write_data, write_data} : capture_word[l]),
+        .addr(write_hit[l] ? write_address : read_hit ? window_row : play_port[l] ? play_row : capture_address),
+        .wdata(write_data_select[l] ? {write_data, write_data} : stage[l]),
         .wmask({{HalfW{mask_high[l]}}, {HalfW{mask_low[l]}}}),
         .rdata(rdata[l])
     );
@@ -125,19 +153,22 @@ module tcj_spy_in
   // Take every read word into a flop after the RAM
   // Played words and window reads share these flops, because the window is
   // refused while playback runs.
-  logic read_done;
+  logic window_done;
 
-  // A held playback read stays at the RAM output until its take.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_done <= 1'b0;
+      window_done <= 1'b0;
     end else begin
-      read_done <= (play_now && !play_hold) || early_read;
+      window_done <= window_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_done || play_take) play_word <= rdata;
+    if (window_done || play_load) begin
+      play_word <= rdata;
+    end else if (play_load_ahead) begin
+      play_word <= stage;
+    end
   end
 
   // Select the half word of the lane read last
@@ -159,7 +190,7 @@ module tcj_spy_in
   logic [Columns-1:0][31:0] column_rdata;
 
   always_ff @(posedge clk) begin
-    if (early_read) read_column <= early_lane[LANE_BITS-1];
+    if (window_read) read_column <= window_lane[LANE_BITS-1];
   end
 
   for (genvar c = 0; c < Columns; c++) begin : g_column
@@ -171,7 +202,7 @@ module tcj_spy_in
       ) u_read_select (
           .clk(clk),
           .clear(1'b0),
-          .d(early_read ? {early_half, early_lane[ColumnBits-1:0]} : read_select[c][b]),
+          .d(window_read ? {window_half, window_lane[ColumnBits-1:0]} : read_select[c][b]),
           .q(read_select[c][b])
       );
 
@@ -185,6 +216,6 @@ module tcj_spy_in
     end
   end
 
-  assign early_rdata = column_rdata[read_column];
+  assign window_rdata = column_rdata[read_column];
 
 endmodule

@@ -10,9 +10,9 @@ module tcj_spy_in_chk
 ) (
     input logic clk,
     input logic rst_n,
-    input logic early_read,
-    input logic [LANE_BITS-1:0] early_lane,
-    input logic early_half,
+    input logic window_read,
+    input logic [LANE_BITS-1:0] window_lane,
+    input logic window_half,
     input logic [COLUMN_W-1:0] read_column,
     input logic [COLUMNS-1:0][BYTES-1:0][SELECT_W-1:0] read_select
 );
@@ -29,16 +29,16 @@ module tcj_spy_in_chk
   logic read_seen;
 
   always_ff @(posedge clk) begin
-    if (early_read) begin
-      read_lane <= early_lane;
-      read_half <= early_half;
+    if (window_read) begin
+      read_lane <= window_lane;
+      read_half <= window_half;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_seen <= 1'b0;
-    end else if (early_read) begin
+    end else if (window_read) begin
       read_seen <= 1'b1;
     end
   end
@@ -62,9 +62,9 @@ bind tcj_spy_in tcj_spy_in_chk #(
 ) u_spy_in_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .early_read(early_read),
-    .early_lane(early_lane),
-    .early_half(early_half),
+    .window_read(window_read),
+    .window_lane(window_lane),
+    .window_half(window_half),
     .read_column(read_column),
     .read_select(read_select)
 );

@@ -20,9 +20,10 @@ module tcj_spy_play
     output logic play,
     output logic play_ready,
     output logic read,
-    output logic read_hold,
-    output logic take,
     output logic [SPY_ROW_W-1:0] read_row,
+    output logic load,
+    output logic load_ahead,
+    output logic keep_ahead,
     output logic done
 );
 
@@ -33,17 +34,19 @@ module tcj_spy_play
   } play_state_e;
 
   play_state_e state;
-  logic fetch;
+  logic fetch_second;
+  logic fetch_third;
   logic ready;
   logic stop_req;
   logic stopping;
   logic final_event;
   logic endless;
-  logic [ETA_BITS-1:0] burst;
+  logic [ETA_BITS:0] burst;
   logic [PLAY_EVENTS_W-1:0] events_left;
   logic [PLAY_PASSES_W-1:0] passes_left;
 
   // Play an event only from its start, once words 0 and 1 have been fetched.
+  // Word 2 is fetched one edge later, in time for the edge after the start.
   // A stop stays out of the start test for one edge, so an event that starts
   // at the edge the stop completes is still played. Whether an event that
   // starts now is played is held in a flop, so that rx can select its words
@@ -72,7 +75,7 @@ module tcj_spy_play
     stop_req_next = stop_req;
     stopping_next = stopping;
     final_event_next = final_event;
-    if (fetch) ready_next = 1'b1;
+    if (fetch_second) ready_next = 1'b1;
     if (stop && state != IDLE) stop_req_next = 1'b1;
     if (stop_req) stopping_next = 1'b1;
 
@@ -110,17 +113,20 @@ module tcj_spy_play
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
-      fetch <= 1'b0;
+      fetch_second <= 1'b0;
+      fetch_third <= 1'b0;
       burst <= '0;
     end else if (start) begin
-      fetch <= 1'b1;
+      fetch_second <= 1'b1;
+      fetch_third <= 1'b0;
       burst <= '0;
     end else begin
-      fetch <= 1'b0;
+      fetch_second <= 1'b0;
+      fetch_third  <= fetch_second;
       if (begin_event) begin
-        burst <= ETA_BITS'(N_ETA - 1);
+        burst <= (ETA_BITS + 1)'(N_ETA);
       end else if (burst != '0) begin
-        burst <= burst - ETA_BITS'(1);
+        burst <= burst - (ETA_BITS + 1)'(1);
       end
     end
   end
@@ -145,20 +151,21 @@ module tcj_spy_play
     end
   end
 
-  // Walk the rows. Words 0 and 1 of an event are fetched ahead, at the end
-  // of the previous event or at START and one edge after it, and words 2 on are read from the
-  // event's start, each two edges before rx selects it. Word 1 is left at the
-  // RAM output, which nothing else reads while playback runs, and taken at
-  // the start, because the flop after the RAM holds word 0 until then.
+  // Walk the rows
+  // Words 0, 1 and 2 of an event are read ahead, at START and the two edges
+  // after it or at the last three edges of the previous event, and words 3 on
+  // from the edge after the start, each two edges before rx selects it. The
+  // reads depend on flops only, because the event start arrives too late for
+  // the RAM pins. Word 0 waits in the flops after the RAM, word 1 in the
+  // staging flops and word 2 at the RAM output, which nothing else reads
+  // while playback runs.
   logic [SPY_ROW_W-1:0] row;
   logic [ETA_BITS-1:0] row_word;
   logic [PLAY_EVENTS_W-1:0] row_event;
   logic pass_end;
 
-  assign read = start || fetch || begin_event || (burst != '0);
+  assign read = start || fetch_second || fetch_third || (burst != '0);
   assign read_row = start ? cfg.first_row : row;
-  assign read_hold = !start && read && (row_word == ETA_BITS'(1));
-  assign take = begin_event;
   assign pass_end = (row_word == ETA_BITS'(N_ETA - 1))
       && (row_event == cfg.events - PLAY_EVENTS_W'(1));
 
@@ -182,6 +189,31 @@ module tcj_spy_play
       end
     end
   end
+
+  // Note what the last read left at the RAM output
+  logic second_out;
+  logic other_out;
+  logic began;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_out <= 1'b0;
+      other_out <= 1'b0;
+      began <= 1'b0;
+    end else begin
+      second_out <= read && !start && (row_word == ETA_BITS'(1));
+      other_out <= read && (start || (row_word != ETA_BITS'(1) && row_word != ETA_BITS'(2)));
+      began <= begin_event;
+    end
+  end
+
+  // Take each word into the flops after the RAM in turn
+  // Word 1 comes from the RAM output when the event starts right after its
+  // read, and from the staging flops otherwise. Word 2 is taken at the edge
+  // after the start, and every other word at the edge after its read.
+  assign load = other_out || began || (begin_event && second_out);
+  assign load_ahead = begin_event && !second_out;
+  assign keep_ahead = second_out;
 
   // Report the end of playback, by count, stop or soft reset
   always_ff @(posedge clk) begin

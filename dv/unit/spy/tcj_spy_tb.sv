@@ -181,9 +181,9 @@ module tcj_spy_tb;
   longint bus_req;
   longint bus_a;
 
-  // A served SPY_IN or SPY_FRAME read is answered one edge later than other accesses
+  // A served SPY_IN or SPY_FRAME read is answered two edges later than other accesses
   function automatic int answer_edges(input bit we, input int addr, input logic err);
-    return (!we && !err && (addr >> 12 == 4 || addr >> 12 == 5)) ? 3 : 2;
+    return (!we && !err && (addr >> 12 == 4 || addr >> 12 == 5)) ? 4 : 2;
   endfunction
 
   task automatic access(input bit we, input int addr, input logic [31:0] wdata,
