@@ -2469,11 +2469,11 @@ void test_tmr_spy_lane_edge(Bench& b) {
 
     // Compare the word with the lane in force just before the edge the read finally acts at
     const uint32_t lane = offset <= 0 ? to : from;
-    const uint64_t complete = held ? act + 5 : act + 3;
+    const uint64_t complete = act + 2 + Bench::SPY_READ_EXTRA_WAITS + (held ? 2 : 0);
     b.note("SPY_IN read completed at edge %llu, expected %llu", static_cast<unsigned long long>(result.edge),
            static_cast<unsigned long long>(complete));
     b.check(result.edge == complete, held ? "SPY_IN read held two edges by the SPY_LANE upset"
-                                          : "SPY_IN read completes three edges after its acting edge");
+                                          : "SPY_IN read completes at the edge its wait states give");
     if (result.error || result.rdata != static_cast<uint32_t>(words[lane])) {
       Mismatch m;
       m.word = row;
