@@ -310,13 +310,13 @@ output. Words 0, 1 and 2 of each played event are read ahead, at START and the
 two edges after it or at the last three edges of the previous played event,
 and words 3 onwards from the edge after the event's start, each two edges
 before ``tcj_rx`` selects it. So every playback read depends on flops only,
-and the event start, which comes late from ``tcj_ctl``, only chooses what the
-register after the RAM takes. While an event waits, word 0 sits in that
+and the event start, which comes late from ``tcj_ctl``, only enables a load of
+the register after the RAM. While an event waits, word 0 sits in that
 register, word 1 in a staging register per lane and word 2 at the RAM output,
 which is safe because nothing else reads or writes the input rows while
 playback runs. Word 1 is taken at the start, from the RAM output if the start
-comes at the edge after its read and from the staging register otherwise, and
-word 2 at the next edge. The staging register also holds a captured word
+comes at the edge after its read and from the staging register otherwise, as
+registered flags select, and word 2 at the next edge. The staging register also holds a captured word
 until it is written, because capture and playback never run together. The
 played event's flag post from ``tcj_rx`` carries FLAG_PLAYBACK and no lane
 flags, and reaches the event record in ``tcj_ctl`` through the same flag

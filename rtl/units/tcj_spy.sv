@@ -497,7 +497,7 @@ module tcj_spy
   logic play_read;
   logic [SPY_ROW_W-1:0] play_row;
   logic play_load;
-  logic play_load_ahead;
+  logic play_load_ram;
   logic play_keep_ahead;
 
   tcj_spy_play u_play (
@@ -516,7 +516,7 @@ module tcj_spy
       .read(play_read),
       .read_row(play_row),
       .load(play_load),
-      .load_ahead(play_load_ahead),
+      .load_ram(play_load_ram),
       .keep_ahead(play_keep_ahead),
       .done(bus.play_done_event)
   );
@@ -550,7 +550,7 @@ module tcj_spy
       .play_read(play_read),
       .play_row(play_row),
       .play_load(play_load),
-      .play_load_ahead(play_load_ahead),
+      .play_load_ram(play_load_ram),
       .play_keep_ahead(play_keep_ahead),
       .play_word(lane.play_word),
       .play_port_next(playing_next || (early_play_ctrl && set_bits[PLAY_CTRL_START])),

@@ -38,7 +38,8 @@ module tcj_spy_chk
     input logic capture_pending,
     input logic capture_now,
     input logic play_load,
-    input logic play_load_ahead,
+    input logic play_load_ram,
+    input logic play_ram_due,
     input logic play_keep_ahead,
     input logic frame_store,
     input logic frame_access,
@@ -260,12 +261,22 @@ module tcj_spy_chk
   a_capture_dropped_at_freeze :
   assert property (capture_pending && !capture_now |-> $past(freeze));
 
-  // Load the flops after the input RAM from one source at a time
-  a_play_load_one_source :
-  assert property ($onehot0({play_load, play_load_ahead, $past(in_port_read)}));
+  // Load the flops after the input RAM for one user at a time, and take the
+  // staged word only at an event start
+  a_play_load_one_user :
+  assert property (!(play_load && $past(in_port_read)));
+
+  a_play_load_stage_at_start :
+  assert property (play_load && !play_load_ram |-> play_begin);
+
+  a_play_start_alone :
+  assert property (play_begin |-> !play_ram_due);
 
   a_play_stage_not_capture :
   assert property (!(play_keep_ahead && capture));
+
+  a_play_stage_port :
+  assert property (play_keep_ahead |-> in_play_port == '1);
 
   // Drop the rest of a frame that was on the lanes at an arm
   logic first_since_arm;
@@ -381,7 +392,8 @@ bind tcj_spy tcj_spy_chk u_spy_chk (
     .capture_pending(u_in.capture_pending),
     .capture_now(u_in.capture_now),
     .play_load(play_load),
-    .play_load_ahead(play_load_ahead),
+    .play_load_ram(play_load_ram),
+    .play_ram_due(u_play.other_out || u_play.began),
     .play_keep_ahead(play_keep_ahead),
     .frame_store(u_frame.store),
     .frame_access(frame_access),

@@ -17,7 +17,7 @@ module tcj_spy_in
     input logic play_read,
     input logic [SPY_ROW_W-1:0] play_row,
     input logic play_load,
-    input logic play_load_ahead,
+    input logic play_load_ram,
     input logic play_keep_ahead,
     output lane_word_t [N_LANES-1:0] play_word,
 
@@ -111,14 +111,13 @@ module tcj_spy_in
   end
 
   // Stage the captured word, or word 1 of the next played event
-  // Capture and playback never run together, so they share these flops.
+  // Capture and playback never run together, so they share these flops, and
+  // the playback port flag selects their data.
   lane_word_t [N_LANES-1:0] stage;
 
-  always_ff @(posedge clk) begin
-    if (capture) begin
-      stage <= capture_word;
-    end else if (play_keep_ahead) begin
-      stage <= rdata;
+  for (genvar l = 0; l < N_LANES; l++) begin : g_stage
+    always_ff @(posedge clk) begin
+      if (capture || play_keep_ahead) stage[l] <= play_port[l] ? rdata[l] : capture_word[l];
     end
   end
 
@@ -164,11 +163,7 @@ module tcj_spy_in
   end
 
   always_ff @(posedge clk) begin
-    if (window_done || play_load) begin
-      play_word <= rdata;
-    end else if (play_load_ahead) begin
-      play_word <= stage;
-    end
+    if (window_done || play_load) play_word <= (window_done || play_load_ram) ? rdata : stage;
   end
 
   // Select the half word of the lane read last

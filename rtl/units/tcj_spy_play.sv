@@ -22,7 +22,7 @@ module tcj_spy_play
     output logic read,
     output logic [SPY_ROW_W-1:0] read_row,
     output logic load,
-    output logic load_ahead,
+    output logic load_ram,
     output logic keep_ahead,
     output logic done
 );
@@ -210,9 +210,11 @@ module tcj_spy_play
   // Take each word into the flops after the RAM in turn
   // Word 1 comes from the RAM output when the event starts right after its
   // read, and from the staging flops otherwise. Word 2 is taken at the edge
-  // after the start, and every other word at the edge after its read.
-  assign load = other_out || began || (begin_event && second_out);
-  assign load_ahead = begin_event && !second_out;
+  // after the start, and every other word at the edge after its read. The
+  // start only enables the load, so that the late start strobe selects no
+  // data.
+  assign load = other_out || began || begin_event;
+  assign load_ram = other_out || began || second_out;
   assign keep_ahead = second_out;
 
   // Report the end of playback, by count, stop or soft reset
