@@ -196,7 +196,7 @@ module tcj_spy_play
   logic began;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || soft_rst) begin
       second_out <= 1'b0;
       other_out <= 1'b0;
       began <= 1'b0;
