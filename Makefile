@@ -20,7 +20,7 @@ endif
 BUILDS := default eta16 eta64 phi32 phi128 win7 win11 jet6 jet16 small
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all ci lint elab test unit-tests top-tests coverage formal mutants clean
+.PHONY: all ci lint elab elab-design test unit-tests top-tests coverage formal mutants clean
 all: lint elab test
 
 # Unit and top-level tests add themselves to these lists
@@ -46,23 +46,44 @@ lint-%:
 	@$(SLANG) --quiet --top tcj_top -f rtl/tcj_$*.f
 	@echo "lint $*: clean"
 
-# Elaborate the whole design in Yosys and reject latches, loops and bad drivers.
-# Then read PORTS_BUILD (the default build unless given) with the units kept and
-# everything below them flattened, and reject every path from an input to an
-# output of a unit or of the top that passes no flop, but the towers through
-# tcj_perm (syn/ports.tcl)
-PORTS_BUILD ?= default
-PORTS_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(PORTS_BUILD).f)))
-PORTS_READ = read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions $(PORTS_DEFINES) -f rtl/tcj_rtl.f --top tcj_top
-elab:
-	@[ -f rtl/tcj_$(PORTS_BUILD).f ] || { echo "elab: no file list rtl/tcj_$(PORTS_BUILD).f"; exit 1; }
-	@mkdir -p $(BUILD)/elab
-	@echo "elab: yosys read_slang on the default build"
-	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@echo "elab: yosys read_slang on the $(PORTS_BUILD) build, units kept, input-to-output paths"
-	@$(YOSYS) -q -l $(BUILD)/elab/ports.log -p '$(PORTS_READ); tcl syn/ports.tcl' || \
-	  { echo "elab: the port check failed, log in $(BUILD)/elab/ports.log"; exit 1; }
+# Elaborate the default build in Yosys and reject latches, loops and bad
+# drivers (elab-design). Read each shipped build as make synth does, with the
+# units kept and everything below them flattened, and reject a path without a
+# flop from an input to an output of a unit or of the top, but the towers
+# through tcj_perm (elab-ports-<build>), or from an input of a unit to an input
+# pin of a RAM inside it (elab-macros-<build>). Both run syn/ports.tcl.
+ELAB_CHECKS := ports macros
+ELAB_TITLE_ports := port check
+ELAB_TITLE_macros := macro input check
+ELAB_STEPS := elab-design $(foreach check,$(ELAB_CHECKS),$(addprefix elab-$(check)-,$(BUILDS)))
+ELAB_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(1).f)))
+
+# Raise read_slang's unroll limit from 4,000 to 8,000, because the rank merge
+# of tcj_sort_merge takes just over 4,000 loop steps in one block at N_JET 16
+ELAB_READ = read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --unroll-limit 8000 \
+	$(call ELAB_DEFINES,$(1)) -f rtl/tcj_rtl.f --top tcj_top
+
+# Known issue: tcj_spy and the gain banks of tcj_cal and tcj_jet drive RAM pins
+# from unit inputs
+KNOWN_ISSUES += $(addprefix elab-macros-,$(BUILDS))
+
+elab: $(ELAB_STEPS)
 	@echo "elab: clean"
+
+elab-design:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang on the default build, latches, loops and drivers"
+	@$(YOSYS) -q -l $(BUILD)/elab/design.log -s syn/elab.ys || \
+	  { echo "elab: the design check failed, log in $(BUILD)/elab/design.log"; exit 1; }
+	@echo "elab: design check clean"
+
+$(filter-out elab-design,$(ELAB_STEPS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(ELAB_TITLE_$(firstword $(subst -, ,$*))) on the $(lastword $(subst -, ,$*)) build"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	  -p '$(call ELAB_READ,$(lastword $(subst -, ,$*))); tcl syn/ports.tcl $(firstword $(subst -, ,$*))' || \
+	  { echo "elab: $(ELAB_TITLE_$(firstword $(subst -, ,$*))) failed, log in $(BUILD)/elab/$*.log"; exit 1; }
+	@echo "elab: $(ELAB_TITLE_$(firstword $(subst -, ,$*))) clean"
 
 unit-tests: $(UNIT_TESTS)
 top-tests: $(TOP_TESTS)
@@ -77,10 +98,11 @@ mutants:
 
 # Run every CI step in parallel, keep going, and print the totals. Make starts
 # the steps in list order, so the longest go first. Each shipped build is linted
-# and each corner build tested as a step of its own, so that they start together.
+# and checked by make elab, and each corner build tested, in steps of its own,
+# so that they start together.
 CI_FIRST_STEPS := mutants coverage test-top $(addprefix test-corner-,eta64 phi128 eta16 win11 jet16 win7 jet6 phi32 small) \
 	test-tx test-spy test-jet test-egc
-CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),$(addprefix lint-,$(BUILDS)) elab $(UNIT_TESTS) \
+CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),$(addprefix lint-,$(BUILDS)) $(ELAB_STEPS) $(UNIT_TESTS) \
 	$(TOP_TESTS) $(KNOWN_STEPS) formal)
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci

@@ -4,5 +4,5 @@ hierarchy -check -top tcj_top
 proc
 flatten
 opt_clean
-tee -o build/elab/check.txt check -assert
+check -assert
 select -assert-none t:$dlatch t:$adlatch t:$sr t:$dlatchsr t:$_DLATCH_*
