@@ -383,9 +383,12 @@ Each unit is laid out alone against the unit budgets of ``syn/tcj_top.sdc``,
 which assume that every unit output leaves from a flop, so the unit layouts
 hold that part of the boundary rule. ``make elab`` checks the other part: no
 path without a flop from an input to an output of a unit or of the top. It
-reads the default build with the front end of ``make synth`` (``read_slang``
-with ``SYNTHESIS`` defined), keeps the units that ``tcj_top`` instantiates,
-flattens everything inside them, folds constants and runs ``syn/ports.tcl``.
+reads each of the ten shipped builds with the front end of ``make synth``
+(``read_slang`` with ``SYNTHESIS`` defined), keeps the units that ``tcj_top``
+instantiates, flattens everything inside them, folds constants and runs
+``syn/ports.tcl``. ``read_slang`` is given an unroll limit of 8,000 in place
+of its default of 4,000, because the rank merge of ``tcj_sort_merge`` takes
+just over 4,000 loop steps in one block at N_JET 16.
 For each unit, Yosys ``select`` takes the output cone of every input, ended at
 flops, and asserts that it holds no output, after asserting that the unit has
 inputs and outputs. RAMs stay behavioural models, not macros. A clocked read
@@ -401,12 +404,85 @@ that passes other logic or decides a select fails. At the top, every unit but
 ``tcj_perm`` ends a path, because each was checked alone, and ``tcj_perm``
 passes every input to every output.
 
-The check prints each unit with its number of input and output ports and its
-result. For a path it prints the ports at both ends and up to 12 named wires
-on it. Once the top is checked, the run stops at the first failing assertion,
-which lists the outputs reached. It takes about 45 seconds and 0.9 GB on the
-default build, with its log in ``build/elab/ports.log``. ``make elab
-PORTS_BUILD=<build>`` checks another shipped build.
+Macro input rule
+~~~~~~~~~~~~~~~~
+
+A unit input arrives late in the cycle by the unit budgets, which leaves no
+room for selection logic and a RAM's setup time in the same cycle. No path
+without a flop may therefore run from an input of a unit to an input pin (``en``,
+``we``, ``addr``, ``wdata`` or ``wmask``) of a ``tcj_ram_sp`` inside it. A
+select between requests that the unit has already registered may stay in
+front of the RAM, because its inputs are flops. ``make elab`` checks this rule
+on the same ten builds with the same read, in which every ``tcj_ram_sp`` is
+kept as a cell of its unit, so its pins stay visible. Yosys ``select`` takes
+the output cone of every input of the unit, ended at flops and at the RAMs,
+and asserts that it holds none of the wires on those pins. A RAM ends a path,
+because ``tcj_ram_sp`` registers its read data in the model and the macro has
+a clocked output. Every ``tcj_ram_sp`` is checked, whether or not
+``TCJ_SRAM_IHP`` would map it to a macro, and the check fails when one sits
+outside the units or when a unit with RAMs has no wire on their pins. As in
+the port check, a reported path can be false, but none is missed.
+
+Output and times
+~~~~~~~~~~~~~~~~
+
+The port check prints each unit with its number of input and output ports and
+its result, and the macro input check prints each unit with its number of
+RAMs and its result. For a path the port check prints the ports at both ends,
+and the macro input check the unit inputs and the RAM pins it reaches. Both
+name up to 12 wires on the path. Once every unit is checked, the run stops at
+the first failing assertion, which lists the outputs or pin wires reached.
+
+Each check on each build is a make target and a CI step of its own, so that
+they run in parallel: ``elab-design`` (latches, loops and drivers on the
+default build, ``syn/elab.ys``), ``elab-ports-<build>`` and
+``elab-macros-<build>``. Their logs are ``build/elab/design.log``,
+``build/elab/ports-<build>.log`` and ``build/elab/macros-<build>.log``, and
+``make elab`` runs the 21 steps one after the other. The times below were
+measured by ``make ci`` run on these 21 steps alone with two jobs, on a
+machine shared with layouts and other tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Port check (s)
+     - Macro input check (s)
+   * - ``default``
+     - 36
+     - 60
+   * - ``eta16`` (N_ETA 16)
+     - 37
+     - 56
+   * - ``eta64`` (N_ETA 64)
+     - 39
+     - 58
+   * - ``phi32`` (N_PHI 32)
+     - 17
+     - 27
+   * - ``phi128`` (N_PHI 128)
+     - 72
+     - 119
+   * - ``win7`` (JET_WIN 7)
+     - 33
+     - 65
+   * - ``win11`` (JET_WIN 11)
+     - 36
+     - 53
+   * - ``jet6`` (N_JET 6)
+     - 29
+     - 46
+   * - ``jet16`` (N_JET 16)
+     - 35
+     - 53
+   * - ``small`` (smallest)
+     - 22
+     - 25
+
+``elab-design`` took 36 s. The 21 steps took 954 s in all and 483 s of wall
+time, with every port check passing and every macro input check failing on
+the paths of the known issues. ``elab-design`` and the N_PHI 128 steps peak
+at about 1.6 GB of memory, and the others at 0.5 to 0.9 GB.
 
 Formal proofs and planted faults
 --------------------------------
@@ -501,9 +577,12 @@ longer. It installs nothing, and ``.ci/run`` installs the packages before it
 calls ``make ci``. NumPy and SciPy go into a virtual environment under
 ``build/``, whose interpreter is passed to ``make ci`` as ``PYTHON``. Each
 step writes its log to ``build/ci/``, and the run ends with ``N passed, N
-failed``. All ten builds are linted and tested. Each shipped build is linted
-and each corner build tested in a step of its own (``lint-<build>`` and
-``test-corner-<build>``), so that they can start together.
+failed``. All ten builds are linted, checked by ``make elab`` and tested.
+Each shipped build is linted, given the port check and the macro input check,
+and each corner build tested, in a step of its own (``lint-<build>``,
+``elab-ports-<build>``, ``elab-macros-<build>`` and ``test-corner-<build>``),
+so that they can start together. The ``elab-macros-<build>`` steps are listed
+known issues.
 
 The steps with the most work start first: ``mutants``, ``coverage``,
 ``test-top`` and the corner builds, the largest first. The top-level suite

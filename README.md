@@ -106,7 +106,7 @@ last CI run and the build times are in
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on all ten builds (waivers with reasons in `rtl/lint/waivers.vlt`). `make lint-<build>` lints one build |
-| `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets, then on a path with no flop from an input to an output of any unit or of the top, except the towers through the reorderer's selects (`syn/ports.tcl`; `PORTS_BUILD=<build>` checks another build). That unit outputs leave from flops is held by the unit budgets of `syn/tcj_top.sdc`, which the unit layouts time |
+| `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets (`make elab-design`). Then each of the ten builds is read as `make synth` reads it and fails on a path with no flop from an input to an output of any unit or of the top, except the towers through the reorderer's selects (`make elab-ports-<build>`), and on a path with no flop from an input of a unit to the `en`, `we`, `addr`, `wdata` or `wmask` pin of a RAM (`tcj_ram_sp`) inside it (`make elab-macros-<build>`), both in `syn/ports.tcl`. That unit outputs leave from flops is held by the unit budgets of `syn/tcj_top.sdc`, which the unit layouts time |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
 | `make test-top-known` | the top-level tests of listed known issues, which CI runs without counting their failure |
@@ -169,7 +169,7 @@ Other checks:
 | Check | Result | Make target |
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
-| Elaboration | no latch, loop, undriven or multiply driven net in the default build; no path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, at the default and the smallest build | `make elab`, `make elab PORTS_BUILD=small` |
+| Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. The macro input rule fails on all ten builds, in `tcj_spy` and in the gain banks of `tcj_cal` and `tcj_jet` (known issues) | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
 | Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and were proved equivalent with eqy again on this release's RTL (`scripts/mutants.py prove`, M41 in 95 s, M08 in 804 s after a first try stopped at the default limit of 1,800 s on a loaded machine), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
@@ -282,11 +282,27 @@ slack, and seven blocks miss.
   completing edge can differ only if a double upset of the bank lock ends the
   lock while the copy event writes the idle bank. The specification does not
   define that case, and no test checks it.
-- `read_slang` with `SYNTHESIS` defined stops on the N_JET 16 build at the
-  unroll limit of 4,000 in `tcj_sort_merge`, so `make elab PORTS_BUILD=jet16`
-  fails there. The build reads with a higher limit, which no target passes.
-  `make synth SYNTH_BUILD=jet16` was not tried. The port check passes on the
-  other nine builds.
+- `make elab-macros-<build>` fails on all ten builds, so `make elab` fails,
+  and `make` stops there unless it is run with `-k`. CI counts these steps as
+  known issues. Unit inputs reach RAM pins with no flop in three units:
+  - `tcj_spy`: `rst_n`, `cfg.soft_rst`, the spy bus (`bus.req`, `bus.we`,
+    `bus.addr`), `timing.ev_start` and the lane controls (`lane.valid`,
+    `lane.last`, `lane.index`) reach the `en`, `we` and `addr` pins of every
+    input buffer through the playback state and the capture and window read
+    decisions, and `lane.word` reaches their `wdata`. The spy bus reaches the
+    `en`, `we` and `addr` pins of the frame spy.
+  - `tcj_jet`: the RAM window (`ram.req`, `ram.we`, `ram.row`, `ram.word`,
+    `ram.wdata`), `cfg.live_bank`, `cfg.refill_req`, `cfg.soft_rst` and
+    `cfg.parity_test` reach every pin of both gain banks through the idle bank
+    select and the refill decision (`refill_now`).
+  - `tcj_cal`: the RAM window, `cfg.live_bank`, `cfg.soft_rst`,
+    `cfg.parity_test`, `rst_n` and the strip inputs (`raw.valid`, `raw.last`,
+    `raw.bank`, `raw.eta`) reach every pin of both gain banks through the bank
+    selects and the read-ahead row (`rd_next`, `rd_row`).
+- `make synth SYNTH_BUILD=jet16` reads with the flow's `read_slang` and its
+  unroll limit of 4,000, which the rank merge of `tcj_sort_merge` passes at
+  N_JET 16, so it is expected to stop there. `make elab` reads that build with
+  a limit of 8,000. The synthesis of that build was not tried.
 - `tcj_spy_in` takes its read column from one bit of the lane number, so it
   holds exactly two input buffer columns, although its checker takes the
   column count as a parameter.
