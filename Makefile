@@ -63,10 +63,6 @@ ELAB_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(file <rtl/tcj_$(1)
 ELAB_READ = read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --unroll-limit 8000 \
 	$(call ELAB_DEFINES,$(1)) -f rtl/tcj_rtl.f --top tcj_top
 
-# Known issue: tcj_spy and the gain banks of tcj_cal and tcj_jet drive RAM pins
-# from unit inputs
-KNOWN_ISSUES += $(addprefix elab-macros-,$(BUILDS))
-
 elab: $(ELAB_STEPS)
 	@echo "elab: clean"
 

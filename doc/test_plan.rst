@@ -530,8 +530,9 @@ machine shared with layouts and other tests.
      - 25
 
 ``elab-design`` took 36 s. The 21 steps took 954 s in all and 483 s of wall
-time, with every port check passing and every macro input check failing on
-the paths of the known issues. ``elab-design`` and the N_PHI 128 steps peak
+time, on the RTL before the spy and the gain banks took their RAM requests
+from flops, where every macro input check failed. On the current RTL all ten
+macro input checks pass, in 101 s of wall time at four jobs. ``elab-design`` and the N_PHI 128 steps peak
 at about 1.6 GB of memory, and the others at 0.5 to 0.9 GB.
 
 Formal proofs and planted faults

@@ -169,7 +169,7 @@ Other checks:
 | Check | Result | Make target |
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
-| Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. The macro input rule fails on all ten builds, in `tcj_spy` and in the gain banks of `tcj_cal` and `tcj_jet` (known issues) | `make elab` |
+| Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
 | Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and were proved equivalent with eqy again on this release's RTL (`scripts/mutants.py prove`, M41 in 95 s, M08 in 804 s after a first try stopped at the default limit of 1,800 s on a loaded machine), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
@@ -282,23 +282,6 @@ slack, and seven blocks miss.
   completing edge can differ only if a double upset of the bank lock ends the
   lock while the copy event writes the idle bank. The specification does not
   define that case, and no test checks it.
-- `make elab-macros-<build>` fails on all ten builds, so `make elab` fails,
-  and `make` stops there unless it is run with `-k`. CI counts these steps as
-  known issues. Unit inputs reach RAM pins with no flop in three units:
-  - `tcj_spy`: `rst_n`, `cfg.soft_rst`, the spy bus (`bus.req`, `bus.we`,
-    `bus.addr`), `timing.ev_start` and the lane controls (`lane.valid`,
-    `lane.last`, `lane.index`) reach the `en`, `we` and `addr` pins of every
-    input buffer through the playback state and the capture and window read
-    decisions, and `lane.word` reaches their `wdata`. The spy bus reaches the
-    `en`, `we` and `addr` pins of the frame spy.
-  - `tcj_jet`: the RAM window (`ram.req`, `ram.we`, `ram.row`, `ram.word`,
-    `ram.wdata`), `cfg.live_bank`, `cfg.refill_req`, `cfg.soft_rst` and
-    `cfg.parity_test` reach every pin of both gain banks through the idle bank
-    select and the refill decision (`refill_now`).
-  - `tcj_cal`: the RAM window, `cfg.live_bank`, `cfg.soft_rst`,
-    `cfg.parity_test`, `rst_n` and the strip inputs (`raw.valid`, `raw.last`,
-    `raw.bank`, `raw.eta`) reach every pin of both gain banks through the bank
-    selects and the read-ahead row (`rd_next`, `rd_row`).
 - `make synth SYNTH_BUILD=jet16` reads with the flow's `read_slang` and its
   unroll limit of 4,000, which the rank merge of `tcj_sort_merge` passes at
   N_JET 16, so it is expected to stop there. `make elab` reads that build with
