@@ -37,8 +37,11 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   In every shipped build its buffers are shift registers.
 - Calibration with dead-tower masks and per-eta, per-ET-bin gains in two RAM
   banks with parity. Calibrated towers keep a 1/64 GeV LSB. A flop takes
-  every RAM output before any logic reads it. The calibration and jet gain
-  rows are read one cycle ahead, so the output register adds no latency.
+  every RAM output before any logic reads it, and every RAM input pin is
+  driven from flops of its unit. The calibration rows are read two strips
+  ahead, with row zero of each bank held in flops for the first strip of an
+  event, and the jet gain rows three cycles before their bin select, so the
+  RAM output register adds no latency.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
   and a jet calibration LUT. Seeds break ties by position, so a plateau whose
@@ -152,7 +155,7 @@ make target that measured it.
 | Latency with every lane one cycle early | same | 63 cycles | `make test-top` (test `latency`) |
 | Latency on the corner builds, nominal and early lanes | at most D_MIN + 48 | N_ETA 16: 54 and 55 (limit 56); N_ETA 64: 78 and 79 (limit 80); N_PHI 32 and 128: 62 and 63; JET_WIN 7: 61 and 62; JET_WIN 11: 63 and 64; N_JET 6 and 16: 62 and 63 (limit 64); smallest build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6): 53 and 54 (limit 56) | `make test-corners` |
 | Zero dead time | 10,000 consecutive events with every tower saturated, no candidate dropped, every frame at E_k + L | 10,000 events, every frame on its slot, 250,075 of 250,075 objects delivered, no mismatch | `make test-top` (test `dead_time`) |
-| Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 158,750 of 158,750 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
+| Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 151,250 of 151,250 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
 | Missing ET accuracy | within 1 GeV and 0.03 rad for 99.5% of events above 20 GeV | 100% of 1,981 events (worst 0.497 GeV, 0.0130 rad) | `make accuracy` (2,000 generated events) |
 | Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.68% of 11,316 jets | `make accuracy` |
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
