@@ -769,8 +769,10 @@ therefore holds row zero of each bank in flops (``HELD_FIRST_ROW``) and
 decodes the first strip of every event from them. Every write to row zero,
 from the window or from the refill, goes into the held copy at the same edge
 as into the RAM, so the copy always equals the row. The held rows cost
-2 × (33 · N_PHI/32 + 168) flops, 468 in the default build, and one more
-source select in front of every row word.
+2 × (33 · N_PHI/32 + 168) flops, and the first-row select takes one more kept
+copy beside each bank select copy, 67 in the default build, so the feature
+adds 535 flops there, with one more source select in front of every row
+word.
 
 A read ahead yields to a datapath read, a refill write and a window access.
 The bank that the next event will use is never busy at that cycle. A window

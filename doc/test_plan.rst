@@ -213,7 +213,7 @@ model, fails the test.
 RAM windows
 -----------
 
-A served access to the calibration or jet gain window must complete with four
+A served access to the calibration or jet gain window must complete with five
 wait states, and a refused one with none. The window tests set every access up
 at a known edge, predict its completion edge, PSLVERR and read data from the
 specification and the values they wrote, and fail on any difference. The

@@ -10,7 +10,7 @@ TB_TESTS := random random_faults back_to_back phi_wrap plateau_phi_zero saturati
 	valid_drop crc_error lut_write_armed arm_two_updates arm_lock_pslverr arm_late arm_cancel \
 	marker_late marker_early marker_missing resync_drain marker_event_edge timing_reset_edges resync_strobe_edges \
 	marker_strobe_edges hard_reset_traffic \
-	soft_reset_traffic parity edge_jets_back_to_back registers latency dead_time
+	soft_reset_traffic parity parity_first_row edge_jets_back_to_back registers latency dead_time
 TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes play_mid_event spy_resets \
 	spy_soft_reset_frame spy_registers spy_random
 TB_TESTS += play_frame_spy play_frame_spy_cases tmr_spy_settings tmr_spy_lane_edge spy_window_reset

@@ -1111,9 +1111,8 @@ void test_soft_reset_traffic(Bench& b) {
 
 // Parity errors
 
-void test_parity(Bench& b) {
+void parity_rows(Bench& b, int cal_row, int jet_row) {
   standard_start(b, false, false);
-  const int cal_row = 3 % b.build.n_eta, jet_row = 9 % b.build.n_eta;
   const int mask_words = b.build.n_phi / 32;
   ++b.source_epoch;
   b.source = [&](const Event&) {
@@ -1189,6 +1188,11 @@ void test_parity(Bench& b) {
   b.check(flagged >= 6, "parity flags seen on the events of the bad bank");
   b.check(flagged_after == 0, "no parity flag after the rows were rewritten");
 }
+
+void test_parity(Bench& b) { parity_rows(b, 3 % b.build.n_eta, 9 % b.build.n_eta); }
+
+// Check row zero too, because the calibration decodes it from a held copy
+void test_parity_first_row(Bench& b) { parity_rows(b, 0, 0); }
 
 // Large jets in the last rows followed by a different event
 
@@ -1545,6 +1549,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"hard_reset_traffic", test_hard_reset_traffic},
       {"soft_reset_traffic", test_soft_reset_traffic},
       {"parity", test_parity},
+      {"parity_first_row", test_parity_first_row},
       {"edge_jets_back_to_back", test_edge_jets_back_to_back},
       {"registers", test_registers},
       {"latency", test_latency},
