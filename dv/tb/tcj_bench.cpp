@@ -1720,7 +1720,7 @@ void Bench::apb_complete(const ApbRequest& request, const ApbResult& result) {
   bool window = target.kind == Kind::CalRow || target.kind == Kind::JetRow;
   const char* direction = request.write ? "write" : "read";
 
-  // Check the wait states: three on every spy access and two more on a served spy window read, four on a
+  // Check the wait states: three on every spy access and two more on a served spy window read, five on a
   // served RAM window access, none otherwise
   bool spy = request.addr >= kSpyBase && spy_predict;
   bool spy_window_read = spy && !request.write && !error && request.addr >= kSpyInBase && request.addr < kSpyEnd;

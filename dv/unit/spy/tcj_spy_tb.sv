@@ -59,8 +59,20 @@ module tcj_spy_tb;
   longint soft_edge = -1;
   bit [FLAG_W-1:0] flag_of[int];
 
+  int gap_k = 1 << 20;
+  int gap = 0;
+
   function automatic longint ek(input int k);
-    return base + longint'(k) * N_ETA;
+    return base + longint'(k) * N_ETA + ((k >= gap_k) ? gap : 0);
+  endfunction
+
+  // Event whose span [ek(k), ek(k+1)) holds x
+  function automatic int k_of(input longint x);
+    int k;
+    k = int'((x - base) / N_ETA);
+    if (k < 0) k = 0;
+    while (k > 0 && ek(k) > x) k--;
+    return k;
   endfunction
 
   function automatic bit dropped(input int k, input longint edge_t);
@@ -132,14 +144,14 @@ module tcj_spy_tb;
     tx_data = '0;
     if (rst_n && base >= 0 && t > base) begin
       // Event starting now, the event being read and the frame being sent
-      k = int'((t - 1 - base) / N_ETA);
+      k = k_of(t - 1);
       if (t == ek(k) + 1 && !dropped(k, t) && !(soft_edge >= 0 && ek(k) == soft_edge)) begin
         timing.ev_start = 1'b1;
         timing.ev_tag = TAG_W'(k);
         timing.ev_bank = k[1];
       end
-      k = int'((t - 2 - base) / N_ETA);
-      if (t >= base + 2 && !dropped(k, t) && !(soft_edge >= 0 && ek(k) == soft_edge)) begin
+      k = k_of(t - 2);
+      if (t >= base + 2 && t - ek(k) - 2 < N_ETA && !dropped(k, t) && !(soft_edge >= 0 && ek(k) == soft_edge)) begin
         lane.valid = 1'b1;
         lane.index = ETA_BITS'(t - ek(k) - 2);
         lane.last = (t - ek(k) - 2) == N_ETA - 1;
@@ -149,13 +161,13 @@ module tcj_spy_tb;
       end
 
       // CRC result one edge after the last word, as rx registers it
-      k = int'((t - 3 - base) / N_ETA);
+      k = k_of(t - 3);
       if (t >= base + 3 && (t - ek(k) - 3) == N_ETA - 1 && !dropped(k, t)
           && !(soft_edge >= 0 && ek(k) == soft_edge)) begin
         lane.crc_error = crc_of(k);
       end
-      for (int j = 0; j < (L + F) / N_ETA + 2; j++) begin
-        k = int'((t - base) / N_ETA) - j;
+      for (int j = 0; j < (L + F) / N_ETA + 3; j++) begin
+        k = k_of(t) - j;
         if (k >= 0 && !dropped(k, t) && !(soft_edge >= 0 && ek(k) == soft_edge)) begin
           if (t == ek(k) + L - 1) begin
             timing.frame_start = 1'b1;

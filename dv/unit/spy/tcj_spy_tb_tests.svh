@@ -320,9 +320,10 @@
     int j;
     t = now + 1;
     if (rst_n && lane.valid && base >= 0) begin
-      k = int'((t - 2 - base) / N_ETA);
+      k = k_of(t - 2);
       j = int'(t - ek(k) - 2);
-      if (j == 0) begin
+      if (j >= N_ETA) begin
+      end else if (j == 0) begin
         played[k] = lane.play;
         if (lane.play) begin
           play_order[k] = played_count;
@@ -824,7 +825,73 @@
     end
   endtask
 
+  // Play across a gap in the event schedule
+  task automatic test_play_gap(input int at_k, input int g);
+    $display("play_gap: gap of %0d edges before event %0d, 3 events, 2 passes", g, at_k);
+    restart();
+    load_rows();
+    base = -1;
+    gap_k = 1 << 20;
+    gap = 0;
+    start_play(255, 3, 2);
+    gap_k = at_k;
+    gap = g;
+    base = bus_a + 1;
+    wait_edge(ek(9));
+    check_played(0, 8, 0, 6);
+    expect_eq("gap playback end edge", done_edge, ek(5) + N_ETA + 1);
+    gap_k = 1 << 20;
+    gap = 0;
+  endtask
+
+  // Reset at each edge of the read ahead, then play again
+  task automatic test_soft_reset_ahead(input int offset);
+    $display("soft_reset_ahead: soft reset at ek(2) + %0d, then START again", offset);
+    restart();
+    load_rows();
+    base = -1;
+    start_play(17, 2, 0);
+    base = bus_a + 1;
+    soft_edge = ek(2) + offset;
+    wait_edge(ek(4));
+    expect_eq("soft reset end edge", done_edge, soft_edge);
+    // Play again from another row on the running schedule
+    start_play(200, 2, 1);
+    begin
+      int k0;
+      k0 = 0;
+      while (ek(k0) < bus_a) k0++;
+      wait_edge(ek(k0 + 4));
+      check_played(k0, k0 + 3, k0, 2);
+      expect_eq("second playback end edge", done_edge, ek(k0 + 1) + N_ETA + 1);
+    end
+    soft_edge = -1;
+  endtask
+
+  task automatic test_rst_ahead(input int offset);
+    $display("rst_ahead: rst_n at ek(2) + %0d in playback, then START again", offset);
+    restart();
+    load_rows();
+    base = -1;
+    start_play(17, 2, 0);
+    base = bus_a + 1;
+    wait_edge(ek(2) + offset - 1);
+    restart();
+    base = -1;
+    start_play(200, 3, 1);
+    base = bus_a;
+    wait_edge(ek(5));
+    check_played(0, 4, 0, 3);
+    expect_eq("playback end edge after rst_n", done_edge, ek(2) + N_ETA + 1);
+  endtask
+
   task automatic run_tests();
+    for (int o = N_ETA - 5; o <= N_ETA + 3; o++) test_rst_ahead(o);
+    for (int g = 1; g <= 4; g++) test_play_gap(1, g);
+    test_play_gap(2, 7);
+    test_play_gap(3, 1);
+    for (int o = N_ETA - 5; o <= N_ETA + 3; o++) test_soft_reset_ahead(o);
+    for (int o = 0; o <= 3; o++) test_soft_reset_ahead(o);
     test_registers();
     test_software_freeze();
     test_flag_freeze(12, 2);
