@@ -10,8 +10,24 @@ PNR_NETLIST ?= $(SYNTH_DIR)/$(if $(filter-out default,$(PNR_BUILD)),$(PNR_BUILD)
 
 # Units under about 60,000 cells go whole. Of the larger units, the RAM banks
 # of tcj_cal and the largest repeated sub-modules go alone.
-PNR_BLOCKS ?= tcj_spy tcj_lut_banks_1 tcj_rx tcj_perm tcj_ctl tcj_csr tcj_tx \
+PNR_BLOCKS_default = tcj_spy tcj_lut_banks_1 tcj_rx tcj_perm tcj_ctl tcj_csr tcj_tx \
   tcj_egc_slot tcj_sort_net_2 tcj_sort_merge_0 tcj_jet_pu tcj_sum_mht tcj_cordic
+
+# At the smallest build the calibration and the tau sorter go whole, the e/gamma
+# sorter as its merge and the rest, and the other large units as their
+# distinct sub-modules and a remainder
+PNR_BLOCKS_small = tcj_ctl tcj_rx tcj_perm tcj_csr tcj_tx tcj_spy tcj_cal \
+  tcj_egc_slot tcj_egc_box_slice tcj_egc_rest \
+  tcj_jet_cal tcj_jet_eta_slice tcj_jet_eta_rest tcj_jet_pu tcj_jet_ring \
+  tcj_jet_seed_slice tcj_jet_seed_rest tcj_jet_rest \
+  tcj_sort_0 tcj_sort_1_no_merge tcj_sort_merge_1 tcj_sort_2 \
+  tcj_cordic tcj_sum_met tcj_sum_mht tcj_sum_rest
+PNR_BLOCKS ?= $(PNR_BLOCKS_$(PNR_BUILD))
+
+# Blocks that leave out only the named sub-modules of a unit, as
+# block:unit:module,module. The e/gamma sorter's merge alone has as many cells
+# as the rest of the sorter, network included.
+PNR_PARTS ?= tcj_sort_1_no_merge:tcj_sort_1:tcj_sort_merge_1
 
 # Blocks of PNR_BLOCKS that are synthesized alone instead of cut out
 PNR_ALONE ?=
@@ -53,7 +69,7 @@ pnr: synth-check-env
 pnr-extract:
 	@mkdir -p $(PNR_DIR)/netlist
 	@echo "pnr: extracting $(words $(PNR_CUT)) blocks, log in $(PNR_DIR)/netlist/extract.log"
-	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_CUT)" PNR_OUT=$(PNR_DIR)/netlist \
+	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_CUT)" PNR_PARTS="$(PNR_PARTS)" PNR_OUT=$(PNR_DIR)/netlist \
 	  PNR_LIBS="$(SYNTH_LIBS_slow)" $(YOSYS) -c syn/pnr/extract.tcl \
 	  > $(PNR_DIR)/netlist/extract.log 2>&1 || { tail -n 20 $(PNR_DIR)/netlist/extract.log; exit 1; }
 
@@ -62,7 +78,7 @@ pnr-extract:
 pnr-budget: pnr-extract
 	@mkdir -p $(PNR_BUDGET_DIR)
 	@echo "pnr: budgeting the cut ports of $(words $(PNR_CUT)) blocks in $(PNR_BUDGET_DIR)"
-	@$(PYTHON) scripts/pnr_budget.py --netlist $(PNR_NETLIST) --blocks "$(PNR_CUT)" \
+	@$(PYTHON) scripts/pnr_budget.py --netlist $(PNR_NETLIST) --blocks "$(PNR_CUT)" --parts "$(PNR_PARTS)" \
 	  --block-dir $(PNR_DIR)/netlist --out $(PNR_BUDGET_DIR) --sdc $(CURDIR)/syn/tcj_top.sdc \
 	  --libs "$(SYNTH_LIBS_slow)" --lefs "$(SYNTH_LEFS)" --latency $(PNR_BUDGET_LATENCY) \
 	  --tree-min $(PNR_BUDGET_TREE_MIN) --allowance $(PNR_BUDGET_ALLOWANCE) --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)

@@ -9,12 +9,34 @@ proc selected {args} {
   return [split $text "\n"]
 }
 
+# Read the width of a selected wire from its RTLIL declaration
+proc port_width {wire} {
+  set text [tee -q -s result.string dump $wire]
+  if {[regexp {wire width (\d+)} $text -> width]} {
+    return $width
+  }
+  return 1
+}
+
 yosys -import
 
 # Sub-modules of at least this many cells leave a unit's remainder block
 set rest_minimum 5000
 if {[info exists ::env(PNR_REST_MIN)]} {
   set rest_minimum $::env(PNR_REST_MIN)
+}
+
+# Read the blocks that leave out only named sub-modules of a unit, each given
+# as block:unit:module,module
+set parts [dict create]
+if {[info exists ::env(PNR_PARTS)]} {
+  foreach part $::env(PNR_PARTS) {
+    lassign [split $part :] name unit modules
+    if {$name eq "" || $unit eq "" || $modules eq ""} {
+      error "pnr: unparsed part $part, expected block:unit:module,module"
+    }
+    dict set parts $name [list $unit [split $modules ,]]
+  }
 }
 
 # Index the modules of the netlist, the tcj_ modules each instantiates and its
@@ -57,19 +79,25 @@ proc cells_below {module} {
   return $cell_count($module)
 }
 
-# Turn a unit into its remainder block. The unit's large sub-module instances
-# are removed and the nets at their pins become ports of the block. A port that
-# would only repeat an input or a constant (the clock, the reset and the
-# configuration passing through to the sub-modules, or one sub-module's output
-# wired to another) is dropped, because it holds none of the unit's own logic.
-proc cut_remainder {unit block} {
+# Turn a unit into a block without some of its sub-modules: the named ones,
+# or else every one of rest_minimum cells or more. Their instances are removed
+# and the nets at their pins become ports of the block. A port that would only
+# repeat an input or a constant (the clock, the reset and the configuration
+# passing through to the sub-modules, or one sub-module's output wired to
+# another) is dropped, because it holds none of the unit's own logic.
+proc cut_remainder {unit block {named {}}} {
   global children rest_minimum
   set large {}
   foreach child [lsort -unique $children($unit)] {
     set cells [cells_below $child]
-    if {$cells >= $rest_minimum} {
+    if {[llength $named] > 0 ? $child in $named : $cells >= $rest_minimum} {
       lappend large $child
       puts "pnr: $block leaves out $child ($cells cells)"
+    }
+  }
+  foreach child $named {
+    if {$child ni $large} {
+      error "pnr: $unit has no sub-module $child to leave out of $block"
     }
   }
   if {[llength $large] == 0} {
@@ -114,12 +142,31 @@ proc cut_remainder {unit block} {
   }
   opt_clean -purge
   puts "pnr: $block has [expr {[llength $ports] - $dropped}] ports of its own, $dropped pass-through ports dropped"
+
+  # Drop the inputs that nothing in the block reads
+  # Most are unit inputs that only the removed sub-modules took, and such a
+  # port carries no path of the block but still needs a pin on its edge. A
+  # bus of which any bit is read stays whole.
+  set unread 0
+  set unread_bits 0
+  foreach port [selected $block/i:*] {
+    if {[llength [selected $port %co1 $port %d]] == 0} {
+      incr unread_bits [port_width $port]
+      delete -port $port
+      incr unread
+    }
+  }
+  opt_clean -purge
+  puts "pnr: $block drops $unread inputs that nothing reads ($unread_bits bits)"
 }
 
 foreach block $::env(PNR_BLOCKS) {
-  # Take a unit's remainder (<unit>_rest) from the unit itself
+  # Take a unit's remainder (<unit>_rest) or a named part from the unit itself
   set unit $block
-  if {![info exists start($block)] && [regexp {^(.+)_rest$} $block -> base] && [info exists start($base)]} {
+  set named {}
+  if {[dict exists $parts $block]} {
+    lassign [dict get $parts $block] unit named
+  } elseif {![info exists start($block)] && [regexp {^(.+)_rest$} $block -> base] && [info exists start($base)]} {
     set unit $base
   }
   if {![info exists start($unit)]} {
@@ -153,7 +200,7 @@ foreach block $::env(PNR_BLOCKS) {
   }
   read_verilog $target.part
   if {$unit ne $block} {
-    cut_remainder $unit $block
+    cut_remainder $unit $block $named
   }
   hierarchy -check -top $block
   set written [llength [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]]
