@@ -170,6 +170,8 @@ def main():
                         help="time (ns) for the port buffers of every block on a path")
     parser.add_argument("--tree-min", required=True, type=float,
                         help="least clock latency (ns) of a block clock tree")
+    parser.add_argument("--parts", default="",
+                        help="blocks that leave out named sub-modules, as block:unit:module,module")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--sta", default="sta")
     parser.add_argument("--openroad", default="openroad")
@@ -185,12 +187,23 @@ def main():
     children = read_hierarchy(arguments.netlist)
     units = [child for child, _ in children[TOP]]
 
+    # Read the blocks that leave out named sub-modules
+    parts = {}
+    for part in arguments.parts.split():
+        fields = part.split(":")
+        if len(fields) != 3 or not all(fields):
+            raise BudgetError(f"unparsed part {part}, expected block:unit:module,module")
+        parts[fields[0]] = fields[1]
+
     # Find the unit of every block and the instances that hold its ports
     plans = {}
     for block in arguments.blocks.split():
         module = block
         rest = False
-        if block not in children and block.endswith("_rest"):
+        if block in parts:
+            module = parts[block]
+            rest = True
+        elif block not in children and block.endswith("_rest"):
             module = block[: -len("_rest")]
             rest = True
         if module not in children:
