@@ -101,17 +101,31 @@ def read_crossings(crossings):
 # Place the budget point at one block boundary of a path. The unit timing
 # gives every clock pin the same latency, but the register that captures the
 # path may sit on a shorter block clock tree, so the required time first comes
-# down by the difference (reserve). Every block on the path then gets the
-# allowance for its port buffers out of the slack, and the rest of the slack
-# is shared in proportion to the delay before the point.
-def budget_point(start, end, required, boundaries, index, allowance, reserve_tree):
+# down by the difference (reserve). The block that captures the path also
+# keeps the delay that its hold repair must add (hold_reserve). Every block on
+# the path then gets the allowance for its port buffers out of the slack, and
+# the rest of the slack is shared in proportion to the delay before the point.
+def budget_point(start, end, required, boundaries, index, allowance, reserve_tree, hold_reserve):
     blocks = len(boundaries) + 1
     slack = required - reserve_tree - end
     reserve = min(allowance, slack / blocks)
+    hold_reserve = min(hold_reserve, max(0.0, slack - blocks * reserve))
     delay = end - start
-    share = (slack - blocks * reserve) / delay if delay > 0 else 0.0
+    share = (slack - hold_reserve - blocks * reserve) / delay if delay > 0 else 0.0
     arrival = boundaries[index][0]
     return arrival + (arrival - start) * share + (index + 1) * reserve
+
+
+# Place the minimum delay at a cut pin. The driving block is asked to keep its
+# output until the earliest change that its own logic gives on a clock tree as
+# short as tree_min, and no longer than the receiving block's hold checks need
+# with the repair margin. Below the unit figure it keeps the unit figure.
+def hold_point(early, hold, margin, floor, reserve_tree):
+    if early is None:
+        return floor
+    given = early - reserve_tree
+    need = given if hold is None else hold + margin
+    return max(floor, min(given, need))
 
 
 # Find the boundary of a path at an instance pin
@@ -170,6 +184,10 @@ def main():
                         help="time (ns) for the port buffers of every block on a path")
     parser.add_argument("--tree-min", required=True, type=float,
                         help="least clock latency (ns) of a block clock tree")
+    parser.add_argument("--hold-margin", required=True, type=float,
+                        help="hold slack (ns) that the layout's repair keeps")
+    parser.add_argument("--hold-floor", required=True, type=float,
+                        help="unit minimum input delay (ns), the least minimum delay of a cut port")
     parser.add_argument("--parts", default="",
                         help="blocks that leave out named sub-modules, as block:unit:module,module")
     parser.add_argument("--yosys", default="yosys")
@@ -260,20 +278,31 @@ def main():
             elif fields[0] == "latency":
                 continue
             elif fields[3] == "path":
-                crossings = fields[11].split() if len(fields) > 11 else []
+                if len(fields) != 14:
+                    raise BudgetError(f"unparsed timing of {unit}: {line}")
+                crossings = fields[11].split()
+                early, hold = (None if field == "-" else float(field) for field in fields[12:14])
                 timing[(unit, fields[1])] = (fields[2], "path", *map(float, fields[4:9]),
-                                             fields[9], fields[10], crossings)
+                                             fields[9], fields[10], crossings, early, hold)
             else:
                 timing[(unit, fields[1])] = (fields[2], fields[3])
         if period is None:
             raise BudgetError(f"no clock period in the timing of {unit}")
         timing[(unit, "period")] = period
 
-    # Give every cut port the worst budget over the instances, and a false
-    # path to every cut port without a timing path in the unit
+    # Give every cut port the worst budget over the instances and over the
+    # output bits it stands for, and a false path to every cut port without a
+    # timing path in the unit
     failures = []
     for block, (unit, paths, ports, rest, instances) in plans.items():
+        aliases = {}
+        alias_file = Path(arguments.block_dir) / f"{block}.aliases"
+        if rest and alias_file.exists():
+            for line in alias_file.read_text().splitlines():
+                original, kept = line.split("\t")
+                aliases[original] = kept
         budgets = {}
+        holds = {}
         unconstrained = {}
         for (timed_unit, pin), values in timing.items():
             if timed_unit != unit or pin == "period":
@@ -281,6 +310,7 @@ def main():
             direction, status = values[:2]
             holder, _, name = pin.rpartition("/")
             port = None
+            repeated = False
             if holder in paths:
                 port, port_direction = name, direction
             elif rest:
@@ -288,15 +318,22 @@ def main():
                 if parent in paths or (parent == "" and "" in paths and child):
                     base, index = split_bit(name)
                     port = plain(f"{child}.{base}") + index
+                    repeated = port in aliases
+                    port = aliases.get(port, port)
                     port_direction = "output" if direction == "input" else "input"
             if port is None or port not in ports:
+                continue
+
+            # An output bit that repeats an input passes the block by a wire
+            # outside it
+            if repeated and ports[port] == "input" and port_direction == "output":
                 continue
             if ports[port] != port_direction:
                 raise BudgetError(f"{block} port {port} is an {ports[port]}, the cut pin {pin} says {port_direction}")
             if status != "path":
                 unconstrained.setdefault(port, status)
                 continue
-            start, arrival, end, required, slack, start_name, end_name, crossings = values[2:]
+            start, arrival, end, required, slack, start_name, end_name, crossings, early, hold = values[2:]
             if slack < reserve_tree:
                 failures.append(f"{block} port {port} ({pin}): the unit path from {start_name} to "
                                 f"{end_name} has {slack:.3f} ns of slack, less than the "
@@ -306,12 +343,25 @@ def main():
             index = boundary_index(boundaries, holder, direction, arrival)
             if index is None:
                 raise BudgetError(f"the worst path through {pin} has no boundary at {holder}: {' '.join(crossings)}")
+
+            # Keep for the block that captures the path the delay that its hold
+            # repair must add where the minimum delay falls short of its need
+            minimum = hold_point(early, hold, arguments.hold_margin, arguments.hold_floor, reserve_tree)
+            hold_reserve = 0.0
+            if hold is not None and index == len(boundaries) - 1:
+                hold_reserve = max(0.0, hold + arguments.hold_margin - minimum)
             point = budget_point(start, end, required, boundaries, index, arguments.allowance,
-                                 reserve_tree)
+                                 reserve_tree, hold_reserve)
             worse = max if port_direction == "input" else min
             if port not in budgets or worse(point, budgets[port][0]) != budgets[port][0]:
                 budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required,
                                  len(boundaries) + 1)
+
+            # Take the earliest minimum delay on an input and the latest on an
+            # output, so that the driving block keeps every output long enough
+            # for every receiver
+            later = min if port_direction == "input" else max
+            holds[port] = later(holds.get(port, minimum), minimum)
 
         # A port with a path on one instance takes its budget
         for port in budgets:
@@ -328,8 +378,10 @@ def main():
             point = budgets[port][0]
             if ports[port] == "input":
                 lines.append(f"set_input_delay -max {point:.3f} -clock clk [get_ports {{{port}}}]")
+                lines.append(f"set_input_delay -min {holds[port]:.3f} -clock clk [get_ports {{{port}}}]")
             else:
                 lines.append(f"set_output_delay -max {period - point:.3f} -clock clk [get_ports {{{port}}}]")
+                lines.append(f"set_output_delay -min {-holds[port]:.3f} -clock clk [get_ports {{{port}}}]")
         if unconstrained:
             lines.append("")
             lines.append("# Cut ports without a timing path in the unit: nothing drives them, nothing")
@@ -341,10 +393,11 @@ def main():
         if not target.exists() or target.read_text() != text:
             target.write_text(text)
         with open(out / f"{block}.paths", "w") as table:
-            table.write("port\tbudget\tpin\tstart\tend\tstart_arrival\tarrival\tend_arrival\trequired\tblocks\n")
+            table.write("port\tbudget\tminimum\tpin\tstart\tend\tstart_arrival\tarrival\tend_arrival\t"
+                        "required\tblocks\n")
             for port in sorted(budgets):
                 point, pin, start_name, end_name, start, arrival, end, required, blocks = budgets[port]
-                table.write(f"{port}\t{point:.3f}\t{pin}\t{start_name}\t{end_name}\t"
+                table.write(f"{port}\t{point:.3f}\t{holds[port]:.3f}\t{pin}\t{start_name}\t{end_name}\t"
                             f"{start:.3f}\t{arrival:.3f}\t{end:.3f}\t{required:.3f}\t{blocks}\n")
             for port in sorted(unconstrained):
                 table.write(f"{port}\t{unconstrained[port]}\n")

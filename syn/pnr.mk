@@ -38,11 +38,15 @@ PNR_CUT = $(filter-out $(PNR_ALONE),$(PNR_BLOCKS))
 # The register that captures a path across a cut may sit on a shorter tree,
 # down to the least latency below, so every path keeps the difference for it.
 # Every block on a path first gets the allowance (ns) for an input and an
-# output port buffer at the slow corner.
+# output port buffer at the slow corner. The minimum delays come from the
+# unit's hold timing with the layout's hold margin, but never below the unit
+# figure.
 PNR_BUDGET_DIR = $(PNR_DIR)/budget
 PNR_BUDGET_LATENCY ?= 1.0
 PNR_BUDGET_TREE_MIN ?= 0.2
 PNR_BUDGET_ALLOWANCE ?= 0.4
+PNR_BUDGET_HOLD_MARGIN ?= 0.2
+PNR_BUDGET_HOLD_FLOOR ?= 0.5
 STA ?= sta
 
 # Call the flow with make flags of its own, because it fails to find its
@@ -69,7 +73,7 @@ pnr: synth-check-env
 pnr-extract:
 	@mkdir -p $(PNR_DIR)/netlist
 	@echo "pnr: extracting $(words $(PNR_CUT)) blocks, log in $(PNR_DIR)/netlist/extract.log"
-	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_CUT)" PNR_PARTS="$(PNR_PARTS)" PNR_OUT=$(PNR_DIR)/netlist \
+	@PNR_NETLIST=$(PNR_NETLIST) PNR_BLOCKS="$(PNR_CUT)" PNR_PARTS="$(PNR_PARTS)" PNR_OUT=$(PNR_DIR)/netlist PNR_PYTHON=$(PYTHON) \
 	  PNR_LIBS="$(SYNTH_LIBS_slow)" $(YOSYS) -c syn/pnr/extract.tcl \
 	  > $(PNR_DIR)/netlist/extract.log 2>&1 || { tail -n 20 $(PNR_DIR)/netlist/extract.log; exit 1; }
 
@@ -81,7 +85,9 @@ pnr-budget: pnr-extract
 	@$(PYTHON) scripts/pnr_budget.py --netlist $(PNR_NETLIST) --blocks "$(PNR_CUT)" --parts "$(PNR_PARTS)" \
 	  --block-dir $(PNR_DIR)/netlist --out $(PNR_BUDGET_DIR) --sdc $(CURDIR)/syn/tcj_top.sdc \
 	  --libs "$(SYNTH_LIBS_slow)" --lefs "$(SYNTH_LEFS)" --latency $(PNR_BUDGET_LATENCY) \
-	  --tree-min $(PNR_BUDGET_TREE_MIN) --allowance $(PNR_BUDGET_ALLOWANCE) --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)
+	  --tree-min $(PNR_BUDGET_TREE_MIN) --allowance $(PNR_BUDGET_ALLOWANCE) \
+	  --hold-margin $(PNR_BUDGET_HOLD_MARGIN) --hold-floor $(PNR_BUDGET_HOLD_FLOOR) \
+	  --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)
 
 # Time every cut block before placement with the unit budgets and with its
 # fragment, one block at a time, and tabulate the worst setup slack

@@ -69,9 +69,10 @@ set tower_perm_arrival [expr {$tower_rx_ready + $tower_wire}]
 set tower_cal_arrival [expr {$tower_perm_ready + $tower_wire}]
 
 # Every unit forms its clear from rst_n and the soft reset in one gate and
-# sends it to its sub-modules. A remainder block (<unit>_rest) has that clear
-# at its cut ports toward the sub-modules, so it must have it there 7.0 ns
-# after the edge, and a sub-module laid out alone gets it 1.5 ns later.
+# sends it to its sub-modules. A block cut from a unit (<unit>_rest, for
+# example) has that clear at its cut ports toward the sub-modules, so it must
+# have it there 7.0 ns after the edge, and a sub-module laid out alone gets it
+# 1.5 ns later.
 set clear_ready [expr {$pin_input_max + 0.5}]
 set clear_arrival [expr {$clear_ready + $unit_wire}]
 
@@ -96,12 +97,11 @@ if {[current_design] eq "tcj_top"} {
     set_input_delay -min $pin_input_min -clock clk $pin_inputs
   }
 
-  # Give the unit's clear its own budget at a cut
-  if {[string match *_rest [current_design]]} {
-    set clear_outputs [get_ports -quiet u_*_clear]
-    if {[llength $clear_outputs] > 0} {
-      set_output_delay -max [expr {$clk_period - $clear_ready}] -clock clk $clear_outputs
-    }
+  # Give the unit's clear its own budget at a cut, where a block cut from a
+  # unit sends it to the sub-modules left out
+  set clear_outputs [get_ports -quiet u_*_clear]
+  if {[llength $clear_outputs] > 0} {
+    set_output_delay -max [expr {$clk_period - $clear_ready}] -clock clk $clear_outputs
   } else {
     set clear_inputs [get_ports -quiet clear]
     if {[llength $clear_inputs] > 0} {

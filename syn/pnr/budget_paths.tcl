@@ -98,6 +98,28 @@ proc worst_arrival {pin} {
   return $arrival
 }
 
+proc earliest_arrival {pin} {
+  set arrival ""
+  foreach edge {rise fall} {
+    set value [get_property $pin arrival_min_$edge]
+    if {$value ne "" && abs($value) < 1e6 && ($arrival eq "" || $value < $arrival)} {
+      set arrival $value
+    }
+  }
+  return $arrival
+}
+
+# Find the latest time a pin's hold checks need its data to stay, from its
+# worst hold slack, or nothing where no hold check is reached
+proc hold_required {pin} {
+  set slack [get_property $pin slack_min]
+  set arrival [earliest_arrival $pin]
+  if {$slack eq "" || abs($slack) > 1e6 || $arrival eq ""} {
+    return ""
+  }
+  return [expr {$arrival - $slack}]
+}
+
 proc slack_of {pin} {
   set slack [get_property $pin slack_max]
   if {$slack eq "" || abs($slack) > 1e6} {
@@ -295,10 +317,23 @@ foreach line $lines {
     set previous_time $point_time
     set previous_owner $node
   }
+  # Take the earliest change at the driver and the latest hold requirement
+  # across the cut, for the minimum delay
+  set early [earliest_arrival $driver]
+  set hold ""
+  foreach other $loads {
+    set value [hold_required $other]
+    if {$value ne "" && ($hold eq "" || $value > $hold)} {
+      set hold $value
+    }
+  }
+  set early [expr {$early eq "" ? "-" : [format %.4f $early]}]
+  set hold [expr {$hold eq "" ? "-" : [format %.4f $hold]}]
+
   puts $out [join [list $instance $pin $direction path \
     [format %.4f $start_arrival] [format %.4f $arrival] [format %.4f $end_arrival] \
     [format %.4f $required] [format %.4f $slack] \
-    [get_full_name $first] [get_full_name $endpoint] [join $crossings " "]] "\t"]
+    [get_full_name $first] [get_full_name $endpoint] [join $crossings " "] $early $hold] "\t"]
 }
 puts $out "complete"
 close $out

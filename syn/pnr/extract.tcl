@@ -19,6 +19,7 @@ proc port_width {wire} {
 }
 
 yosys -import
+set script_dir [file dirname [file normalize [info script]]]
 
 # Sub-modules of at least this many cells leave a unit's remainder block
 set rest_minimum 5000
@@ -158,6 +159,44 @@ proc cut_remainder {unit block {named {}}} {
   }
   opt_clean -purge
   puts "pnr: $block drops $unread inputs that nothing reads ($unread_bits bits)"
+
+  # Drop the output bits that repeat an input or an output bit kept before
+  # The unit fans one net out to several sub-module instances (the
+  # configuration to each cluster slot, a window column to the neighbouring
+  # slots), and the block needs one pin for it. An output keeps its name and
+  # the bits that bring a new net out, in order. Every bit that moves or goes
+  # is listed with the bit that now stands for it, so that its paths in the
+  # unit are budgeted there.
+  set ports_file $::env(PNR_OUT)/$block.ports.json
+  yosys select -module $block
+  write_json -selected $ports_file
+  yosys select -clear
+  set python python3
+  if {[info exists ::env(PNR_PYTHON)]} {
+    set python $::env(PNR_PYTHON)
+  }
+  set plan [exec $python [file join $::script_dir repeated_ports.py] \
+    $ports_file $block $::env(PNR_OUT)/$block.aliases]
+  file delete $ports_file
+  set dropped_bits 0
+  yosys cd $block
+  foreach line [split $plan "\n"] {
+    if {$line eq ""} {
+      continue
+    }
+    set kept [lassign $line port]
+    incr dropped_bits [expr {[port_width w:$port] - [llength $kept]}]
+    yosys rename $port ${port}_repeated
+    yosys delete -port w:${port}_repeated
+    if {[llength $kept] > 0} {
+      yosys add -output $port [llength $kept]
+      set bits [lmap index [lreverse $kept] {string cat ${port}_repeated \[ $index \]}]
+      yosys connect -set $port [join $bits ,]
+    }
+  }
+  yosys cd ..
+  opt_clean -purge
+  puts "pnr: $block drops $dropped_bits output bits that repeat another port"
 }
 
 foreach block $::env(PNR_BLOCKS) {
