@@ -12,9 +12,10 @@ include $(SRC)/syn/pnr/tcj_lut_banks_column.mk
 export DIE_AREA = 0 0 1024.80 657.72
 export CORE_AREA = 20.16 22.68 1004.64 635.04
 
-# Bring the 5,136 port bits out on all four edges, two layers each way, where
-# about 7,300 pins fit at two-track spacing. Only about 1,100 of them connect
-# to anything, and the left and right edges alone hold 3,100.
+# Bring the port bits out on all four edges, two layers each way, where about
+# 7,300 pins fit at two-track spacing. The cut left 5,136 of them, of which
+# 774 stay once the inputs that nothing reads and the repeated output bits are
+# dropped.
 export PLACE_PINS_ARGS =
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4

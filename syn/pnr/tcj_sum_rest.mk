@@ -1,10 +1,10 @@
 # Sums remainder layout
 
 # Bring the pins out on two layers each way, at 20% utilization. The cut
-# leaves 1,578 port bits around 476 cells (the two sum trees and the CORDIC sit
-# outside), more than one layer holds around a core at the default
-# utilization. Pins one track apart broke the spacing rule next to the clock
-# pin, so they keep the default two-track spacing.
+# leaves 476 cells (the two sum trees and the CORDIC sit outside) and 1,578
+# port bits, of which 195 stay once the inputs that nothing reads are dropped.
+# Pins one track apart broke the spacing rule next to the clock pin, so they
+# keep the default two-track spacing.
 export CORE_UTILIZATION = 20
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
