@@ -100,20 +100,23 @@ def read_crossings(crossings):
 
 # Place the budget point at one block boundary of a path. The unit timing
 # gives every clock pin the same latency, but the register that captures the
-# path may sit on a shorter block clock tree, so the required time first comes
-# down by the difference (reserve). The block that captures the path also
-# keeps the delay that its hold repair must add (hold_reserve). Every block on
-# the path then gets the allowance for its port buffers out of the slack, and
-# the rest of the slack is shared in proportion to the delay before the point.
-def budget_point(start, end, required, boundaries, index, allowance, reserve_tree, hold_reserve):
+# path may sit on a shorter block clock tree and the one that launches it on a
+# longer one, so the slack first loses both differences (reserve_tree and
+# reserve_launch), and every boundary point comes later by the second. The
+# block that captures the path also keeps the delay that its hold repair must
+# add (hold_reserve). Every block on the path then gets the allowance for its
+# port buffers and delay cells out of the slack, and the rest of the slack is
+# shared in proportion to the delay before the point.
+def budget_point(start, end, required, boundaries, index, allowance, reserve_tree, reserve_launch,
+                 hold_reserve):
     blocks = len(boundaries) + 1
-    slack = required - reserve_tree - end
+    slack = required - reserve_tree - reserve_launch - end
     reserve = min(allowance, slack / blocks)
     hold_reserve = min(hold_reserve, max(0.0, slack - blocks * reserve))
     delay = end - start
     share = (slack - hold_reserve - blocks * reserve) / delay if delay > 0 else 0.0
     arrival = boundaries[index][0]
-    return arrival + (arrival - start) * share + (index + 1) * reserve
+    return arrival + reserve_launch + (arrival - start) * share + (index + 1) * reserve
 
 
 # Place the minimum delay at a cut pin. The driving block is asked to keep its
@@ -184,6 +187,8 @@ def main():
                         help="time (ns) for the port buffers of every block on a path")
     parser.add_argument("--tree-min", required=True, type=float,
                         help="least clock latency (ns) of a block clock tree")
+    parser.add_argument("--tree-max", required=True, type=float,
+                        help="largest clock latency (ns) of a block clock tree")
     parser.add_argument("--hold-margin", required=True, type=float,
                         help="hold slack (ns) that the layout's repair keeps")
     parser.add_argument("--hold-floor", required=True, type=float,
@@ -197,7 +202,11 @@ def main():
     if not 0 <= arguments.tree_min <= arguments.latency:
         raise BudgetError(f"the least block clock latency {arguments.tree_min} ns must lie between "
                           f"0 and the latency {arguments.latency} ns")
+    if arguments.tree_max < arguments.latency:
+        raise BudgetError(f"the largest block clock latency {arguments.tree_max} ns must not lie below "
+                          f"the latency {arguments.latency} ns")
     reserve_tree = arguments.latency - arguments.tree_min
+    reserve_launch = arguments.tree_max - arguments.latency
 
     scripts = Path(__file__).resolve().parent.parent / "syn" / "pnr"
     out = Path(arguments.out)
@@ -334,10 +343,10 @@ def main():
                 unconstrained.setdefault(port, status)
                 continue
             start, arrival, end, required, slack, start_name, end_name, crossings, early, hold = values[2:]
-            if slack < reserve_tree:
+            if slack < reserve_tree + reserve_launch:
                 failures.append(f"{block} port {port} ({pin}): the unit path from {start_name} to "
                                 f"{end_name} has {slack:.3f} ns of slack, less than the "
-                                f"{reserve_tree:.3f} ns reserved for a shorter clock tree")
+                                f"{reserve_tree + reserve_launch:.3f} ns reserved for other clock trees")
                 continue
             boundaries = read_crossings(crossings)
             index = boundary_index(boundaries, holder, direction, arrival)
@@ -351,7 +360,7 @@ def main():
             if hold is not None and index == len(boundaries) - 1:
                 hold_reserve = max(0.0, hold + arguments.hold_margin - minimum)
             point = budget_point(start, end, required, boundaries, index, arguments.allowance,
-                                 reserve_tree, hold_reserve)
+                                 reserve_tree, reserve_launch, hold_reserve)
             worse = max if port_direction == "input" else min
             if port not in budgets or worse(point, budgets[port][0]) != budgets[port][0]:
                 budgets[port] = (point, pin, start_name, end_name, start, arrival, end, required,

@@ -36,15 +36,18 @@ PNR_CUT = $(filter-out $(PNR_ALONE),$(PNR_BLOCKS))
 # Blocks cut inside a unit get port budgets from the unit's own timing, with
 # this clock latency (ns) at every register standing for a block clock tree.
 # The register that captures a path across a cut may sit on a shorter tree,
-# down to the least latency below, so every path keeps the difference for it.
-# Every block on a path first gets the allowance (ns) for an input and an
-# output port buffer at the slow corner. The minimum delays come from the
-# unit's hold timing with the layout's hold margin, but never below the unit
-# figure.
+# down to the least latency below, and the one that launches it on a longer
+# one, up to the largest, so every path keeps both differences. The sorter
+# blocks of 35,000 to 49,000 cells at 25% to 30% utilization took 0.8 to 1.5 ns
+# at the slow corner. Every block on a path first gets the allowance (ns) for
+# an input port buffer and an output delay cell (about 0.9 ns) at the slow
+# corner. The minimum delays come from the unit's hold timing with the
+# layout's hold margin, but never below the unit figure.
 PNR_BUDGET_DIR = $(PNR_DIR)/budget
 PNR_BUDGET_LATENCY ?= 1.0
 PNR_BUDGET_TREE_MIN ?= 0.2
-PNR_BUDGET_ALLOWANCE ?= 0.4
+PNR_BUDGET_TREE_MAX ?= 1.5
+PNR_BUDGET_ALLOWANCE ?= 1.0
 PNR_BUDGET_HOLD_MARGIN ?= 0.2
 PNR_BUDGET_HOLD_FLOOR ?= 0.5
 STA ?= sta
@@ -85,7 +88,7 @@ pnr-budget: pnr-extract
 	@$(PYTHON) scripts/pnr_budget.py --netlist $(PNR_NETLIST) --blocks "$(PNR_CUT)" --parts "$(PNR_PARTS)" \
 	  --block-dir $(PNR_DIR)/netlist --out $(PNR_BUDGET_DIR) --sdc $(CURDIR)/syn/tcj_top.sdc \
 	  --libs "$(SYNTH_LIBS_slow)" --lefs "$(SYNTH_LEFS)" --latency $(PNR_BUDGET_LATENCY) \
-	  --tree-min $(PNR_BUDGET_TREE_MIN) --allowance $(PNR_BUDGET_ALLOWANCE) \
+	  --tree-min $(PNR_BUDGET_TREE_MIN) --tree-max $(PNR_BUDGET_TREE_MAX) --allowance $(PNR_BUDGET_ALLOWANCE) \
 	  --hold-margin $(PNR_BUDGET_HOLD_MARGIN) --hold-floor $(PNR_BUDGET_HOLD_FLOOR) \
 	  --yosys $(YOSYS) --sta $(STA) --openroad $(OPENROAD)
 
