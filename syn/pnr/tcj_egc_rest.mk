@@ -16,3 +16,12 @@ export CORE_AREA = 20.16 22.68 1500.48 899.64
 # stacks, and the router cannot move a pin
 export IO_PLACER_H = Metal3
 export IO_PLACER_V = Metal2 Metal4
+
+# Repair hold again on the routed wires (syn/pnr/route_hold.tcl). The minimum
+# delays of the outputs toward the box slices and the cluster slots reach
+# 1.0 ns, so those outputs need delay of their own, and the repair after
+# global routing saw the fast corner's clock tree slower than it is once
+# routed. The first run with these budgets ended 0.074 ns short of hold at an
+# output toward the box slices (u_box_lower), with 1.0 ns of setup to spare.
+export POST_DETAIL_ROUTE_TCL = $(SRC)/syn/pnr/route_hold.tcl
+export TCJ_ROUTE_HOLD_MARGIN = 0.1
