@@ -26,19 +26,16 @@ works in ``build/synth/small/`` and writes ``build/synth/report-small.txt``.
 the flow's threads (2).
 
 A flow folder starts afresh when ``syn/config.mk``, ``syn/keep.tcl``,
-``syn/tcj_top.sdc`` or the file list is newer than its netlist, because the
-flow tracks only the sources. The front end gives every instance a module of
-its own, so ``syn/keep.tcl`` merges the modules that elaborated alike and
-names the rest after their source. ABC then maps each distinct unit and
-sub-unit once.
-
-``scripts/synth_sta.tcl`` times the netlist in OpenROAD. Before placement a
-select that drives two thousand flops through one gate would show as a path of
-a hundred nanoseconds, so ``repair_design -pre_placement`` first buffers every
-net to a fanout of 32, with no wire load. The report gives cells, area, flops
-and macros per unit and per distinct module, the worst slack at both corners
-with the 20 worst paths, the register-to-register endpoints slower than the
-reference stage, folded into stages, and the check that each triplicated
+``syn/tcj_top.sdc`` or the file list is newer than its netlist. The front end
+gives every instance a module of its own, so ``syn/keep.tcl`` merges the
+modules that elaborated alike, and ABC maps each distinct unit and sub-unit
+once. ``scripts/synth_sta.tcl`` times the netlist in OpenROAD. Before placement
+a select that drives two thousand flops through one gate would show as a path
+of a hundred nanoseconds, so ``repair_design -pre_placement`` first buffers
+every net to a fanout of 32, with no wire load. The report gives cells, area,
+flops and macros per unit and per distinct module, the worst slack at both
+corners with the 20 worst paths, the register-to-register endpoints slower than
+the reference stage, folded into stages, and the check that each triplicated
 register keeps three copies read by its voter. The path reports are in
 ``build/synth/sta/``. ``make synth`` fails on a missing or unreadable timing
 result and on a lost triplicated copy, but not on negative slack, so you must
@@ -134,11 +131,12 @@ rx lanes                        489       2.73       clear and word select, or t
 Sub-modules of the smallest build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The distinct sub-modules are below, per instance and with their own
-sub-modules included, and with their macros in parentheses. The gain banks ``tcj_lut_banks_1`` and ``tcj_lut_banks_0`` sit in
-``tcj_cal`` and ``tcj_jet``, and at 16 rows in eta they take quarter-full
-64-word macros. A unit's own logic is its total less its sub-modules (28,243
-cells in ``tcj_egc``, 476 in ``tcj_sum``).
+The distinct sub-modules are below, per instance and with their own sub-modules
+included, and with their macros in parentheses. The gain banks
+``tcj_lut_banks_1`` and ``tcj_lut_banks_0`` sit in ``tcj_cal`` and ``tcj_jet``,
+and at 16 rows in eta they take quarter-full 64-word macros. A unit's own logic
+is its total less its sub-modules (28,243 cells in ``tcj_egc``, 476 in
+``tcj_sum``).
 
 ================== ========= ======= ====== ============== ================== ========= ======= ====== ==============
 Module             Instances Cells   Flops  Area (µm²)     Module             Instances Cells   Flops  Area (µm²)
@@ -197,13 +195,14 @@ Each figure is a time after the clock edge at the block's clock pin, which the
 chip's clock tree is assumed to reach in every unit at once. A unit output
 leaves a flop and must be at its port by 4.0 ns, which covers the unit's clock
 tree (about 1.3 ns slow in the large units), the clock-to-output time and the
-buffers to the die edge. With up to 1.5 ns of wire, an input arrives at
-5.5 ns. On the short side an output must hold until 0.5 ns, and an input must
-be accepted at 0.5 ns with no wire. The towers pass the reorderer from the rx output flops to the
-calibration's first flops in one cycle, so these three units, which sit in a
-row, get 1.0 ns of wire per crossing. A unit forms its clear from ``rst_n``
-and the soft reset in one gate, so a remainder must drive the clear at its cut
-ports by 7.0 ns, and a sub-module laid out alone receives it at 8.5 ns.
+buffers to the die edge. With up to 1.5 ns of wire, an input arrives at 5.5 ns.
+On the short side an output must hold until 0.5 ns, and an input must be
+accepted at 0.5 ns with no wire. The towers pass the reorderer from the rx
+output flops to the calibration's first flops in one cycle, so these three
+units, which sit in a row, get 1.0 ns of wire per crossing. A unit forms its
+clear from ``rst_n`` and the soft reset in one gate, so a remainder must drive
+the clear at its cut ports by 7.0 ns, and a sub-module laid out alone receives
+it at 8.5 ns.
 
 ===================================================== ===================== =======
 Ports                                                 Maximum delay (ns)    Minimum
@@ -222,18 +221,18 @@ sub-module input ``clear``                            8.5                   0.5
 Cut-port budgets
 ~~~~~~~~~~~~~~~~
 
-A block cut inside a unit also has ports between two of its sub-modules, where
-a path from flop to flop has a whole cycle and the unit budgets would leave it
-1.5 ns short before its first gate. ``make pnr-budget``
-(``scripts/pnr_budget.py``), which ``make pnr`` runs before the flow, gives
-these ports budgets from the unit's own timing. Each unit that holds a cut
-block is cut whole from the netlist, buffered as in ``make synth`` and timed
-once with the unit budgets at its ports and 1.0 ns of clock latency
-(``PNR_BUDGET_LATENCY``) at every register and macro clock pin, standing for
-the clock tree of a block of 10,000 to 50,000 cells. The worst path through
-each cut pin comes from that one timing update. At the smallest build the
-timing of ``tcj_jet`` takes about 5 minutes, 1.5 of them for its 17,017 cut
-pin bits, where a path search per pin took 55 minutes for 14,569 bits.
+A block cut inside a unit has ports between sub-modules, where a path from flop
+to flop has a whole cycle and the unit budgets would leave it 1.5 ns short
+before its first gate. ``make pnr-budget`` (``scripts/pnr_budget.py``), which
+``make pnr`` runs first, gives these ports budgets from the unit's own timing.
+Each unit that holds a cut block is cut whole from the netlist, buffered as in
+``make synth`` and timed once with the unit budgets at its ports and 1.0 ns of
+clock latency (``PNR_BUDGET_LATENCY``) at every register and macro clock pin,
+standing for the clock tree of a block of 10,000 to 50,000 cells. The worst
+path through each cut pin comes from that one timing update. At the smallest
+build the timing of ``tcj_jet`` takes about 5 minutes, 1.5 of them for its
+17,017 cut pin bits, where a path search per pin took 55 minutes for 14,569
+bits.
 
 The register that captures a path may sit on a shorter clock tree than the one
 that launches it, so each path first keeps back, for the receiving block, its
@@ -287,10 +286,9 @@ name the blocks of its partition, which the results table lists::
 ``build/pnr/`` or ``build/pnr-<build>/``. ``PNR_BLOCKS`` names the blocks (13
 of the default build unless given), ``PNR_ALONE`` those synthesized alone, and
 ``PNR_NETLIST`` another netlist to cut from. ``PNR_JOBS`` blocks run at once
-with ``PNR_CORES`` threads each (2 and 2). Each block has a folder such as
-``build/pnr-small/tcj_tx/`` with the flow's log in ``flow.log``, and is laid
-out again only when its netlist, source, settings or budget fragment, the
-configuration, the constraints or a script of ``syn/pnr/`` changed.
+with ``PNR_CORES`` threads each (2 and 2). A block's flow log is in its folder
+(``build/pnr-small/tcj_tx/flow.log``, for example). A block is laid out again
+only when its netlist or any setting, script or budget it reads changed.
 
 The run ends with a table from ``scripts/pnr_report.py`` of each block's cells,
 area, utilization, slack at both corners, router DRC violations and run time.
