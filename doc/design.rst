@@ -631,7 +631,7 @@ the second stage, so the gain is selected there. The rows are already read
 two strips ahead, and a select one stage earlier would need a read three
 strips ahead, which the first strips of an event do not allow. The three
 Booth rows keep the
-product stage to one carry-save level behind three selects (4.54 ns in the
+product stage to one carry-save level behind three selects (4.88 ns in the
 `stage table <implementation.rst#stage-rule>`_), at a cost of about 580 flops
 and 128 12-bit adders.
 

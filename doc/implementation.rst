@@ -44,45 +44,44 @@ read the timing table.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-The figures are from ``make synth`` and ``make synth SYNTH_BUILD=small`` on the
-RTL before the spy and the gain banks took every SRAM macro input from flops.
-Areas include the SRAM macros, which are 8 in ``tcj_cal``, 6 in ``tcj_jet`` and
-20 in ``tcj_spy`` in the default build (12 at the smallest build).
-
-.. RESULT: figures of make synth SYNTH_BUILD=small (and of make synth, if run) on this release's RTL, and the RTL named above
+The figures are from ``make synth`` and ``make synth SYNTH_BUILD=small`` on
+this release's RTL, in which the spy and the gain banks take every SRAM macro
+input from flops. Areas include the SRAM macros, which are 8 in ``tcj_cal``, 6
+in ``tcj_jet`` and 20 in ``tcj_spy`` in the default build (12 at the smallest
+build).
 
 ================= ========= ======= ========== ======= ======= ==========
 Unit              Default                      Smallest
 ----------------- ---------------------------- --------------------------
 \                 Cells     Flops   Area (mm²) Cells   Flops   Area (mm²)
 ================= ========= ======= ========== ======= ======= ==========
-tcj_cal           165,110   8,767   2.80       58,580  4,597   1.19
-tcj_csr           18,156    2,266   0.26       16,353  1,965   0.23
-tcj_ctl           5,728     858     0.08       5,553   853     0.08
-tcj_egc           502,846   52,574  6.72       234,527 26,339  3.12
-tcj_jet           586,555   84,767  9.77       249,710 38,735  4.22
+tcj_cal           175,972   9,354   2.98       64,155  5,083   1.24
+tcj_csr           18,024    2,266   0.26       16,360  1,965   0.23
+tcj_ctl           5,639     858     0.08       5,547   853     0.08
+tcj_egc           504,224   52,574  6.72       234,077 26,339  3.11
+tcj_jet           588,322   84,813  9.78       249,449 38,768  4.24
 tcj_perm          17,133    13,521  0.70       5,246   3,425   0.19
-tcj_rx            38,138    5,778   0.59       18,528  2,903   0.29
-tcj_sort_1 (e/γ)  207,317   12,028  3.45       77,142  5,481   1.02
-tcj_sort_2 (jets) 112,312   5,493   1.61       22,508  1,883   0.30
-tcj_sort_0 (taus) 142,389   10,972  2.44       48,886  4,425   0.68
-tcj_spy           21,304    2,935   2.01       19,329  2,768   1.40
-tcj_sum           208,514   11,703  2.74       79,119  7,630   1.02
-tcj_tx            11,999    1,600   0.19       11,067  1,505   0.18
-total             2,037,501 213,262 33.36      846,548 102,509 13.91
+tcj_rx            37,981    5,778   0.59       18,583  2,903   0.29
+tcj_sort_1 (e/γ)  207,255   12,028  3.44       77,150  5,481   1.03
+tcj_sort_2 (jets) 112,255   5,493   1.62       22,484  1,883   0.30
+tcj_sort_0 (taus) 142,368   10,972  2.44       48,904  4,425   0.68
+tcj_spy           27,800    3,940   2.11       21,744  3,261   1.44
+tcj_sum           208,400   11,703  2.69       79,158  7,630   1.02
+tcj_tx            12,011    1,600   0.19       10,628  1,505   0.17
+total             2,057,384 214,900 33.59      853,485 103,521 14.02
 ================= ========= ======= ========== ======= ======= ==========
 
-The default build took 41 minutes with a peak of 4.2 GB and its timing 36
-minutes with about 6.8 GB, beside layouts, and the smallest build 27 minutes
-with 1.9 GB. Setup is met by +2.833 ns and +5.558 ns at the slow and fast
-corners in the default build and by +2.740 ns and +5.490 ns at the smallest,
-each on the path from the ``pstrb`` pin into the csr's answer register. The
-worst register-to-register path of the default build takes 5.507 ns slow (an
-SRAM macro's clock to output) and 2.046 ns fast. Hold before the clock tree is
-−0.554 ns and −0.197 ns (−0.553 ns and −0.197 ns at the smallest build) at the
-SRAM macros' data pins, which the layout flow repairs after clock tree
-synthesis. All 21 triplicated registers keep three copies read by their voter,
-in 13 distinct modules of the default build and 12 of the smallest.
+The default build took 30 minutes of synthesis and its timing about 27
+minutes, and the smallest build 8 minutes, on a machine shared with layouts.
+Setup is met by +2.627 ns and +5.476 ns at the slow and fast corners in the
+default build and by +2.740 ns and +5.497 ns at the smallest, each on the path
+from the ``pstrb`` pin into the csr's answer register. The worst
+register-to-register path takes 5.574 ns slow (an input buffer macro's clock
+to output in the spy) and 2.133 ns fast in the default build. Hold before the
+clock tree is −0.571 ns and −0.204 ns (−0.587 ns and −0.215 ns at the smallest
+build) at the SRAM macros' data pins, which the layout flow repairs after clock
+tree synthesis. All 21 triplicated registers keep three copies read by their
+voter, in 13 distinct modules of the default build and 12 of the smallest.
 
 Stage rule
 ~~~~~~~~~~
@@ -96,19 +95,23 @@ slower endpoints of the default build into kinds of stage, with the logic the
 RTL forms between the registers (only the worst path was read gate by gate).
 The rows were tallied on an earlier ``make synth`` run (40,254 endpoints),
 before the last changes to the spy, the csr and the eta-sum slice, and no row
-is a miss. The run above gives 39,618 endpoints, each unit's worst within
-0.08 ns of its rows (the ARM check 4.91 ns, the frame builder 3.60 ns). The
-e/γ clusterer and the reorderer have no endpoint over the reference stage.
+is a miss. The run above gives 40,310 endpoints. Two rows grew with this
+release's RTL, and the table gives their new worst delays. The calibration row
+select now also chooses the held first row, which adds a select before the
+carry-save level (4.88 ns, 4.54 ns before), and the ARM check reaches the read
+data in 5.13 ns (4.91 ns before) with the same logic. Every other unit's worst
+stage is within 0.08 ns of its rows. The e/γ clusterer and the reorderer have
+no endpoint over the reference stage.
 
 =============================== ========= ========== ========================================= ======================================
 Stages                          Endpoints Worst (ns) Logic in the stage                        Longer because
 =============================== ========= ========== ========================================= ======================================
-RAM macro to its output         2,084     5.51       none                                      the macro's clock to output
+RAM macro to its output         2,084     5.57       none                                      the macro's clock to output
 register (gains, spy buffers)
-``tcj_csr`` ARM check into the  34        4.83       byte merge, 32-bit subtract as two 16-bit the answer is decided at the setup
+``tcj_csr`` ARM check into the  34        5.13       byte merge, 32-bit subtract as two 16-bit the answer is decided at the setup
 APB answer                                           halves, zero compare, answer select       edge, so the check shares the stage
                                                                                                with the read select
-Calibration gain rows into the  1,920     4.54       bank and gain selects, Booth digit        three selects before the carry-save
+Calibration gain rows into the  1,920     4.88       source and gain selects, Booth digit      three selects before the carry-save
 product rows                                         select, one carry-save level              level
 Sums (MET and MHT slices, MHT   6,276     3.98       a 16-bit add and its carry select, or a   the select after the add and the
 digits, threshold copies)                            digit select and a carry-save level       threshold copies' fanout

@@ -161,9 +161,9 @@ make target that measured it.
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
-| Synthesis of the full default build | completes within two hours of wall time | completes in 41 minutes on a loaded machine with a peak of 4.2 GB; 2,037,501 cells, 213,262 flops, 33.36 mm² with the SRAM macros | `make synth` |
-| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.833 ns slow and +5.558 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.507 ns slow (an SRAM macro's clock to output) and 2.046 ns fast. Hold before the clock tree −0.554 ns slow and −0.197 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
-| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 39,618 endpoints over 2.344 ns at the slow corner, the worst 5.507 ns (an SRAM macro's clock to output) and 4.907 ns in logic (the csr's ARM check). The stages were tallied into kinds on the run before this release's changes, where no row is a miss, and every unit's worst delay is within 0.08 ns of them ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
+| Synthesis of the full default build | completes within two hours of wall time | completes in 30 minutes on a machine shared with layouts; 2,057,384 cells, 214,900 flops, 33.59 mm² with the SRAM macros | `make synth` |
+| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.627 ns slow and +5.476 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro's clock to output) and 2.133 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
+| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,310 endpoints over 2.344 ns at the slow corner, the worst 5.574 ns (an SRAM macro's clock to output) and 5.126 ns in logic (the csr's ARM check into the read data). The stages were tallied into kinds on an earlier run, where no row is a miss. Against those rows the calibration row select grew to 4.88 ns with the held first row and the ARM check to 5.13 ns with the same logic, and every other unit's worst delay is within 0.08 ns ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build 23 of 30 blocks pass (`tcj_ctl`, `tcj_rx`, `tcj_perm`, `tcj_csr`, `tcj_tx`, `tcj_cal_rest`, `tcj_egc_slot`, `tcj_egc_box_slice`, `tcj_jet_eta_slice`, `tcj_jet_eta_rest`, `tcj_jet_cal`, `tcj_jet_pu`, `tcj_jet_ring`, `tcj_jet_seed_slice`, `tcj_jet_seed_rest`, `tcj_sort_net_1`, `tcj_sort_2`, `tcj_sort_merge_0`, `tcj_sort_merge_1`, `tcj_cordic`, `tcj_sum_met`, `tcj_sum_mht`, `tcj_sum_rest`), and `tcj_ctl` at the default build. The blocks whose RTL this release changed (`tcj_csr`, `tcj_jet_eta_slice`, `tcj_jet_eta_rest`, `tcj_spy`) were laid out again on it. The misses and their best figures are in the known issues ([Results](doc/implementation.rst#results)) | `make pnr` |
 
@@ -246,11 +246,11 @@ slack, and seven blocks miss.
   ([Results](doc/implementation.rst#results)).
 - The calibration gain is selected in the stage where its row leaves the RAM
   output register, because the first two strips of an event cannot be read
-  two strips ahead. Booth rows hold that stage to 4.54 ns ([Jet and cluster
+  two strips ahead. Booth rows hold that stage to 4.88 ns ([Jet and cluster
   arithmetic](doc/design.rst#jet-and-cluster-arithmetic)).
 - The csr's ARM check is decided in the setup cycle of the access, with the
   answer, so its subtract, zero compare and read select share one stage
-  (4.91 ns). It is within the stage rule, and the longest stage of logic in
+  (5.13 ns). It is within the stage rule, and the longest stage of logic in
   the design ([Register block](doc/design.rst#register-block)).
 - The configuration outputs of `tcj_csr` are the majority votes of their
   three copies, so they leave the unit through one gate of logic after the
