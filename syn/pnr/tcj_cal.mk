@@ -10,10 +10,18 @@ ifneq ($(TCJ_BUILD),small)
 $(error tcj_cal: a die size is given for the smallest build only)
 endif
 
-# Size the die for about 40% utilization of the core beside the column. The
-# column takes about 790 by 780 um, and the cells about 760,000 um².
-export DIE_AREA = 0 0 1600.32 1600.20
-export CORE_AREA = 20.16 22.68 1580.16 1577.52
+# Size the die for about 25% utilization of the core beside the column, and
+# widen the channels between the pin edges of a pair to 120 um. On a 1.6 mm
+# die with 60 um channels global routing overflowed on 4,700 routing cells,
+# nearly all vertical and over the macros, on the gain banks' own nets (the
+# read data and its selects), which can only pass the column through the side
+# channels. On this die with 90 um channels 136 horizontal overflows were left
+# after 20 iterations, all where the channels open to the sides. With 120 um
+# channels about 60 were still left after 20 iterations, in the mouths of the
+# second channel from the bottom, so this floorplan does not yet route.
+export TCJ_MACRO_CHANNEL = 120
+export DIE_AREA = 0 0 1900.32 1900.08
+export CORE_AREA = 20.16 22.68 1880.16 1877.40
 
 # Bring the pins out on every edge, because the column leaves room above and
 # below it
