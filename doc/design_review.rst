@@ -313,3 +313,49 @@ fault and four weaknesses, and all five are closed:
 ``tcj_spy_in`` takes its read column from one bit of the lane number, so it
 holds exactly two columns, although its checker takes the column count as a
 parameter. That stays open.
+
+Registered RAM requests
+-----------------------
+
+Two changes drive every SRAM macro pin from flops of its unit: the gain banks
+register the window request, decide the jet refill one edge earlier, read the
+calibration row two strips ahead and hold row zero of each bank in flops, and
+the spy registers its window, capture and playback requests. Each was reviewed
+by a reviewer outside it, from the requirements, the specification and the
+design description, with the RTL read to work the cases through. Neither
+review found a fault. The bank review worked a window write and a refill on row
+zero at one edge, a write to the idle row zero while the held copy is read, a
+parity test write, a cancel at the swap edge, a soft reset in the refill,
+``rst_n`` at each edge of a window write, events back to back and with gaps,
+and N_ETA 16 and 64. The spy review worked a capture pending at the freeze edge,
+a window write beside a pending capture, playback starting and stopping around
+a pending access, resets at each edge of the playback read ahead, the two-edge
+SPY_LANE hold, gaps between played events and playback wrapping from row 255.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - The held first row was given as 468 flops, but its select copies add 67
+     - weakness (document)
+     - the design description gives 535
+     - a Yosys count of the calibration unit bench
+   * - A held row whose parity error is ignored survived the top-level suite,
+       because ``parity`` writes calibration row 3
+     - weakness (test gap)
+     - new test ``parity_first_row`` on row zero of both windows
+     - ``parity_first_row``
+   * - The test plan and README still described four wait states, reads one
+       cycle ahead and the macro paths that the changes removed
+     - weakness (documents)
+     - rewritten with this release's synthesis and layout figures
+     - ``make synth``, ``make pnr``
+   * - A gap in the event schedule and a reset during the playback read ahead
+       were reached by no test
+     - weakness (test gap)
+     - the spy unit test plays across gaps of 1 to 7 edges and resets at each
+       edge of the read ahead
+     - ``make test-spy``

@@ -134,31 +134,11 @@ rx lanes                        489       2.73       clear and word select, or t
 Sub-modules of the smallest build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The distinct sub-modules are below, per instance and with their own sub-modules
-included, and with their macros in parentheses. The gain banks
-``tcj_lut_banks_1`` and ``tcj_lut_banks_0`` sit in ``tcj_cal`` and ``tcj_jet``,
-and at 16 rows in eta they take quarter-full 64-word macros. A unit's own logic
-is its total less its sub-modules (28,243 cells in ``tcj_egc``, 476 in
-``tcj_sum``).
-
-================== ========= ======= ====== ============== ================== ========= ======= ====== ==============
-Module             Instances Cells   Flops  Area (µm²)     Module             Instances Cells   Flops  Area (µm²)
-================== ========= ======= ====== ============== ================== ========= ======= ====== ==============
-tcj_lut_banks_1    1         5,621   487    475,005 (8)    tcj_perm_sp        1         5,089   3,328  181,418
-tcj_csr_cfg        1         8,847   993    122,838        tcj_rx_lane        8         2,295   357    35,794
-tcj_csr_status     1         3,866   716    62,743         tcj_sort_net_1     1         29,313  3,996  464,868
-tcj_egc_slot       16        9,058   866    114,308        tcj_sort_merge_1   1         42,462  312    462,810
-tcj_egc_box        1         61,356  7,488  834,560        tcj_sort_net_2     1         8,596   1,188  138,174
-tcj_egc_box_slice  4         15,339  1,872  208,640        tcj_sort_merge_2   1         11,183  84     113,950
-tcj_jet_cal        1         19,444  1,664  248,380        tcj_sort_net_0     1         25,562  3,456  413,517
-tcj_jet_eta        1         117,437 19,744 1,860,882      tcj_sort_merge_0   1         19,391  144    200,675
-tcj_jet_eta_slice  8         14,673  2,468  232,557        tcj_spy_frame      1         3,991   592    431,283 (4)
-tcj_lut_banks_0    1         3,666   384    351,550 (6)    tcj_spy_in         1         5,306   594    815,931 (8)
-tcj_jet_pu         1         22,225  3,284  326,643        tcj_spy_record     1         6,535   1,105  99,852
-tcj_jet_ring       1         34,623  3,334  543,600        tcj_cordic         1         6,898   1,005  103,672
-tcj_jet_seed       1         52,019  10,103 880,174        tcj_sum_met        1         32,580  3,438  424,824
-tcj_jet_seed_slice 8         6,485   1,262  109,787        tcj_sum_mht        1         39,165  3,077  480,138
-================== ========= ======= ====== ============== ================== ========= ======= ====== ==============
+``build/synth/report-small.txt`` lists every distinct module of the smallest
+build once, per instance and with its own sub-modules included, with its
+cells, flops, area and macros. The layout blocks below are cut from those
+modules. At 16 rows in eta the gain banks of ``tcj_cal`` and ``tcj_jet`` take
+quarter-full 64-word macros.
 
 Constraints
 -----------
@@ -237,23 +217,33 @@ build the timing of ``tcj_jet`` takes about 5 minutes, 1.5 of them for its
 17,017 cut pin bits, where a path search per pin took 55 minutes for 14,569
 bits.
 
-The register that captures a path may sit on a shorter clock tree than the one
-that launches it, so each path first keeps back, for the receiving block, its
-clock tree and a register's setup time.
-
-.. RESULT: how pnr_budget.py forms the receiving block's reserve (figures, make variables and defaults, and whether PNR_BUDGET_TREE_MIN stays)
-
-Every block on the path then gets 0.4 ns of the slack
-(``PNR_BUDGET_ALLOWANCE``) for an input and an output port buffer, and the rest
-is shared in proportion to the delay. The driving block must have the signal
+The register that captures a path may sit on a shorter clock tree than 1.0 ns,
+down to 0.2 ns (``PNR_BUDGET_TREE_MIN``), and the one that launches it on a
+longer one, up to 1.5 ns (``PNR_BUDGET_TREE_MAX``), the longest tree measured
+in the sorter blocks at the slow corner. Each path therefore first gives up
+both differences out of its slack, and every budget point moves later by the
+second. The required time at the capturing register already holds its setup
+time. Every block on the path then gets 1.0 ns of the slack
+(``PNR_BUDGET_ALLOWANCE``) for an input port buffer and an output delay cell,
+which takes 0.8 to 0.9 ns at the slow corner, and the rest is shared in
+proportion to the delay. The driving block must have the signal
 at a cut port by the budget point, and the receiving block gets it at that
 point, so the budgets along a path add up to the unit path. A module with
 several instances takes the latest input point and the earliest output point.
 The minimum delay of a cut port comes from the unit's own hold timing. With
 the unit figure of 0.5 ns the hold repair put delay cells on cut inputs that
-run straight into a register, and the maximum budget left them no room.
-
-.. RESULT: how the minimum delay of a cut port is taken from the unit's hold timing (corner, margin, make variables)
+run straight into a register, and the maximum budget left them no room. The
+unit timing records at every cut pin the earliest arrival of its driver and the
+hold time required across the cut. The minimum delay is the earliest arrival
+less the difference to the shortest clock tree, but no more than the required
+hold time plus 0.2 ns (``PNR_BUDGET_HOLD_MARGIN``), and never less than 0.5 ns
+(``PNR_BUDGET_HOLD_FLOOR``). The receiving block takes it as its minimum input
+delay and the driving block as its minimum output delay, an input the earliest
+over its instances and an output the latest. Where it still falls short of
+the receiver's need, the delay that the receiver's hold repair must add is
+taken out of the path's slack for the receiving block. The minimum delays are
+taken at the slow corner and applied at both, which can make the driving block
+add delay at the fast corner (see `Results`_).
 
 A cut port with no constrained path through it gets a false path, and a cut
 pin whose unit path has less slack than the reserve stops ``make pnr-budget``
@@ -264,7 +254,11 @@ fragment keep the unit budgets. ``make pnr-budget-check`` times each cut block
 before placement at the slow corner, with the unit budgets and then with its
 fragment, and writes the worst setup slack of both to ``budget/check.tsv``.
 
-.. RESULT: make pnr-budget-check figures of the cut blocks with this release's budgets, if run, or delete this line
+With these budgets ``make pnr-budget-check`` gives positive setup slack before
+placement on all 17 cut blocks of the smallest build, the least at
+``tcj_jet_seed_rest`` (0.669 ns), ``tcj_jet_eta_rest`` (0.702 ns) and
+``tcj_jet_cal`` (1.105 ns). It times setup only, with 1.0 ns of latency at every
+register.
 
 Layout
 ------
@@ -276,18 +270,15 @@ delays on every port. To lay out the smallest build, you synthesize it and
 name the blocks of its partition, which the results table lists::
 
    make synth SYNTH_BUILD=small
-   make pnr PNR_BUILD=small PNR_ALONE="tcj_perm tcj_csr tcj_tx tcj_spy" \
-     PNR_BLOCKS="tcj_ctl tcj_rx tcj_perm tcj_csr tcj_tx tcj_spy tcj_cal \
-     tcj_egc_slot tcj_egc_box_slice tcj_egc_rest tcj_jet_cal tcj_jet_eta_slice \
-     tcj_jet_eta_rest tcj_jet_pu tcj_jet_ring tcj_jet_seed_slice tcj_jet_seed_rest \
-     tcj_jet_rest tcj_sort_0 tcj_sort_1_rest tcj_sort_merge_1 tcj_sort_2 \
-     tcj_cordic tcj_sum_met tcj_sum_mht tcj_sum_rest"
+   make pnr PNR_BUILD=small
 
-.. RESULT: the name of the block that holds the e/γ network and remainder (tcj_sort_1_rest in this file) and the PNR_ALONE list of the final runs
+At the smallest build ``PNR_BLOCKS`` defaults to the 26 blocks of the results
+table (``PNR_BLOCKS_small`` in ``syn/pnr.mk``). The runs of this release were
+all cut from the full netlist, with no block synthesized alone.
 
 ``PNR_BUILD`` names the build (``default`` unless given), laid out in
-``build/pnr/`` or ``build/pnr-<build>/``. ``PNR_BLOCKS`` names the blocks (13
-of the default build unless given), ``PNR_ALONE`` those synthesized alone, and
+``build/pnr/`` or ``build/pnr-<build>/``. ``PNR_BLOCKS`` names the blocks (its build's
+list unless given), ``PNR_ALONE`` those synthesized alone, and
 ``PNR_NETLIST`` another netlist to cut from. ``PNR_JOBS`` blocks run at once
 with ``PNR_CORES`` threads each (2 and 2). A block's flow log is in its folder
 (``build/pnr-small/tcj_tx/flow.log``, for example). A block is laid out again
@@ -316,7 +307,19 @@ A block's netlist comes from one of three sources:
   less the ports that only repeat an input or a constant. Any module with
   sub-modules can be cut this way (``tcj_jet_eta_rest``, for example).
 
-.. RESULT: how the cut keeps the e/γ sorting network in its remainder block
+* A unit less named sub-modules. ``PNR_PARTS`` lists such blocks as
+  ``block:unit:module,module``, and ``tcj_sort_1_no_merge`` is the e/γ sorter
+  with only its merge taken out, so its network stays inside.
+
+A remainder drops an input bus that nothing inside reads, and an output bit
+that repeats an input or an earlier output, because the unit fans one net out
+to many sub-modules and the block needs one pin for it. Every dropped or moved
+bit is listed in ``<block>.aliases`` beside the netlist
+(``syn/pnr/repeated_ports.py``), so that its paths are budgeted at the pin that
+stands for it. The port bits of the remainders fell from 12,413 to 6,908
+(``tcj_egc_rest``), 4,749 to 1,764 (``tcj_jet_eta_rest``), 3,077 to 831
+(``tcj_jet_seed_rest``), 5,136 to 774 (``tcj_jet_rest``) and 1,578 to 195
+(``tcj_sum_rest``).
 
 At the smallest build a unit of up to about 60,000 cells is laid out whole. A
 larger unit is laid out as its distinct sub-modules of 5,000 cells or more,
@@ -365,50 +368,65 @@ the tracks. ``syn/pnr/pdn.tcl`` joins their VDD!, VDDARRAY! and VSS! Metal4
 columns to the TopMetal1 grid with Metal5 stripes. The blocks with settings
 files of their own are below.
 
-===================== ============================================ ==============================================================
-Block                 Settings                                     Reason
-===================== ============================================ ==============================================================
-``tcj_spy``           two macro columns, 110.4 µm channels of      one column overflowed its side channels, channels of 160 µm and
-                      logic, 180 µm between the columns and 90 µm  60 µm left 2 overflows, and at 50% and 55% density global placement
-                      beside them, 45% placement density           diverged
-``tcj_jet_rest``      the six gain bank macros in a column that    with core to spare around the column, cells and pins gathered
-                      sets the die, 100 µm side channels, pins on  away from the channels (5,136 port bits)
-                      four edges on two layers each way
-``tcj_spy`` and       a timing repair on the routed wires          flop-to-macro paths lost up to 0.4 ns of hold slack once
-``tcj_jet_rest``      (``syn/pnr/route_hold.tcl``), hold margin    routed, and a spy window read net reached 0.57 pF
-                      0.1 ns
-``tcj_egc_rest``      15% utilization, pins on two layers each way 12,413 port bits for 28,239 cells
-``tcj_jet_eta_rest``  a die of 660 µm for the pins                 4,749 port bits around 53 cells
-``tcj_jet_seed_rest`` a die of 432 µm for the pins                 3,077 port bits around 139 cells
-``tcj_sum_rest``      20% utilization, pins on two layers each     1,578 port bits around 476 cells, and a hold buffer on each of
-                      way, hold margin 0.1 ns                      its 388 inputs passed the repair's limit of 20% added cells
-``tcj_perm``          hold margin 0.1 ns                           its 13,000 shift-register links keep only 0.10 to 0.15 ns of
-                                                                   hold slack at the fast corner
-``tcj_sort_2`` and    25% utilization, cells padded by two sites   a merge is a crossbar whose wires cross the block, and at 40%
-``tcj_sort_merge_1``  in global and one in detailed placement      the router left 5,851 violations after two passes
-===================== ============================================ ==============================================================
-
-.. RESULT: settings and reason of tcj_cal (its gain bank macro column), tcj_sort_0 and tcj_sort_1_rest, and of any block whose settings changed
+======================== ============================================ ==============================================================
+Block                    Settings                                     Reason
+======================== ============================================ ==============================================================
+``tcj_spy``              two macro columns, 110.4 µm channels of      one column overflowed its side channels, channels of 160 µm and
+                         logic, 180 µm between the columns and 90 µm  60 µm left 2 overflows, and at 50% and 55% density global placement
+                         beside them, 45% placement density           diverged
+``tcj_jet_rest``         the six gain bank macros in a column that    with core to spare around the column, cells and pins gathered
+                         sets the die, 100 µm side channels, pins on  away from the channels
+                         four edges on two layers each way
+``tcj_spy`` and          a timing repair on the routed wires          flop-to-macro paths lost up to 0.4 ns of hold slack once
+``tcj_jet_rest``         (``syn/pnr/route_hold.tcl``), hold margin    routed, and a spy window read net reached 0.57 pF
+                         0.1 ns
+``tcj_egc_rest``         a die of 1520.64 × 922.32 µm, side pins on   6,908 port bits for 28,243 cells. At 15% utilization for its
+                         Metal3 only, the repair on routed wires      earlier 12,413 bits the die was 1.6 mm square and detailed
+                         with a hold margin of 0.1 ns                 routing never ended, and its outputs' raised minimum delays
+                                                                      need delay of their own
+``tcj_sort_0``           25% utilization, cells padded as in          cut at its network, the network's outputs ran straight into
+                         ``tcj_sort_2``                               registers of the remainder and missed setup in three runs
+``tcj_sort_1_no_merge``  30% utilization, padded, horizontal pins     most of its cells are the sorting network, whose levels
+                         on Metal3 only                               exchange slots across the block
+``tcj_cal``              one column of facing macro pairs in the      cut apart, the banks' 640 ``rd_gain`` bits overflowed the
+                         middle of the die, 1.9 mm die, 120 µm        side channels. Whole, the channels carry the banks' own nets,
+                         channels between the pin edges, pins on      and 60 µm channels on a 1.6 mm die overflowed on about
+                         every edge                                   14,000 routing cells (this floorplan does not route yet)
+``tcj_jet_eta_rest``     a die of 300 µm for the pins                 1,764 port bits around 106 cells
+``tcj_jet_seed_rest``    a die of 200 µm for the pins                 831 port bits around 296 cells
+``tcj_sum_rest``         20% utilization, pins on two layers each     195 port bits around 811 cells, and a hold buffer on each of  
+                         way, hold margin 0.1 ns                      its 388 inputs passed the repair's limit of 20% added cells
+``tcj_perm``             hold margin 0.1 ns                           its 13,000 shift-register links keep only 0.10 to 0.15 ns of
+                                                                      hold slack at the fast corner
+``tcj_sort_2`` and       25% utilization, cells padded by two sites   a merge is a crossbar whose wires cross the block, and at 40%
+``tcj_sort_merge_1``     in global and one in detailed placement      the router left 5,851 violations after two passes
+======================== ============================================ ==============================================================
 
 Results
 ~~~~~~~
 
-The table gives the final ``make pnr`` run of each block of the smallest
+The table gives the last ``make pnr`` run of each block of the smallest
 build, which together cover every module, with one run for identical
-instances. The runs of ``tcj_spy``, ``tcj_cal``, ``tcj_jet_rest``,
-``tcj_sort_0`` and ``tcj_sort_1_rest`` are this release's, on its RTL, in
-which the spy and the gain banks take every SRAM macro input from flops. The
-other rows come from earlier netlists of ``make synth SYNTH_BUILD=small`` or
-synthesized alone, whose RTL for their blocks is the same as this release's.
-The budgets column names the port budgets of the run: "unit" for the unit
-budgets alone, and for the cut-port budgets "current" in this release's form,
-"0.8 ns" in the earlier form that kept 0.8 ns of each path's slack for a
-shorter clock tree, and "first" in the form before it.
+instances. ``tcj_spy``, ``tcj_cal`` and ``tcj_jet_rest`` were cut from this
+release's ``make synth SYNTH_BUILD=small``, in which the spy and the gain banks
+take every SRAM macro input from flops. The other runs of this release were cut
+from a synthesis of the RTL before that change, which differs from it only in
+``tcj_spy``, ``tcj_cal`` and ``tcj_jet``. The budgets of the jet finder's
+blocks were therefore formed from a ``tcj_jet`` whose refill decision, inside
+``tcj_jet_rest``, was not yet registered. The older rows come from earlier
+netlists whose RTL for their blocks is the same as this release's. The budgets
+column names the port budgets of the run: "unit" for the unit budgets alone,
+and for the cut-port budgets "current" in this release's final form, "held" in
+this release's first form (minimum delays from the hold timing, without the
+longest clock tree and with an allowance of 0.4 ns), "0.8 ns" in the earlier
+form that kept 0.8 ns of each path's slack for a shorter clock tree, and
+"first" in the form before it.
 
-.. RESULT: confirm that no block outside tcj_spy, tcj_cal and tcj_jet_rest changed RTL in this release, or name it
-.. RESULT: tally, N of 26 blocks pass
-.. RESULT: rows of tcj_spy, tcj_cal, tcj_jet_rest, tcj_sort_0 and tcj_sort_1_rest, final runs
-.. RESULT: rows of tcj_egc_rest and of any other block laid out again with this release's budgets
+Of the 26 blocks, 18 pass on their unit budgets or on the current cut-port
+budgets. ``tcj_jet_cal``, ``tcj_jet_eta_slice``, ``tcj_jet_pu``,
+``tcj_jet_ring``, ``tcj_sum_met`` and ``tcj_sum_mht`` pass on earlier budgets
+and have not been laid out or timed with the current ones. ``tcj_egc_rest`` and
+``tcj_cal`` miss.
 
 .. csv-table::
    :header: "Block", "Holds", "Source", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
@@ -418,29 +436,39 @@ shorter clock tree, and "first" in the form before it.
    ``tcj_perm``, the unit, alone, unit, "9,928", "235,994", 51%, 1.393 / 2.633, 0.263 / 0.116, 0, passes
    ``tcj_csr``, the unit, alone, unit, "19,396", "254,943", 45%, 0.914 / 2.715, 0.265 / 0.190, 0, passes
    ``tcj_tx``, the unit, alone, unit, "15,458", "222,297", 51%, 2.049 / 3.164, 0.281 / 0.002, 0, passes
-   ``tcj_spy``, "the unit, 12 macros", , unit, , , , , , ,
-   ``tcj_cal``, "the unit, 8 macros", , unit, , , , , , ,
-   ``tcj_egc_slot``, one of 16 cluster slots, full netlist, unit, "10,491", "128,666", 45%, 2.428 / 3.316, 0.316 / 0.151, 0, passes
-   ``tcj_egc_box_slice``, one of 4 box-sum slices, full netlist, unit, "18,539", "243,621", 47%, 1.890 / 3.105, 0.329 / 0.186, 0, passes
-   ``tcj_egc_rest``, the rest of ``tcj_egc``, full netlist, "cut, first", "28,243 before layout", , 15%, −0.037 after global routing, 0.119 after global routing, , stopped for time in detailed routing
+   ``tcj_spy``, "the unit, 12 macros", "full netlist, this release", unit, "34,010", "1,573,570", 75%, 0.105 / 2.071, 0.095 / 0.096, 0, passes
+   ``tcj_cal``, "the unit, 8 macros", "full netlist, this release", unit, "64,241 after placement", , , 0.003 after the clock tree, 0.200 after the clock tree, , "misses: global routing did not converge on the 1.6 mm die"
+   ``tcj_egc_slot``, one of 16 cluster slots, full netlist, "cut, current", "10,513", "128,886", 45%, 1.340 / 1.531, 0.311 / 0.155, 0, passes
+   ``tcj_egc_box_slice``, one of 4 box-sum slices, full netlist, "cut, current", "18,380", "241,537", 47%, 1.207 / 1.571, 0.346 / 0.037, 0, passes
+   ``tcj_egc_rest``, the rest of ``tcj_egc``, full netlist, "cut, held", "45,920", "672,143", 52%, 1.062 / 2.665, 0.407 / −0.074, 0, misses hold at the fast corner
    ``tcj_jet_cal``, jet calibration, full netlist, "cut, 0.8 ns", "22,296", "275,050", 44%, 0.168 / 0.337, 0.318 / 0.199, 0, passes
    ``tcj_jet_eta_slice``, one of 8 eta-sum slices, full netlist, "cut, first", "18,671", "278,801", 48%, 0.135 / 0.297, 0.323 / 0.175, 0, passes
-   ``tcj_jet_eta_rest``, the rest of ``tcj_jet_eta``, full netlist, "cut, first", 296, "4,153", 1%, 0.191 / 0.319, 0.023 / 0.009, 0, passes
+   ``tcj_jet_eta_rest``, the rest of ``tcj_jet_eta``, full netlist, "cut, current", 106, 983, 1%, 0.079 / 0.598, 0.377 / 0.149, 0, passes
    ``tcj_jet_pu``, pile-up subtraction, full netlist, "cut, 0.8 ns", "28,999", "400,306", 49%, 0.182 / 0.354, 0.291 / 0.161, 0, passes
    ``tcj_jet_ring``, ring sums, full netlist, unit, "33,149", "472,201", 35%, 2.120 / 3.156, 0.424 / 0.171, 0, passes
-   ``tcj_jet_seed_slice``, one of 8 seed-test slices, full netlist, unit, "9,285", "142,037", 52%, 1.911 / 3.113, 0.268 / 0.044, 0, passes
-   ``tcj_jet_seed_rest``, the rest of ``tcj_jet_seed``, full netlist, "cut, first", 476, "6,080", 4%, 0.031 / 0.247, 0.023 / 0.009, 0, passes
-   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", full netlist, "cut, current", , , , , , ,
-   ``tcj_sort_0``, the tau sorter, , unit, , , , , , ,
-   ``tcj_sort_1_rest``, the e/γ sorter less its merge, full netlist, "cut, current", , , , , , ,
-   ``tcj_sort_merge_1``, the e/γ merge, full netlist, "cut, first", "41,607", "380,806", 21%, 0.713 / 3.167, 0.542 / 0.222, 0, passes
+   ``tcj_jet_seed_slice``, one of 8 seed-test slices, full netlist, "cut, current", "9,052", "139,916", 51%, 1.283 / 1.498, 0.290 / 0.152, 0, passes
+   ``tcj_jet_seed_rest``, the rest of ``tcj_jet_seed``, full netlist, "cut, current", 296, "3,293", 13%, 0.130 / 0.691, 0.371 / 0.150, 0, passes
+   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", "full netlist, this release", "cut, current", "6,755", "396,946", 66%, 0.338 / 2.773, 0.154 / 0.058, 0, passes
+   ``tcj_sort_0``, the tau sorter, full netlist, unit, "54,451", "693,083", 26%, 1.112 / 2.741, 0.390 / 0.168, 0, passes
+   ``tcj_sort_1_no_merge``, the e/γ sorter less its merge, full netlist, "cut, current", "43,366", "637,014", 35%, 0.845 / 1.401, 0.455 / 0.183, 0, passes
+   ``tcj_sort_merge_1``, the e/γ merge, full netlist, "cut, current", "41,738", "385,408", 21%, 0.148 / 2.203, 0.557 / 0.062, 0, passes
    ``tcj_sort_2``, the jet sorter, full netlist, unit, "24,902", "305,723", 26%, 1.513 / 2.936, 0.332 / 0.149, 0, passes
-   ``tcj_cordic``, the CORDIC, full netlist, unit, "8,514", "121,523", 47%, 0.539 / 2.602, 0.292 / 0.105, 0, passes
+   ``tcj_cordic``, the CORDIC, full netlist, "cut, current", "8,567", "122,909", 48%, 2.901 / 3.746, 0.284 / 0.031, 0, passes
    ``tcj_sum_met``, MET sums, full netlist, unit, "32,113", "436,311", 41%, 2.125 / 3.145, 0.439 / 0.184, 0, passes
    ``tcj_sum_mht``, MHT sums, full netlist, unit, "37,038", "464,568", 39%, 1.181 / 2.791, 0.408 / 0.170, 0, passes
-   ``tcj_sum_rest``, the rest of ``tcj_sum``, full netlist, unit, 924, "13,125", 31%, 0.071 / 0.324, 0.305 / 0.130, 0, passes
+   ``tcj_sum_rest``, the rest of ``tcj_sum``, full netlist, "cut, current", 811, "12,314", 29%, 0.770 / 1.318, 0.330 / 0.089, 0, passes
 
-.. RESULT: one sentence on each block of the table that misses, with its failing path
+``tcj_egc_rest`` routed with no DRC violation for the first time on its new
+die, and missed hold by 0.074 ns at the fast corner at an output toward the box
+slices (``u_box_lower``), whose minimum delay from the hold timing asks the
+block to hold it near 1.0 ns, with 1.0 ns of setup to spare. Its next run
+repairs hold once more on the routed wires and had not finished. ``tcj_cal``
+was laid out on the 1.6 mm die with 60 µm channels, where global routing was
+still removing overflow after 19 of its 30 extra iterations and was stopped.
+Global routing alone on wider floorplans left 136 overflowing routing cells
+with 90 µm channels on a 1.9 mm die, and about 60 with 120 µm channels, at the
+mouths of the second channel from the bottom. Two columns with shorter channels,
+or a lower routing reserve inside the channels, were not tried.
 
 ``tcj_ctl`` also passes at the default build (``make pnr PNR_BLOCKS=tcj_ctl
 PNR_ALONE=tcj_ctl``), synthesized alone from the RTL before the timing pins

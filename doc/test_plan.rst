@@ -663,8 +663,7 @@ failed``. All ten builds are linted, checked by ``make elab`` and tested.
 Each shipped build is linted, given the port check and the macro input check,
 and each corner build tested, in a step of its own (``lint-<build>``,
 ``elab-ports-<build>``, ``elab-macros-<build>`` and ``test-corner-<build>``),
-so that they can start together. The ``elab-macros-<build>`` steps are listed
-known issues.
+so that they can start together.
 
 The steps with the most work start first: ``mutants``, ``coverage``,
 ``test-top`` and the corner builds, the largest first. The top-level suite
@@ -678,11 +677,12 @@ results. The default top is kept, because ``accuracy`` and ``test-top-known``
 run on it. The proofs of ``make formal`` work in ``build/formal``, apart from
 the unit folders that their steps delete.
 
-The last ``.ci/run`` on a fresh clone of this release, with an empty HOME and
-8 cores, passed 37 steps and failed none in 1,079 s, package installation
-included, with ``test-top-known`` failing as listed and layouts running beside
-it, one of them at normal priority. That is within the aim of half an hour. The
-longest steps, which start first, took these times:
+The last ``.ci/run`` on a fresh clone of this release's code, with an empty
+HOME and 8 cores, passed 57 steps and failed none in about 1,760 s, package
+installation included, with ``test-top-known`` failing as listed. Six layouts
+and a synthesis ran beside it at lower priority, so the load stood at 13 to 26.
+The commits after that run change documents and layout settings only. The longest steps, which
+start first, took these times:
 
 .. list-table::
    :header-rows: 1
@@ -690,20 +690,21 @@ longest steps, which start first, took these times:
    * - Step
      - Time (s)
    * - ``coverage``
-     - 830
-   * - ``test-corner-phi128``
-     - 788
-   * - ``test-top``
-     - 781
+     - 1,326
    * - ``test-corner-eta64``
-     - 714
+     - 1,177
    * - ``test-corner-eta16``
-     - 685
+     - 1,115
+   * - ``test-corner-phi128``
+     - 1,110
+   * - ``test-top``
+     - 1,049
    * - ``mutants``
-     - 683
+     - 758
 
-The release before took 1,725 s for 39 steps, two of them the port
-classifier and its self-test, which this release removed.
+The release before took 1,079 s for 37 steps on a less loaded machine. This
+release adds the 20 port and macro input steps of ``make elab`` and eight
+top-level cases.
 
 Build time and disk
 ~~~~~~~~~~~~~~~~~~~

@@ -138,7 +138,7 @@ IHP SG13G2 PDK (in `PDK_ROOT`).
 and times it at the slow and fast corners, where it meets setup at 80 MHz.
 The default build holds over two million cells, so `make pnr` lays out the
 smallest build of the tested range unit by unit, and a unit of more than
-about 40,000 cells as its distinct sub-modules and its own logic. Not every
+about 60,000 cells as its distinct sub-modules and its own logic. Not every
 block passes yet. The flow, the unit budgets, the stage table and the
 result of every block are in
 [doc/implementation.rst](doc/implementation.rst).
@@ -165,7 +165,7 @@ make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.627 ns slow and +5.476 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro's clock to output) and 2.133 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,310 endpoints over 2.344 ns at the slow corner, the worst 5.574 ns (an SRAM macro's clock to output) and 5.126 ns in logic (the csr's ARM check into the read data). The stages were tallied into kinds on an earlier run, where no row is a miss. Against those rows the calibration row select grew to 4.88 ns with the held first row and the ARM check to 5.13 ns with the same logic, and every other unit's worst delay is within 0.08 ns ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build 23 of 30 blocks pass (`tcj_ctl`, `tcj_rx`, `tcj_perm`, `tcj_csr`, `tcj_tx`, `tcj_cal_rest`, `tcj_egc_slot`, `tcj_egc_box_slice`, `tcj_jet_eta_slice`, `tcj_jet_eta_rest`, `tcj_jet_cal`, `tcj_jet_pu`, `tcj_jet_ring`, `tcj_jet_seed_slice`, `tcj_jet_seed_rest`, `tcj_sort_net_1`, `tcj_sort_2`, `tcj_sort_merge_0`, `tcj_sort_merge_1`, `tcj_cordic`, `tcj_sum_met`, `tcj_sum_mht`, `tcj_sum_rest`), and `tcj_ctl` at the default build. The blocks whose RTL this release changed (`tcj_csr`, `tcj_jet_eta_slice`, `tcj_jet_eta_rest`, `tcj_spy`) were laid out again on it. The misses and their best figures are in the known issues ([Results](doc/implementation.rst#results)) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build 18 of 26 blocks pass on their final budgets, among them `tcj_spy` (setup +0.105 ns slow) and `tcj_jet_rest` (+0.338 ns) on this release's RTL and the tau sorter laid out whole; six pass on earlier budgets only, and `tcj_egc_rest` (hold −0.074 ns fast) and `tcj_cal` (global routing) miss ([Results](doc/implementation.rst#results)) | `make pnr` |
 
 Other checks:
 
@@ -175,7 +175,7 @@ Other checks:
 | Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs | `make formal` |
 | Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
-| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and were proved equivalent with eqy again on this release's RTL (`scripts/mutants.py prove`, M41 in 95 s, M08 in 804 s after a first try stopped at the default limit of 1,800 s on a loaded machine), and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`): M41 again on this release's spy RTL in 16 s, M08 in 804 s on the previous release's RTL, whose `tcj_jet_pkg.sv` this release did not change, and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this release's RTL (395,965 cells once 71,736 buffers are merged) with nothing emptied, in 553 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
@@ -186,64 +186,41 @@ Other checks:
 Each line is a feature not built, a missed target or a weakness found by a
 test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` for every block of the layout table with no negative
-slack, and seven blocks miss.
+slack at both corners on the final budgets, and two blocks miss while six
+have not been timed with those budgets.
 
-- `make pnr` does not pass for every block of the smallest build. 23 of its
-  30 blocks pass. Every block that misses had at least two runs, and their
-  best figures are ([Results](doc/implementation.rst#results)):
-  - `tcj_sort_net_0` setup −0.323 ns, `tcj_sort_0_rest` −0.169 ns and
-    `tcj_sort_1_rest` −0.192 ns at the slow corner, on their third runs with
-    the clock tree reserve of the cut-port budgets (next item), from `din`
-    into the first network level and from the network's output into `next_q`.
-    With that reserve `tcj_cal_rest` (+0.027 ns), `tcj_jet_cal` (+0.168 ns)
-    and `tcj_jet_pu` (+0.182 ns) now pass.
-  - `tcj_jet_rest` setup −0.448 ns from `cfg.live_bank` to a gain bank macro
-    pin, with hold met by the repair on routed wires. The run before that
-    repair missed hold by 0.155 ns at the macro pins and setup by 0.256 ns.
-    `cfg.live_bank` reaches the macro pins two ways, through the window's
-    idle bank select and through the refill decision (`refill_now`, with
-    `cfg.refill_req` and `cfg.soft_rst`), and the report does not say which
-    the failing path took. A registered copy for the window select is safe,
-    because the lock refuses every window access at the swap edge and the
-    edge after, but it was not landed, and the refill path would need its
-    decision taken a strip ahead (found by reading the RTL).
-  - `tcj_spy` setup −0.570 ns from `rst_n` to an input buffer macro pin on
-    this release's RTL, with hold met by the repair on routed wires, and
-    −0.428 ns in the run before the SPY_FRAME write change.
-    Its path runs from `rst_n` through the playback state's next value into
-    the window read enable of the input buffers. Taking `rst_n` out of that
-    select alone would leave the same path from the soft reset, about 0.43
-    ns shorter by arithmetic, and the window read, playback read and capture
-    also reach the macro pins from unit inputs by design. Neither was
-    changed or timed in this release (found by reading the RTL).
-  - `tcj_lut_banks_1` fails global routing with 188 overflows, and with 1,894
-    on a die 200 µm narrower. Its 770 ports (640 of them `rd_gain`) may only
-    use the left and right edges, which give about 570 pin places beside the
-    four channels between the macros, so pins and cells land beside the macros
-    and cross in the side channels on Metal2 and Metal4. Taller channels, pins
-    kept to the channel stretches and a second pin layer were not tried. This
-    cause was found by reading the netlist and floorplan, without a run.
-  - `tcj_egc_rest` was stopped for time in each of its three runs, in the
-    last at −0.037 ns of setup after global routing.
-- The cut-port budgets of `make pnr-budget` now take 0.8 ns out of every cut
-  path's slack for a capturing block whose clock tree is shorter than the
-  assumed 1.0 ns (down to 0.2 ns). The minimum delays keep the unit figure of
-  0.5 ns, so the hold repair has little room on inputs that run straight into
-  a register, and the three sorter blocks still miss there. `make
-  pnr-budget-check` times inputs with the 1.0 ns latency, so its figures are
-  optimistic by up to the reserve on inputs. The blocks that passed before
-  the reserve were not laid out again with it. The budgets share a path's slack in
-  proportion to its delay, and `tcj_jet_seed_rest` keeps only +0.034 ns
-  before placement. A cut port with a driver and loads but no constrained
-  path gets a false path (645 pin bits in `tcj_jet`), which was not checked
-  against a path search. `make pnr-budget-check` re-times every unit on each
-  run (24 minutes for 22 blocks). At the default build `make pnr` times the
-  full-size units of its cut blocks first, which was not run
+- `make pnr` does not pass for every block of the smallest build. Of its 26
+  blocks, 18 pass on their unit budgets or on the current cut-port budgets,
+  and six (`tcj_jet_cal`, `tcj_jet_eta_slice`, `tcj_jet_pu`, `tcj_jet_ring`,
+  `tcj_sum_met`, `tcj_sum_mht`) pass on earlier budgets but were not laid out
+  or timed again with the current ones, because their earlier routed
+  databases are not kept. Two miss ([Results](doc/implementation.rst#results)):
+  - `tcj_egc_rest` routes with no DRC violation on its new die but misses
+    hold by 0.074 ns at the fast corner at an output toward the box slices,
+    with setup met (+1.062 ns slow). Its run with a second hold repair on the
+    routed wires did not finish in this release.
+  - `tcj_cal`, laid out whole on this release's RTL, did not converge in
+    global routing on a 1.6 mm die with 60 µm channels, and global routing
+    alone still left about 60 overflowing routing cells on a 1.9 mm die with
+    120 µm channels. The floorplan that routes is not found.
+- The blocks of the jet finder were budgeted from a synthesis of `tcj_jet`
+  before its refill write was registered. That change lies inside
+  `tcj_jet_rest`, which was budgeted and laid out on this release's netlist.
+- The minimum delays of the cut-port budgets are taken at the slow corner and
+  applied at both, so a driving block may have to add delay at the fast
+  corner on outputs whose minimum delay was raised, as `tcj_egc_rest` did.
+  `make pnr-budget-check` times setup only, with 1.0 ns of clock latency at
+  every register. A cut port with a driver and loads but no constrained path
+  gets a false path, which was not checked against a path search. At the
+  default build `make pnr` would time the full-size units of its cut blocks
+  first, which was not run
   ([Cut-port budgets](doc/implementation.rst#cut-port-budgets)).
-- The sub-module blocks laid out before the cut-port budgets were timed with
-  the unit budgets. Their pre-layout slack with the budgets is positive, but
-  their layouts were not timed again with them
-  ([Results](doc/implementation.rst#results)).
+- The gain banks' window request register has no reset, because a window
+  write set up with `rst_n` high must still be written when a later edge
+  samples `rst_n` low. From unknown values it can therefore make one access
+  at the first edge after a one-edge reset, into rows that are undefined
+  after reset. `make netlist-test` was not run on this release's RTL to show
+  that every control output stays known.
 - The calibration gain is selected in the stage where its row leaves the RAM
   output register, because the first two strips of an event cannot be read
   two strips ahead. Booth rows hold that stage to 4.88 ns ([Jet and cluster
