@@ -80,12 +80,13 @@ long sweep_frames(Bench& b, const SpyModel& spy, const std::string& what) {
   return compared;
 }
 
-// Compare every input row of one lane that the model knows
-long sweep_lane(Bench& b, const SpyModel& spy, int lane, const std::string& what) {
+// Compare the input rows of one lane that the model knows, from first_row on
+long sweep_lane_rows(Bench& b, const SpyModel& spy, int lane, int first_row, int rows, const std::string& what) {
   long compared = 0;
   spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
-  for (int row = 0; row < 256; ++row)
+  for (int i = 0; i < rows; ++i)
     for (int half = 0; half < 2; ++half) {
+      const int row = (first_row + i) % 256;
       if (!lane_word_known(spy, lane, row, half)) continue;
       expect_window_word(b, TCJ_SPY_IN(row, half), lane_word(spy, lane, row, half),
                          what + ": lane " + std::to_string(lane) + " row " + std::to_string(row) + " half " +
@@ -95,20 +96,13 @@ long sweep_lane(Bench& b, const SpyModel& spy, int lane, const std::string& what
   return compared;
 }
 
+long sweep_lane(Bench& b, const SpyModel& spy, int lane, const std::string& what) {
+  return sweep_lane_rows(b, spy, lane, 0, 256, what);
+}
+
 long sweep_rows(Bench& b, const SpyModel& spy, int first_row, int rows, const std::string& what) {
   long compared = 0;
-  for (int lane = 0; lane < b.n_lanes; ++lane) {
-    spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
-    for (int i = 0; i < rows; ++i)
-      for (int half = 0; half < 2; ++half) {
-        const int row = (first_row + i) % 256;
-        if (!lane_word_known(spy, lane, row, half)) continue;
-        expect_window_word(b, TCJ_SPY_IN(row, half), lane_word(spy, lane, row, half),
-                           what + ": lane " + std::to_string(lane) + " row " + std::to_string(row) + " half " +
-                               std::to_string(half));
-        ++compared;
-      }
-  }
+  for (int lane = 0; lane < b.n_lanes; ++lane) compared += sweep_lane_rows(b, spy, lane, first_row, rows, what);
   return compared;
 }
 

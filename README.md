@@ -269,7 +269,7 @@ have not been timed with those budgets.
 - `tcj_spy_in` takes its read column from one bit of the lane number, so it
   holds exactly two input buffer columns, although its checker takes the
   column count as a parameter.
-- An outside review of this release's RTL changes (the spy's selects, error
+- An outside review of the previous release's RTL changes (the spy's selects, error
   answer and window writes at `rst_n`, the csr's single decode, the eta-sum
   slice's select copies) found no fault in the RTL and two gaps in the
   specification, now closed. Some of the new checker assertions restate the
@@ -299,7 +299,7 @@ have not been timed with those budgets.
 - Hold before the clock tree is negative at the SRAM macros' data pins
   (a hold time of 0.99 ns), which the layout flow repairs after clock tree
   synthesis. It is not a sign-off figure.
-- The block is large: 33.37 mm² of cells and macros in `make synth`. Most of
+- The block is large: 33.59 mm² of cells and macros in `make synth`. Most of
   it is the jet finder's eta sums and seed test, the clusterer and the
   sorters.
 - `plateau_u` fails (`make test-top-known`). A plateau of equal towers in one
