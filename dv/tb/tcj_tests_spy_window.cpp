@@ -562,6 +562,17 @@ void spy_frame_playback(Bench& b) {
 
 // Unaligned and out-of-range window addresses
 
+// Read and write one address and check that both are refused
+long expect_refused_pair(Bench& b, uint32_t addr, const std::string& what) {
+  for (bool write : {false, true}) {
+    const ApbRequest request = window_request(write, addr, static_cast<uint32_t>(b.rng()));
+    const uint64_t setup_edge = b.edge() + 2;
+    const ApbResult result = b.apb_at(request, setup_edge + 1);
+    expect_answer(b, request, result, setup_edge, false, what);
+  }
+  return 2;
+}
+
 struct RefusedAddress {
   uint32_t addr;
   std::string what;
@@ -601,13 +612,7 @@ void spy_window_refused(Bench& b) {
     const int alias_row = static_cast<int>((aligned - kInBase) / 8) % 256;
     const std::string what = item.what + " " + hex32(item.addr) + " on lane " + std::to_string(lane);
     b.note("%s", what.c_str());
-    for (bool write : {false, true}) {
-      const ApbRequest request = window_request(write, item.addr, static_cast<uint32_t>(b.rng()));
-      const uint64_t setup_edge = b.edge() + 2;
-      const ApbResult result = b.apb_at(request, setup_edge + 1);
-      expect_answer(b, request, result, setup_edge, false, what);
-      ++refused;
-    }
+    refused += expect_refused_pair(b, item.addr, what);
 
     // Neighbours: the rows around the word the address would name, and the first and last rows
     std::set<int> neighbours = {0, 255, alias_row, std::max(0, alias_row - 1), std::min(255, alias_row + 1)};
@@ -645,13 +650,7 @@ void spy_window_refused(Bench& b) {
     const int alias_row = static_cast<int>(((aligned - kFrameBase) / 0x20) % (8 * slots));
     const std::string what = item.what + " " + hex32(item.addr);
     b.note("%s", what.c_str());
-    for (bool write : {false, true}) {
-      const ApbRequest request = window_request(write, item.addr, static_cast<uint32_t>(b.rng()));
-      const uint64_t setup_edge = b.edge() + 2;
-      const ApbResult result = b.apb_at(request, setup_edge + 1);
-      expect_answer(b, request, result, setup_edge, false, what);
-      ++refused;
-    }
+    refused += expect_refused_pair(b, item.addr, what);
 
     // Neighbours: every word of the frame rows around the named row, within its slot and the next
     const int first = 8 * (alias_row / 8);
