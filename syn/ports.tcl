@@ -20,6 +20,18 @@ hierarchy -check -top tcj_top
 procs
 setattr -mod -unset keep_hierarchy
 setattr -mod -set keep_hierarchy 1 A:top/c:* %M
+# The unit instances of the top, each as its instance, module and source name
+proc unit_cells {} {
+  set units {}
+  foreach cell [listing tcj_top/c:*] {
+    set module [lindex [listing $cell %M] 0]
+    if {$module ne ""} {
+      lappend units [port_name $cell] $module [lindex [split $module {$}] 0]
+    }
+  }
+  return $units
+}
+
 if {$mode eq "macros"} {
   select -assert-any =tcj_ram_sp*
   set ram_modules [llength [split [string trim [tee -q -s result.string select -list-mod =tcj_ram_sp*]] "\n"]]
@@ -97,13 +109,7 @@ if {$mode eq "macros"} {
   # tcj_ram_sp only through a flop. A RAM ends a path, because its read data
   # leaves from a flop in the model and in the macro.
   set rams_found 0
-  foreach cell [listing tcj_top/c:*] {
-    set module [lindex [listing $cell %M] 0]
-    if {$module eq ""} {
-      continue
-    }
-    set instance [port_name $cell]
-    set source [lindex [split $module {$}] 0]
+  foreach {instance module source} [unit_cells] {
     set rams [lmap ram [listing $module/t:tcj_ram_sp*] {port_name $ram}]
     incr rams_found [llength $rams]
     if {[llength $rams] == 0} {
@@ -126,13 +132,7 @@ if {$mode eq "macros"} {
   # Each unit alone. The towers of tcj_perm cross its exchange selects as their
   # data from arrival.tower to strip.tower, and every other pair of ports is held.
   set units {}
-  foreach cell [listing tcj_top/c:*] {
-    set module [lindex [listing $cell %M] 0]
-    if {$module eq ""} {
-      continue
-    }
-    set instance [port_name $cell]
-    set source [lindex [split $module {$}] 0]
+  foreach {instance module source} [unit_cells] {
     select -assert-any $module/i:*
     select -assert-any $module/o:*
     set ports "[llength [listing $module/i:*]] inputs, [llength [listing $module/o:*]] outputs"
