@@ -681,7 +681,7 @@ The last ``.ci/run`` on a fresh clone of this release's code, with an empty
 HOME and 8 cores, passed 57 steps and failed none in about 1,760 s, package
 installation included, with ``test-top-known`` failing as listed. Six layouts
 and a synthesis ran beside it at lower priority, so the load stood at 13 to 26.
-The commits after that run change documents, layout settings and one shared helper of the spy window tests, whose cases were run again. The longest steps, which
+The commits after that run change documents, layout settings, two shared helpers of the spy window tests, whose cases were run again, and the unit listing of ``syn/ports.tcl``, whose default and smallest builds were checked again. The longest steps, which
 start first, took these times:
 
 .. list-table::
