@@ -5,50 +5,46 @@ Tisdale-CJT is synthesized whole and laid out in blocks. ``make synth`` maps a
 shipped build to IHP SG13G2 cells and SRAM macros with the stock OpenROAD flow
 and times it at 80 MHz at the slow and fast corners. The default build holds
 over two million cells, so ``make pnr`` lays out the smallest build of the
-tested range (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6) in 26 blocks. Both read
-``syn/config.mk`` and ``syn/tcj_top.sdc`` and run outside CI. You need
-OpenROAD-flow-scripts with the ihp-sg13g2 platform (its flow folder in
-``FLOW_HOME``) and the IHP SG13G2 PDK (in ``PDK_ROOT``). Paths below assume
-the default ``BUILD=build``.
+tested range (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6) in 26 blocks. Both run
+outside CI and need OpenROAD-flow-scripts with the ihp-sg13g2 platform (its
+flow folder in ``FLOW_HOME``) and the IHP SG13G2 PDK (in ``PDK_ROOT``). Paths
+below assume the default ``BUILD=build``.
 
 Synthesis
 ---------
 
-``make synth`` synthesizes the reference stage (``syn/tcj_stage_ref.sv``, a
-registered 16-bit add and 16-bit compare) and the default build with
-``TCJ_SRAM_IHP`` defined, in ``build/synth/top/``. It times the reference
-stage at the slow corner and the build at both corners, and writes
+``make synth`` synthesizes the default build with ``TCJ_SRAM_IHP`` defined in
+``build/synth/top/``, and the reference stage (``syn/tcj_stage_ref.sv``, a
+registered 16-bit add and 16-bit compare). It times the reference stage at the
+slow corner and the build at both corners, and writes
 ``build/synth/report.txt``. ``SYNTH_BUILD`` names another shipped build by its
 file list, so ``make synth SYNTH_BUILD=small`` reads ``rtl/tcj_small.f``,
 works in ``build/synth/small/`` and writes ``build/synth/report-small.txt``.
-``make synth-timing`` times and reports a build that is already synthesized,
-``make synth-build`` synthesizes one without timing, and ``SYNTH_CORES`` sets
-the flow's threads (2).
+``make synth-build`` only synthesizes, ``make synth-timing`` only times and
+reports, and ``SYNTH_CORES`` sets the flow's threads (2). A flow folder starts
+afresh when ``syn/config.mk``, ``syn/keep.tcl``, ``syn/tcj_top.sdc`` or the
+file list is newer than its netlist.
 
-A flow folder starts afresh when ``syn/config.mk``, ``syn/keep.tcl``,
-``syn/tcj_top.sdc`` or the file list is newer than its netlist. The front end
-gives every instance a module of its own, so ``syn/keep.tcl`` merges the
-modules that elaborated alike, and ABC maps each distinct unit and sub-unit
-once. ``scripts/synth_sta.tcl`` times the netlist in OpenROAD. Before placement
-a select that drives two thousand flops through one gate would show as a path
-of a hundred nanoseconds, so ``repair_design -pre_placement`` first buffers
-every net to a fanout of 32, with no wire load. The report gives cells, area,
-flops and macros per unit and per distinct module, the worst slack at both
-corners with the 20 worst paths, the register-to-register endpoints slower than
-the reference stage, folded into stages, and the check that each triplicated
-register keeps three copies read by its voter. The path reports are in
-``build/synth/sta/``. ``make synth`` fails on a missing or unreadable timing
-result and on a lost triplicated copy, but not on negative slack, so you must
-read the timing table.
+The front end gives every instance a module of its own, so ``syn/keep.tcl``
+merges the modules that elaborated alike and ABC maps each distinct unit and
+sub-unit once. ``scripts/synth_sta.tcl`` times the netlist in OpenROAD after
+``repair_design -pre_placement`` has buffered every net to a fanout of 32 with
+no wire load, because one gate driving two thousand flops would otherwise
+show as a path of a hundred nanoseconds. The report gives cells, area, flops
+and macros per unit and per distinct module, the worst slack at both corners
+with the 20 worst paths (path reports in ``build/synth/sta/``), the
+register-to-register endpoints slower than the reference stage, folded into
+stages, and whether each triplicated register keeps three copies read by its
+voter. ``make synth`` fails on a missing or unreadable timing result and on a
+lost copy, but not on negative slack, so you must read the timing table.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
 The figures are from ``make synth`` and ``make synth SYNTH_BUILD=small`` on
-this release's RTL, in which the spy and the gain banks take every SRAM macro
-input from flops. Areas include the SRAM macros, which are 8 in ``tcj_cal``, 6
-in ``tcj_jet`` and 20 in ``tcj_spy`` in the default build (12 at the smallest
-build).
+this release's RTL. Areas include the SRAM macros, which are 8 in ``tcj_cal``,
+6 in ``tcj_jet`` and 20 in ``tcj_spy`` (12 at the smallest build, where the
+gain banks take quarter-full 64-word macros).
 
 ================= ========= ======= ========== ======= ======= ==========
 Unit              Default                      Smallest
@@ -71,17 +67,17 @@ tcj_tx            12,011    1,600   0.19       10,628  1,505   0.17
 total             2,057,384 214,900 33.59      853,485 103,521 14.02
 ================= ========= ======= ========== ======= ======= ==========
 
-The default build took 30 minutes of synthesis and its timing about 27
-minutes, and the smallest build 8 minutes, on a machine shared with layouts.
-Setup is met by +2.627 ns and +5.476 ns at the slow and fast corners in the
-default build and by +2.740 ns and +5.497 ns at the smallest, each on the path
-from the ``pstrb`` pin into the csr's answer register. The worst
-register-to-register path takes 5.574 ns slow (an input buffer macro's clock
-to output in the spy) and 2.133 ns fast in the default build. Hold before the
-clock tree is −0.571 ns and −0.204 ns (−0.587 ns and −0.215 ns at the smallest
-build) at the SRAM macros' data pins, which the layout flow repairs after clock
-tree synthesis. All 21 triplicated registers keep three copies read by their
-voter, in 13 distinct modules of the default build and 12 of the smallest.
+The default build took 30 minutes of synthesis and about 27 minutes of
+timing, and the smallest build 8 minutes, on a machine shared with layouts.
+Setup is met by +2.627 ns slow and +5.476 ns fast in the default build and by
++2.740 ns and +5.497 ns at the smallest, each on the path from the ``pstrb``
+pin into the csr's answer register. The worst register-to-register path of the
+default build takes 5.574 ns slow (a spy input buffer macro's clock to output)
+and 2.133 ns fast. Hold before the clock tree is −0.571 ns and −0.204 ns
+(−0.587 ns and −0.215 ns at the smallest build) at the SRAM macros' data pins,
+which the layout flow repairs after clock tree synthesis. All 21 triplicated
+registers keep three copies read by their voter, in 13 distinct modules of the
+default build and 12 of the smallest.
 
 Stage rule
 ~~~~~~~~~~
@@ -91,17 +87,14 @@ stage takes 2.344 ns at the slow corner with the buffering above (2.181 ns with
 ``repair_design`` alone). A longer stage is within the rule when it holds at
 most one carry-propagate add of up to 16 bits, or one carry-save level, and
 one compare, with the selects and masks around them. The table folds the
-slower endpoints of the default build into kinds of stage, with the logic the
-RTL forms between the registers (only the worst path was read gate by gate).
-The rows were tallied on an earlier ``make synth`` run (40,254 endpoints),
+slower endpoints of the default build into kinds of stage, reading only the
+worst path gate by gate. It was tallied on an earlier run (40,254 endpoints)
 before the last changes to the spy, the csr and the eta-sum slice, and no row
-is a miss. The run above gives 40,310 endpoints. Two rows grew with this
-release's RTL, and the table gives their new worst delays. The calibration row
-select now also chooses the held first row, which adds a select before the
-carry-save level (4.88 ns, 4.54 ns before), and the ARM check reaches the read
-data in 5.13 ns (4.91 ns before) with the same logic. Every other unit's worst
-stage is within 0.08 ns of its rows. The e/γ clusterer and the reorderer have
-no endpoint over the reference stage.
+is a miss. In the run above (40,310 endpoints) two rows grew and show their
+new worst delays: the calibration row select, which now also chooses the held
+first row (4.54 ns before), and the ARM check, with the same logic (4.91 ns
+before). Every other unit's worst stage is within 0.08 ns of its rows, and the
+e/γ clusterer and the reorderer have no endpoint over the reference stage.
 
 =============================== ========= ========== ========================================= ======================================
 Stages                          Endpoints Worst (ns) Logic in the stage                        Longer because
@@ -131,15 +124,6 @@ Sorter levels and merge         18,899    3.04       compare and exchange       
 rx lanes                        489       2.73       clear and word select, or the CRC
 =============================== ========= ========== ========================================= ======================================
 
-Sub-modules of the smallest build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``build/synth/report-small.txt`` lists every distinct module of the smallest
-build once, per instance and with its own sub-modules included, with its
-cells, flops, area and macros. The layout blocks below are cut from those
-modules. At 16 rows in eta the gain banks of ``tcj_cal`` and ``tcj_jet`` take
-quarter-full 64-word macros.
-
 Constraints
 -----------
 
@@ -147,7 +131,7 @@ Constraints
 takes the sources from ``rtl/tcj_rtl.f`` and the build's parameters from its
 file list (``TCJ_BUILD``), sets ``SYNTH_ARGS = -noabc``, a core utilization of
 40% and a hold margin of 0.2 ns, and reads a block's own settings from
-``syn/pnr/<block>.mk`` last. Its other settings and their reasons are below.
+``syn/pnr/<block>.mk`` last.
 
 ========================== ====== =====================================================
 Setting                    Value  Reason
@@ -178,14 +162,12 @@ Each figure is a time after the clock edge at the block's clock pin, which the
 chip's clock tree is assumed to reach in every unit at once. A unit output
 leaves a flop and must be at its port by 4.0 ns, which covers the unit's clock
 tree (about 1.3 ns slow in the large units), the clock-to-output time and the
-buffers to the die edge. With up to 1.5 ns of wire, an input arrives at 5.5 ns.
-On the short side an output must hold until 0.5 ns, and an input must be
-accepted at 0.5 ns with no wire. The towers pass the reorderer from the rx
-output flops to the calibration's first flops in one cycle, so these three
-units, which sit in a row, get 1.0 ns of wire per crossing. A unit forms its
-clear from ``rst_n`` and the soft reset in one gate, so a remainder must drive
-the clear at its cut ports by 7.0 ns, and a sub-module laid out alone receives
-it at 8.5 ns.
+buffers to the die edge, and up to 1.5 ns of wire follows. On the short side
+an output holds until 0.5 ns. ``tcj_rx``, ``tcj_perm`` and ``tcj_cal`` sit in
+a row and pass the towers from flop to flop in one cycle, so each crossing
+gets 1.0 ns of wire. A unit forms its clear from ``rst_n`` and the soft reset
+in one gate, so a remainder drives it to its sub-modules late in the cycle
+(the last two rows).
 
 ===================================================== ===================== =======
 Ports                                                 Maximum delay (ns)    Minimum
@@ -207,82 +189,74 @@ Cut-port budgets
 A block cut inside a unit has ports between sub-modules, where a path from flop
 to flop has a whole cycle and the unit budgets would leave it 1.5 ns short
 before its first gate. ``make pnr-budget`` (``scripts/pnr_budget.py``), which
-``make pnr`` runs first, gives these ports budgets from the unit's own timing.
-Each unit that holds a cut block is cut whole from the netlist, buffered as in
+``make pnr`` runs first, budgets these ports from the unit's own timing. Each
+unit that holds a cut block is cut whole from the netlist, buffered as in
 ``make synth`` and timed once with the unit budgets at its ports and 1.0 ns of
 clock latency (``PNR_BUDGET_LATENCY``) at every register and macro clock pin,
-standing for the clock tree of a block of 10,000 to 50,000 cells. The worst
-path through each cut pin comes from that one timing update. At the smallest
-build the timing of ``tcj_jet`` takes about 5 minutes, 1.5 of them for its
-17,017 cut pin bits, where a path search per pin took 55 minutes for 14,569
-bits.
+which stands for the clock tree of a block of 10,000 to 50,000 cells. That one
+timing update gives the worst path through each cut pin, in about 5 minutes
+for ``tcj_jet`` at the smallest build (1.5 of them for its 17,017 cut pin
+bits, where a path search per pin took 55 minutes for 14,569 bits).
 
-The register that captures a path may sit on a shorter clock tree than 1.0 ns,
-down to 0.2 ns (``PNR_BUDGET_TREE_MIN``), and the one that launches it on a
-longer one, up to 1.5 ns (``PNR_BUDGET_TREE_MAX``), the longest tree measured
-in the sorter blocks at the slow corner. Each path therefore first gives up
-both differences out of its slack, and every budget point moves later by the
-second. The required time at the capturing register already holds its setup
-time. Every block on the path then gets 1.0 ns of the slack
-(``PNR_BUDGET_ALLOWANCE``) for an input port buffer and an output delay cell,
-which takes 0.8 to 0.9 ns at the slow corner, and the rest is shared in
-proportion to the delay. The driving block must have the signal
-at a cut port by the budget point, and the receiving block gets it at that
-point, so the budgets along a path add up to the unit path. A module with
-several instances takes the latest input point and the earliest output point.
-The minimum delay of a cut port comes from the unit's own hold timing. With
-the unit figure of 0.5 ns the hold repair put delay cells on cut inputs that
-run straight into a register, and the maximum budget left them no room. The
-unit timing records at every cut pin the earliest arrival of its driver and the
-hold time required across the cut. The minimum delay is the earliest arrival
-less the difference to the shortest clock tree, but no more than the required
-hold time plus 0.2 ns (``PNR_BUDGET_HOLD_MARGIN``), and never less than 0.5 ns
-(``PNR_BUDGET_HOLD_FLOOR``). The receiving block takes it as its minimum input
-delay and the driving block as its minimum output delay, an input the earliest
-over its instances and an output the latest. Where it still falls short of
-the receiver's need, the delay that the receiver's hold repair must add is
-taken out of the path's slack for the receiving block. The minimum delays are
-taken at the slow corner and applied at both, which can make the driving block
-add delay at the fast corner (see `Results`_).
+The register that captures a path may sit on a clock tree as short as 0.2 ns
+(``PNR_BUDGET_TREE_MIN``), and the one that launches it on one as long as
+1.5 ns (``PNR_BUDGET_TREE_MAX``, the longest measured in the sorter blocks at
+the slow corner). Each path first gives up both differences from the latency
+out of its slack, and every budget point moves later by the second. Every
+block on the path then gets 1.0 ns of the slack (``PNR_BUDGET_ALLOWANCE``) for
+an input port buffer and an output delay cell, which take 0.8 to 0.9 ns at the
+slow corner, and the rest is shared in proportion to the delay. The required
+time at the capturing register already holds its setup time. The driving block
+must have the signal at a cut port by the budget point and the receiving block
+gets it there, so the budgets along a path add up to the unit path. A module
+with several instances takes the latest input point and the earliest output
+point.
+
+The minimum delays come from the unit's own hold timing, because with the unit
+figure of 0.5 ns the hold repair put delay cells on cut inputs that run
+straight into a register, where the maximum budget left them no room. At each
+cut pin the minimum delay is the earliest arrival of its driver less the
+difference to the shortest clock tree, but no more than the hold time required
+across the cut plus 0.2 ns (``PNR_BUDGET_HOLD_MARGIN``) and never less than
+0.5 ns (``PNR_BUDGET_HOLD_FLOOR``). The receiving block takes it as its minimum
+input delay (the earliest over its instances) and the driving block as its
+minimum output delay (the latest). Where it still falls short of the
+receiver's need, the delay that the receiver's hold repair must add is taken
+out of the path's slack for the receiving block. The minimum delays are taken
+at the slow corner and applied at both, which can make the driving block add
+delay at the fast corner (see `Results`_).
 
 A cut port with no constrained path through it gets a false path, and a cut
 pin whose unit path has less slack than the reserve stops ``make pnr-budget``
 with the path named. The fragments go to ``budget/<block>.sdc`` in the layout
 folder, which ``syn/tcj_top.sdc`` sources when the flow names the folder in
 ``TCJ_BUDGET_DIR``. ``make synth``, the whole units and any block without a
-fragment keep the unit budgets. ``make pnr-budget-check`` times each cut block
-before placement at the slow corner, with the unit budgets and then with its
-fragment, and writes the worst setup slack of both to ``budget/check.tsv``.
-
-With these budgets ``make pnr-budget-check`` gives positive setup slack before
-placement on all 17 cut blocks of the smallest build, the least at
-``tcj_jet_seed_rest`` (0.669 ns), ``tcj_jet_eta_rest`` (0.702 ns) and
-``tcj_jet_cal`` (1.105 ns). It times setup only, with 1.0 ns of latency at every
-register.
+fragment keep the unit budgets. ``make pnr-budget-check`` times the setup of
+each cut block before placement at the slow corner, with the unit budgets and
+then with its fragment, and writes the worst slack of both to
+``budget/check.tsv``. It gives positive slack on all 17 cut blocks of the
+smallest build, the least at ``tcj_jet_seed_rest`` (0.669 ns),
+``tcj_jet_eta_rest`` (0.702 ns) and ``tcj_jet_cal`` (1.105 ns).
 
 Layout
 ------
 
 ``make pnr`` runs the stock OpenROAD flow on each block from floorplan to the
-final report, with the configuration and constraints above: 80 MHz, the slow
-and fast corners, a hold margin of 0.2 ns and separate minimum and maximum
-delays on every port. To lay out the smallest build, you synthesize it and
-name the blocks of its partition, which the results table lists::
+final report, with the configuration and constraints above. To lay out the
+smallest build, you synthesize it first::
 
    make synth SYNTH_BUILD=small
    make pnr PNR_BUILD=small
 
-At the smallest build ``PNR_BLOCKS`` defaults to the 26 blocks of the results
-table (``PNR_BLOCKS_small`` in ``syn/pnr.mk``). The runs of this release were
-all cut from the full netlist, with no block synthesized alone.
-
 ``PNR_BUILD`` names the build (``default`` unless given), laid out in
-``build/pnr/`` or ``build/pnr-<build>/``. ``PNR_BLOCKS`` names the blocks (its build's
-list unless given), ``PNR_ALONE`` those synthesized alone, and
-``PNR_NETLIST`` another netlist to cut from. ``PNR_JOBS`` blocks run at once
-with ``PNR_CORES`` threads each (2 and 2). A block's flow log is in its folder
-(``build/pnr-small/tcj_tx/flow.log``, for example). A block is laid out again
-only when its netlist or any setting, script or budget it reads changed.
+``build/pnr/`` or ``build/pnr-<build>/``. ``PNR_BLOCKS`` names the blocks, by
+default the build's list in ``syn/pnr.mk`` (``PNR_BLOCKS_small`` holds the 26
+blocks of the results table). ``PNR_ALONE`` names the blocks synthesized
+alone, and ``PNR_NETLIST`` another netlist to cut from. ``PNR_JOBS`` blocks
+run at once with ``PNR_CORES`` threads each (2 and 2). A block's flow log is
+in its folder (``build/pnr-small/tcj_tx/flow.log``, for example). A block is
+laid out again only when its netlist or any setting, script or budget it
+reads changed.
 
 The run ends with a table from ``scripts/pnr_report.py`` of each block's cells,
 area, utilization, slack at both corners, router DRC violations and run time.
@@ -295,38 +269,32 @@ KLayout DRC and LVS are not run.
 Blocks
 ~~~~~~
 
-A block's netlist comes from one of three sources:
-
-* Cut from the full netlist (the default) by ``syn/pnr/extract.tcl``.
-* Synthesized alone, when named in ``PNR_ALONE``. ``make pnr-elab`` elaborates
-  the build once, ``syn/pnr/alone.tcl`` keeps the block's module and those
-  below it, and the flow's synthesis maps that. A unit cannot simply be the
-  flow's top, because read_slang refuses a top with interface ports.
-* A unit's own logic. ``<unit>_rest`` is the unit with each sub-module
-  instance of 5,000 cells or more taken out and its pins brought out as ports,
-  less the ports that only repeat an input or a constant. Any module with
-  sub-modules can be cut this way (``tcj_jet_eta_rest``, for example).
-
-* A unit less named sub-modules. ``PNR_PARTS`` lists such blocks as
-  ``block:unit:module,module``, and ``tcj_sort_1_no_merge`` is the e/γ sorter
-  with only its merge taken out, so its network stays inside.
+At the smallest build a unit of up to about 60,000 cells is laid out whole. A
+larger unit is laid out as its distinct sub-modules of 5,000 cells or more,
+each once, and its own logic as a remainder (``<unit>_rest``), and a
+sub-module with large sub-modules of its own is cut the same way
+(``tcj_jet_eta_rest``). The modules are those that
+``build/synth/report-small.txt`` lists. ``syn/pnr/extract.tcl`` cuts each
+block from the full netlist. A block named in ``PNR_ALONE`` is synthesized
+alone instead, from one elaboration of the build (``make pnr-elab``) that
+``syn/pnr/alone.tcl`` trims to the block's module and those below it, because
+read_slang refuses a unit with interface ports as the flow's top.
+``PNR_PARTS`` lists the blocks that are a unit less named sub-modules, as
+``block:unit:module,module``. By default it holds only
+``tcj_sort_1_no_merge:tcj_sort_1:tcj_sort_merge_1``, the e/γ sorter with its
+network inside and its merge taken out.
 
 A remainder drops an input bus that nothing inside reads, and an output bit
-that repeats an input or an earlier output, because the unit fans one net out
-to many sub-modules and the block needs one pin for it. Every dropped or moved
-bit is listed in ``<block>.aliases`` beside the netlist
+that repeats an input, a constant or an earlier output, because the unit fans
+one net out to many sub-modules and the block needs one pin for it. Every
+dropped or moved bit is listed in ``<block>.aliases`` beside the netlist
 (``syn/pnr/repeated_ports.py``), so that its paths are budgeted at the pin that
 stands for it. The port bits of the remainders fell from 12,413 to 6,908
 (``tcj_egc_rest``), 4,749 to 1,764 (``tcj_jet_eta_rest``), 3,077 to 831
 (``tcj_jet_seed_rest``), 5,136 to 774 (``tcj_jet_rest``) and 1,578 to 195
-(``tcj_sum_rest``).
-
-At the smallest build a unit of up to about 60,000 cells is laid out whole. A
-larger unit is laid out as its distinct sub-modules of 5,000 cells or more,
-each once, and its own logic as a remainder, and a sub-module with large
-sub-modules of its own is cut the same way. The e/γ box holds no cells beside
-its slices, so it has no remainder block, and the jet gain banks
-(``tcj_lut_banks_0``, 3,666 cells) stay in ``tcj_jet_rest``.
+(``tcj_sum_rest``). The e/γ box holds no cells beside its slices, so it has no
+remainder block, and the jet gain banks (``tcj_lut_banks_0``, 3,666 cells)
+stay in ``tcj_jet_rest``.
 
 The limit of 60,000 cells keeps ``tcj_cal`` and the tau sorter (``tcj_sort_0``)
 whole. Cut apart, the calibration gain banks brought 770 ports (640 of them
