@@ -96,33 +96,22 @@ first row (4.54 ns before), and the ARM check, with the same logic (4.91 ns
 before). Every other unit's worst stage is within 0.08 ns of its rows, and the
 e/γ clusterer and the reorderer have no endpoint over the reference stage.
 
-=============================== ========= ========== ========================================= ======================================
-Stages                          Endpoints Worst (ns) Logic in the stage                        Longer because
-=============================== ========= ========== ========================================= ======================================
-RAM macro to its output         2,084     5.57       none                                      the macro's clock to output
-register (gains, spy buffers)
-``tcj_csr`` ARM check into the  34        5.13       byte merge, 32-bit subtract as two 16-bit the answer is decided at the setup
-APB answer                                           halves, zero compare, answer select       edge, so the check shares the stage
-                                                                                               with the read select
-Calibration gain rows into the  1,920     4.88       source and gain selects, Booth digit      three selects before the carry-save
-product rows                                         select, one carry-save level              level
-Sums (MET and MHT slices, MHT   6,276     3.98       a 16-bit add and its carry select, or a   the select after the add and the
-digits, threshold copies)                            digit select and a carry-save level       threshold copies' fanout
-Towers from rx through the      2,054     3.92       exchange select, then the 5 · E or 7 · E  the reorderer's wiring between the
-reorderer into ``tcj_cal``                           add or the ET bin compares                units
-Frame builder                   354       3.54       word selects                              the frame word's fanout
-Spy request decode and capture  315       3.46       request decode, or the capture and        a select after the decode
-                                                     playback port select
-Calibration output, soft reset  927       3.44       15-bit add with the parity and enable     the selects after the add
-into the banks                                       selects
-Counters and status (csr, ctl)  2,062     3.40       a 16-bit counter half and carry, or the   the select after the compare
-                                                     orbit compare
-Unit outputs into a sorter      1,800     3.29       AND on valid, compare, exchange           the select after the compare
-Jet stages (pile-up,            3,040     3.13       a 16-bit add or a carry-save level, or    the select in front
-calibration digits, seeds)                           two compares per level
-Sorter levels and merge         18,899    3.04       compare and exchange                      the select after the compare
-rx lanes                        489       2.73       clear and word select, or the CRC
-=============================== ========= ========== ========================================= ======================================
+.. csv-table::
+   :header: "Stages", "Endpoints", "Worst (ns)", "Logic in the stage", "Longer because"
+
+   "RAM macro to its output register (gains, spy buffers)", "2,084", 5.57, none, the macro's clock to output
+   ``tcj_csr`` ARM check into the APB answer, 34, 5.13, "byte merge, 32-bit subtract as two 16-bit halves, zero compare, answer select", "the answer is decided at the setup edge, so the check shares the stage with the read select"
+   Calibration gain rows into the product rows, "1,920", 4.88, "source and gain selects, Booth digit select, one carry-save level", three selects before the carry-save level
+   "Sums (MET and MHT slices, MHT digits, threshold copies)", "6,276", 3.98, "a 16-bit add and its carry select, or a digit select and a carry-save level", the select after the add and the threshold copies' fanout
+   Towers from rx through the reorderer into ``tcj_cal``, "2,054", 3.92, "exchange select, then the 5 · E or 7 · E add or the ET bin compares", the reorderer's wiring between the units
+   Frame builder, 354, 3.54, word selects, the frame word's fanout
+   Spy request decode and capture, 315, 3.46, "request decode, or the capture and playback port select", a select after the decode
+   "Calibration output, soft reset into the banks", 927, 3.44, 15-bit add with the parity and enable selects, the selects after the add
+   "Counters and status (csr, ctl)", "2,062", 3.40, "a 16-bit counter half and carry, or the orbit compare", the select after the compare
+   Unit outputs into a sorter, "1,800", 3.29, "AND on valid, compare, exchange", the select after the compare
+   "Jet stages (pile-up, calibration digits, seeds)", "3,040", 3.13, "a 16-bit add or a carry-save level, or two compares per level", the select in front
+   Sorter levels and merge, "18,899", 3.04, compare and exchange, the select after the compare
+   rx lanes, 489, 2.73, "clear and word select, or the CRC",
 
 Constraints
 -----------
@@ -133,20 +122,15 @@ file list (``TCJ_BUILD``), sets ``SYNTH_ARGS = -noabc``, a core utilization of
 40% and a hold margin of 0.2 ns, and reads a block's own settings from
 ``syn/pnr/<block>.mk`` last.
 
-========================== ====== =====================================================
-Setting                    Value  Reason
-========================== ====== =====================================================
-``SYNTH_HDL_FRONTEND``     slang  the SystemVerilog is read by read_slang
-``SYNTH_HIERARCHICAL``     0      ``syn/keep.tcl`` keeps the modules, and with the units
-                                  flattened ABC was killed at 13 GB
-``ABC_AREA``               1      the speed script took about 25 s per module
-``SYNTH_MEMORY_MAX_BITS``  16384  the reorderer's longest delay line (16 words of 832
-                                  bits) stays in flops
-``REMOVE_ABC_BUFFERS``     1      a timing repair cannot converge on the reset and
-                                  enable nets, which are unbuffered before placement
-``PLACE_DENSITY_LB_ADDON`` 0.2    cells packed to 65% left more Metal2 pin pads than
-                                  the detailed router could place
-========================== ====== =====================================================
+.. csv-table::
+   :header: "Setting", "Value", "Reason"
+
+   ``SYNTH_HDL_FRONTEND``, slang, the SystemVerilog is read by read_slang
+   ``SYNTH_HIERARCHICAL``, 0, "``syn/keep.tcl`` keeps the modules, and with the units flattened ABC was killed at 13 GB"
+   ``ABC_AREA``, 1, the speed script took about 25 s per module
+   ``SYNTH_MEMORY_MAX_BITS``, 16384, the reorderer's longest delay line (16 words of 832 bits) stays in flops
+   ``REMOVE_ABC_BUFFERS``, 1, "a timing repair cannot converge on the reset and enable nets, which are unbuffered before placement"
+   ``PLACE_DENSITY_LB_ADDON``, 0.2, cells packed to 65% left more Metal2 pin pads than the detailed router could place
 
 ``syn/tcj_top.sdc`` sets one clock, ``clk``, of 12.5 ns. The data inputs are
 driven by ``sg13g2_buf_4`` and each output drives 0.02 pF. ``rst_n`` gets no
