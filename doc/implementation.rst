@@ -320,39 +320,21 @@ the tracks. ``syn/pnr/pdn.tcl`` joins their VDD!, VDDARRAY! and VSS! Metal4
 columns to the TopMetal1 grid with Metal5 stripes. The blocks with settings
 files of their own are below.
 
-======================== ============================================ ==============================================================
-Block                    Settings                                     Reason
-======================== ============================================ ==============================================================
-``tcj_spy``              two macro columns, 110.4 µm channels of      one column overflowed its side channels, channels of 160 µm and
-                         logic, 180 µm between the columns and 90 µm  60 µm left 2 overflows, and at 50% and 55% density global placement
-                         beside them, 45% placement density           diverged
-``tcj_jet_rest``         the six gain bank macros in a column that    with core to spare around the column, cells and pins gathered
-                         sets the die, 100 µm side channels, pins on  away from the channels
-                         four edges on two layers each way
-``tcj_spy`` and          a timing repair on the routed wires          flop-to-macro paths lost up to 0.4 ns of hold slack once
-``tcj_jet_rest``         (``syn/pnr/route_hold.tcl``), hold margin    routed, and a spy window read net reached 0.57 pF
-                         0.1 ns
-``tcj_egc_rest``         a die of 1520.64 × 922.32 µm, side pins on   6,908 port bits for 28,243 cells. At 15% utilization for its
-                         Metal3 only, the repair on routed wires      earlier 12,413 bits the die was 1.6 mm square and detailed
-                         with a hold margin of 0.1 ns                 routing never ended, and its outputs' raised minimum delays
-                                                                      need delay of their own
-``tcj_sort_0``           25% utilization, cells padded as in          cut at its network, the network's outputs ran straight into
-                         ``tcj_sort_2``                               registers of the remainder and missed setup in three runs
-``tcj_sort_1_no_merge``  30% utilization, padded, horizontal pins     most of its cells are the sorting network, whose levels
-                         on Metal3 only                               exchange slots across the block
-``tcj_cal``              one column of facing macro pairs in the      cut apart, the banks' 640 ``rd_gain`` bits overflowed the
-                         middle of the die, 1.9 mm die, 120 µm        side channels. Whole, the channels carry the banks' own nets,
-                         channels between the pin edges, pins on      and 60 µm channels on a 1.6 mm die overflowed on about
-                         every edge                                   14,000 routing cells (this floorplan does not route yet)
-``tcj_jet_eta_rest``     a die of 300 µm for the pins                 1,764 port bits around 106 cells
-``tcj_jet_seed_rest``    a die of 200 µm for the pins                 831 port bits around 296 cells
-``tcj_sum_rest``         20% utilization, pins on two layers each     195 port bits around 811 cells, and a hold buffer on each of  
-                         way, hold margin 0.1 ns                      its 388 inputs passed the repair's limit of 20% added cells
-``tcj_perm``             hold margin 0.1 ns                           its 13,000 shift-register links keep only 0.10 to 0.15 ns of
-                                                                      hold slack at the fast corner
-``tcj_sort_2`` and       25% utilization, cells padded by two sites   a merge is a crossbar whose wires cross the block, and at 40%
-``tcj_sort_merge_1``     in global and one in detailed placement      the router left 5,851 violations after two passes
-======================== ============================================ ==============================================================
+.. csv-table::
+   :header: "Block", "Settings", "Reason"
+
+   ``tcj_spy``, "two macro columns, 110.4 µm channels of logic, 180 µm between the columns and 90 µm beside them, 45% placement density", "one column overflowed its side channels, channels of 160 µm and 60 µm left 2 overflows, and at 50% and 55% density global placement diverged"
+   ``tcj_jet_rest``, "the six gain bank macros in a column that sets the die, 100 µm side channels, pins on four edges on two layers each way", "with core to spare around the column, cells and pins gathered away from the channels"
+   ``tcj_spy`` and ``tcj_jet_rest``, "a timing repair on the routed wires (``syn/pnr/route_hold.tcl``), hold margin 0.1 ns", "flop-to-macro paths lost up to 0.4 ns of hold slack once routed, and a spy window read net reached 0.57 pF"
+   ``tcj_egc_rest``, "a die of 1520.64 × 922.32 µm, side pins on Metal3 only, the repair on routed wires with a hold margin of 0.1 ns", "6,908 port bits for 28,243 cells. At 15% utilization for its earlier 12,413 bits the die was 1.6 mm square and detailed routing never ended, and its outputs' raised minimum delays need delay of their own"
+   ``tcj_sort_0``, "25% utilization, cells padded as in ``tcj_sort_2``", "cut at its network, the network's outputs ran straight into registers of the remainder and missed setup in three runs"
+   ``tcj_sort_1_no_merge``, "30% utilization, padded, horizontal pins on Metal3 only", "most of its cells are the sorting network, whose levels exchange slots across the block"
+   ``tcj_cal``, "one column of facing macro pairs in the middle of the die, 1.9 mm die, 120 µm channels between the pin edges, pins on every edge", "cut apart, the banks' 640 ``rd_gain`` bits overflowed the side channels. Whole, the channels carry the banks' own nets, and 60 µm channels on a 1.6 mm die overflowed on about 14,000 routing cells (this floorplan does not route yet)"
+   ``tcj_jet_eta_rest``, a die of 300 µm for the pins, "1,764 port bits around 106 cells"
+   ``tcj_jet_seed_rest``, a die of 200 µm for the pins, 831 port bits around 296 cells
+   ``tcj_sum_rest``, "20% utilization, pins on two layers each way, hold margin 0.1 ns", "195 port bits around 811 cells, and a hold buffer on each of its 388 inputs passed the repair's limit of 20% added cells"
+   ``tcj_perm``, hold margin 0.1 ns, "its 13,000 shift-register links keep only 0.10 to 0.15 ns of hold slack at the fast corner"
+   ``tcj_sort_2`` and ``tcj_sort_merge_1``, "25% utilization, cells padded by two sites in global and one in detailed placement", "a merge is a crossbar whose wires cross the block, and at 40% the router left 5,851 violations after two passes"
 
 Results
 ~~~~~~~
