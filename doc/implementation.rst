@@ -416,4 +416,4 @@ Netlist tests
 ``make netlist-test`` runs a top-level test on the default build's netlist in
 Verilator and a reset and a one-copy upset test from unknown values on the
 N_PHI 32 build's netlist in Icarus. How you run them and what they check is in
-`Netlist tests <../dv/gl/README.rst>`_.
+`Netlist tests <../dv/gl/README.rst>`__.
