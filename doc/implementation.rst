@@ -31,20 +31,21 @@ sub-unit once. ``scripts/synth_sta.tcl`` times the netlist in OpenROAD after
 ``repair_design -pre_placement`` has buffered every net to a fanout of 32 with
 no wire load, because one gate driving two thousand flops would otherwise
 show as a path of a hundred nanoseconds. The report gives cells, area, flops
-and macros per unit and per distinct module, the worst slack at both corners
-with the 20 worst paths (path reports in ``build/synth/sta/``), the
-register-to-register endpoints slower than the reference stage, folded into
-stages, and whether each triplicated register keeps three copies read by its
-voter. ``make synth`` fails on a missing or unreadable timing result and on a
-lost copy, but not on negative slack, so you must read the timing table.
+and macros per unit and per distinct module (one instance, its own sub-modules
+included), the worst slack at both corners with the 20 worst paths (path
+reports in ``build/synth/sta/``), the register-to-register endpoints slower
+than the reference stage, folded into stages, and whether each triplicated
+register keeps three copies read by its voter. ``make synth`` fails on a
+missing or unreadable timing result and on a lost copy, but not on negative
+slack, so you must read the timing table.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
 The figures are from ``make synth`` and ``make synth SYNTH_BUILD=small`` on
 this release's RTL. Areas include the SRAM macros, which are 8 in ``tcj_cal``,
-6 in ``tcj_jet`` and 20 in ``tcj_spy`` (12 at the smallest build, where the
-gain banks take quarter-full 64-word macros).
+6 in ``tcj_jet`` and 20 in ``tcj_spy`` in the default build. At the smallest
+build the spy holds 12, and the gain banks' 64-word macros are a quarter full.
 
 ================= ========= ======= ========== ======= ======= ==========
 Unit              Default                      Smallest
@@ -87,8 +88,8 @@ stage takes 2.344 ns at the slow corner with the buffering above (2.181 ns with
 ``repair_design`` alone). A longer stage is within the rule when it holds at
 most one carry-propagate add of up to 16 bits, or one carry-save level, and
 one compare, with the selects and masks around them. The table folds the
-slower endpoints of the default build into kinds of stage, reading only the
-worst path gate by gate. It was tallied on an earlier run (40,254 endpoints)
+slower endpoints of the default build into kinds of stage, and only the worst
+path was read gate by gate. It was tallied on an earlier run (40,254 endpoints)
 before the last changes to the spy, the csr and the eta-sum slice, and no row
 is a miss. In the run above (40,310 endpoints) two rows grew and show their
 new worst delays: the calibration row select, which now also chooses the held
@@ -264,9 +265,8 @@ alone instead, from one elaboration of the build (``make pnr-elab``) that
 ``syn/pnr/alone.tcl`` trims to the block's module and those below it, because
 read_slang refuses a unit with interface ports as the flow's top.
 ``PNR_PARTS`` lists the blocks that are a unit less named sub-modules, as
-``block:unit:module,module``. By default it holds only
-``tcj_sort_1_no_merge:tcj_sort_1:tcj_sort_merge_1``, the e/γ sorter with its
-network inside and its merge taken out.
+``block:unit:module,module``, and by default holds only
+``tcj_sort_1_no_merge:tcj_sort_1:tcj_sort_merge_1``.
 
 A remainder drops an input bus that nothing inside reads, and an output bit
 that repeats an input, a constant or an earlier output, because the unit fans
