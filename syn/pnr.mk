@@ -58,7 +58,7 @@ PNR_FLOW = TCJ_BUDGET_DIR=$(PNR_BUDGET_DIR) MAKEFLAGS= make --no-print-directory
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk SRC=$(CURDIR) NUM_CORES=$(PNR_CORES) TCJ_BUILD=$(PNR_BUILD) \
   PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr/final.tcl
 
-.PHONY: pnr pnr-extract pnr-budget pnr-budget-check pnr-elab
+.PHONY: pnr pnr-extract pnr-budget pnr-budget-check pnr-elab pnr-retime
 
 # Lay out every block, at most PNR_JOBS at once, then check and tabulate
 pnr: synth-check-env
@@ -163,3 +163,22 @@ pnr-block-%:
 	$(PNR_FLOW) WORK_HOME=$$work DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(PNR_DIR)/netlist/$*.v \
 	  synth finish > $$work/flow.log 2>&1 || { echo "pnr: $* failed"; tail -n 20 $$work/flow.log; exit 1; }; \
 	echo "pnr: $* done after $$(( $$(date +%s) - start )) s"
+
+# Time every routed block again on the fragments of the budget folder, with
+# the corners and extraction of the final report, at most PNR_JOBS at once
+pnr-retime: synth-check-env
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-retime-,$(PNR_BLOCKS)); \
+	status=$$?; \
+	$(PYTHON) scripts/pnr_retime.py --budget-dir $(PNR_BUDGET_DIR) --netlist $(PNR_NETLIST) \
+	  --netlist-dir $(PNR_DIR)/netlist --cut "$(PNR_CUT)" --parts "$(PNR_PARTS)" \
+	  $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) && [ $$status -eq 0 ]
+
+# Time one routed block, which fails without a complete report
+pnr-retime-%:
+	@work=$(PNR_DIR)/$*; odb=$$work/$(call SYNTH_RESULT,$*,6_final.odb); \
+	[ -f $$odb ] || { echo "pnr-retime: $* has no routed database at $$odb"; exit 1; }; \
+	rm -rf $$work/retime.rpt $$work/retime.ports $$work/retime; \
+	echo "pnr-retime: timing $*, log in $$work/retime.log"; \
+	RETIME_ODB=$$odb RETIME_REPORT=$$work/retime.rpt $(PNR_FLOW) WORK_HOME=$$work/retime DESIGN_NAME=$* \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/retime.tcl RUN_LOG_NAME_STEM=retime run > $$work/retime.log 2>&1 && \
+	grep -qx complete $$work/retime.rpt 2>/dev/null || { echo "pnr-retime: $* failed"; tail -n 20 $$work/retime.log; exit 1; }
