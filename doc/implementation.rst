@@ -292,6 +292,29 @@ violation, or when setup or hold slack is negative at either corner. For a
 block that stopped, the report gives the slack of its last finished stage.
 KLayout DRC and LVS are not run.
 
+A block routed on earlier fragments does not have to be laid out again when
+the budgets change. ``make pnr-retime`` times the routed database
+(``6_final.odb``) of every block of ``PNR_BLOCKS`` as the flow's final report
+does, with the Liberty files of both corners, the routed wires extracted with
+the platform's RCX rules and propagated clocks. The constraints are read afresh
+from ``syn/tcj_top.sdc`` with the fragments of ``PNR_BUDGET_DIR``, and the
+worst setup and hold slack of each corner goes to ``retime.rpt`` in the
+block's folder, beside ``retime.log``. The closing table from
+``scripts/pnr_retime.py`` names the fragment of each block with its date and
+the first 12 digits of its SHA-256 checksum::
+
+   make pnr-retime PNR_BUILD=small PNR_BLOCKS="tcj_cordic tcj_sum_rest"
+
+The cut blocks are told from the whole units in ``PNR_NETLIST`` by the rule
+of ``make pnr-budget``. The target fails when a block has no routed database,
+when a cut block has no fragment, when a report is missing or unreadable, or
+when any slack is negative. It also fails when a fragment names a port that
+the routed block lacks, or when the ports of the routed block differ from
+those of the block's netlist in ``netlist/``. A new cut can keep a different
+bit of a repeated output under a port name, and the fragment would then
+budget the wrong net. Only a block that misses or fails there is laid out
+again.
+
 Blocks
 ~~~~~~
 
