@@ -309,11 +309,12 @@ The cut blocks are told from the whole units in ``PNR_NETLIST`` by the rule
 of ``make pnr-budget``. The target fails when a block has no routed database,
 when a cut block has no fragment, when a report is missing or unreadable, or
 when any slack is negative. It also fails when a fragment names a port that
-the routed block lacks, or when the ports of the routed block differ from
-those of the block's netlist in ``netlist/``. A new cut can keep a different
-bit of a repeated output under a port name, and the fragment would then
-budget the wrong net. Only a block that misses or fails there is laid out
-again.
+the routed block lacks, or when the block was laid out from another netlist
+than its cut in ``netlist/`` (the table names the netlist ``other``), because
+the fragments hold for that cut alone. A new cut can even keep a different bit
+of a repeated output under the same port name. The slacks are still given, so
+you can see what a new layout has to gain. Only a block that misses or fails
+there is laid out again.
 
 Blocks
 ~~~~~~

@@ -2,6 +2,7 @@
 """Routed block slacks on the current cut-port budgets."""
 
 import argparse
+import filecmp
 import hashlib
 import os
 import re
@@ -160,12 +161,19 @@ def read_block(folder, budget_dir, netlist_dir, needed):
     if missing:
         faults.append(f"{missing} of the {ports} ports of {fragment.name} are not in the routed block "
                       f"(names in {folder / 'retime.log'})")
-    difference = compare_ports(folder / "retime.ports", netlist_dir / f"{block}.v", block)
+    current = netlist_dir / f"{block}.v"
+    difference = compare_ports(folder / "retime.ports", current, block)
     if difference:
         faults.append(difference)
+    laid_out = folder / "results" / PLATFORM / block / "base" / "1_2_yosys.v"
+    if not laid_out.exists():
+        raise RetimeError(f"no netlist {laid_out} of the routed block")
+    same = filecmp.cmp(laid_out, current, shallow=False)
+    if not same:
+        faults.append(f"laid out from another netlist than the current cut {current}")
     misses = [f"{check} slack {slack[(corner, check)]:.3f} ns at the {corner} corner "
               f"({paths[(corner, check)]})" for corner in CORNERS for check in CHECKS if slack[(corner, check)] < 0]
-    return fragment, slack, misses, faults
+    return fragment, same, slack, misses, faults
 
 
 def main():
@@ -194,20 +202,20 @@ def main():
         block = folder.name
         progress(f"reading {block}")
         try:
-            fragment, slack, misses, faults = read_block(folder, budget_dir, Path(args.netlist_dir), needed)
+            fragment, same, slack, misses, faults = read_block(folder, budget_dir, Path(args.netlist_dir), needed)
         except (RetimeError, BudgetError, OSError) as error:
             failures.append(f"{block}: {error}")
-            rows.append([block, "", "", ""] + ["-"] * 4 + ["fails"])
+            rows.append([block, "", "", "", ""] + ["-"] * 4 + ["fails"])
             continue
         failures += [f"{block}: {fault}" for fault in faults]
         failures += [f"{block}: {miss}" for miss in misses]
         result = "fails" if faults else "misses" if misses else "passes"
-        rows.append([block, *describe(fragment)]
+        rows.append([block, "current" if same else "other", *describe(fragment)]
                     + [f"{slack[(corner, check)]:.3f}" for corner in CORNERS for check in CHECKS]
                     + [result])
 
     # Print the table
-    header = ["Block", "Fragment", "Fragment date (UTC)", "SHA-256"]
+    header = ["Block", "Netlist", "Fragment", "Fragment date (UTC)", "SHA-256"]
     header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
     header += ["Result"]
     print(f"Routed blocks timed on the fragments of {budget_dir}")
