@@ -177,9 +177,9 @@ Other checks:
 | Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
 | Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`): M41 again on this release's spy RTL in 16 s, M08 in 804 s on the previous release's RTL, whose `tcj_jet_pkg.sv` this release did not change, and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this release's RTL (395,965 cells once 71,736 buffers are merged) with nothing emptied, in 553 s | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this release's RTL (402,547 cells once 73,269 buffers are merged) with nothing emptied, in 177 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of this release's RTL (2,037,501 cells besides the SRAM macros): 164 frames checked against the model, no mismatch, in 63 s, after the same case passed on the RTL with the same bench. The 17 large modules were built in 897 s and the rest with the bench in 414 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of this release's RTL (2,057,384 cells besides the SRAM macros): 191 frames checked against the model, no mismatch, in 43 s, after the same case passed on the RTL with the same bench. The 17 large modules were built one at a time in 483 s and the rest with the bench in 303 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
@@ -219,8 +219,12 @@ have not been timed with those budgets.
   write set up with `rst_n` high must still be written when a later edge
   samples `rst_n` low. From unknown values it can therefore make one access
   at the first edge after a one-edge reset, into rows that are undefined
-  after reset. `make netlist-test` was not run on this release's RTL to show
-  that every control output stays known.
+  after reset. On this release's N_PHI 32 netlist, started from unknown
+  values, every control output stays known after that reset
+  (`make netlist-test`, test `icarus_reset_known`). The test does not check
+  the register itself. A probe added to a second run of the same netlist
+  found it unknown at that edge and low from the next edge on, so the
+  access is exercised.
 - The calibration gain is selected in the stage where its row leaves the RAM
   output register, because the first two strips of an event cannot be read
   two strips ahead. Booth rows hold that stage to 4.88 ns ([Jet and cluster
