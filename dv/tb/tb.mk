@@ -24,7 +24,7 @@ TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 pl
 TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
 TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
 # The window and ARM edges around a swap follow N_ETA and the frame slot
-TB_CORNER_CASES_small := window_swap:1 window_swap_cancel:1 arm_boundary:1
+TB_CORNER_CASES_small := window_swap:1 window_swap_cancel:1 arm_boundary:1 window_event_edges:1
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
 # Schedule checks at elaboration stop the build, although other warnings do not.
@@ -49,6 +49,8 @@ TB_TESTS += window_timing window_sequences window_refused window_lock window_can
 
 # Window accesses at each edge around a bank swap, its cancel and its unlock, and ARM boundary values
 TB_TESTS += window_swap window_swap_cancel arm_boundary
+# Window accesses cut by rst_n for one edge, and set up at every edge of an event on rows 0, 1 and N_ETA - 1
+TB_TESTS += window_reset_edges window_event_edges
 # Spy window accesses at the freeze edge, during playback, at refused addresses, on every lane and at edge R
 TB_SRCS += $(TB_DIR)/tcj_tests_spy_window.cpp
 TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge
@@ -109,7 +111,7 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*: PASS"
 
 # Known issues: tests of a listed fault, run in CI as a step of their own that is not counted
-TB_KNOWN_TESTS := plateau_u
+TB_KNOWN_TESTS := plateau_u spy_window_reset_edges
 KNOWN_STEPS += test-top-known
 KNOWN_ISSUES += test-top-known
 .PHONY: test-top-known

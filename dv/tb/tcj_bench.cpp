@@ -1673,6 +1673,7 @@ void Bench::apb_window_setup(uint64_t t) {
 void Bench::apb_answer(uint64_t t) {
   ApbState& apb = *apb_;
   apb.result.edge = t;
+  apb.result.abandoned = false;
   apb.result.error = outputs_pslverr_;
   apb.result.rdata = outputs_prdata_;
   apb.result.waits = static_cast<int>(t - apb.setup_edge) - 1;

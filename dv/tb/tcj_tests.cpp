@@ -1512,6 +1512,8 @@ void test_window_write_reset(Bench& b);
 void test_window_swap(Bench& b);
 void test_window_swap_cancel(Bench& b);
 void test_arm_boundary(Bench& b);
+void test_window_reset_edges(Bench& b);
+void test_window_event_edges(Bench& b);
 
 // Spy window tests
 void test_spy_window_freeze_edge(Bench& b);
@@ -1519,6 +1521,7 @@ void test_spy_frame_playback(Bench& b);
 void test_spy_window_refused(Bench& b);
 void test_spy_in_lanes(Bench& b);
 void test_spy_window_first_edge(Bench& b);
+void test_spy_window_reset_edges(Bench& b);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1577,11 +1580,14 @@ const std::map<std::string, TestFunction>& test_table() {
       {"window_swap", test_window_swap},
       {"window_swap_cancel", test_window_swap_cancel},
       {"arm_boundary", test_arm_boundary},
+      {"window_reset_edges", test_window_reset_edges},
+      {"window_event_edges", test_window_event_edges},
       {"spy_window_freeze_edge", test_spy_window_freeze_edge},
       {"spy_frame_playback", test_spy_frame_playback},
       {"spy_window_refused", test_spy_window_refused},
       {"spy_in_lanes", test_spy_in_lanes},
       {"spy_window_first_edge", test_spy_window_first_edge},
+      {"spy_window_reset_edges", test_spy_window_reset_edges},
   };
   return table;
 }

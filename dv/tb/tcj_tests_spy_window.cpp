@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -891,6 +892,143 @@ void spy_window_first_edge(Bench& b) {
   b.drain();
 }
 
+// Served spy window reads and writes cut by rst_n for one edge, with an access set up at edge R
+
+enum class FirstAccess { SpyIn, SpyFrame, RamWindow };
+
+void spy_window_reset_edges(Bench& b) {
+  standard_spy_start(b, 400, false);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  const int n = b.build.n_eta;
+  const int frame_words = b.build.frame_words();
+  long abandoned = 0, answered = 0, written_cases = 0;
+
+  // Fill every frame row, so that the model knows each word
+  fill_frames(b);
+
+  for (bool write : {false, true}) {
+    // A read completes at setup + 6 and a write at setup + 4. Both act at setup + 2.
+    const uint64_t complete = 1 + Bench::SPY_WAITS + (write ? 0 : Bench::SPY_READ_EXTRA_WAITS);
+    const uint64_t act = 2;
+    for (bool frame : {false, true})
+      for (uint64_t offset = 0; offset <= complete + 1; ++offset)
+        for (FirstAccess kind : {FirstAccess::SpyIn, FirstAccess::SpyFrame, FirstAccess::RamWindow}) {
+          const int lane = b.n_lanes > 1 ? 1 + static_cast<int>(b.rng() % (b.n_lanes - 1)) : 0;
+          const int slot = static_cast<int>(b.rng() % spy.held_events);
+          const int row = frame ? 8 * slot + static_cast<int>(b.rng() % frame_words) : static_cast<int>(b.rng() % 256);
+          const int part = static_cast<int>(b.rng() % (frame ? 8 : 2));
+          const uint32_t addr = frame ? TCJ_SPY_FRAME(row, part) : TCJ_SPY_IN(row, part);
+          const uint64_t lane0 = b.rng(), selected_lane = b.rng();
+
+          // Load the row on lane 0 and on the lane the read selects, which rst_n sets back to lane 0
+          load_lane_row(b, 0, row % 256, lane0);
+          load_lane_row(b, lane, row % 256, selected_lane);
+          if (frame) spy_write(b, addr, static_cast<uint32_t>(b.rng()));
+          const uint32_t held = frame ? frame_word(spy, row, part) : half_of(selected_lane, part);
+          const uint32_t value = other_value(b, held);
+
+          const uint64_t setup = b.edge() + 4;
+          const uint64_t low = setup + offset;
+          const uint64_t first = low + 1;
+          const std::string buffer = frame ? "SPY_FRAME row " : "SPY_IN lane " + std::to_string(lane) + " row ";
+          const std::string what = buffer + std::to_string(row) + " word " + std::to_string(part) +
+                                   (write ? " write" : " read") + " set up at edge " + std::to_string(setup) +
+                                   ", rst_n low at edge " + std::to_string(low) + " alone (setup + " +
+                                   std::to_string(offset) + ")";
+          b.note("%s", what.c_str());
+          b.before_edge = [&b, low](uint64_t at) {
+            if (at + 1 == low) b.set_rst_n(false);
+            if (at == low) b.set_rst_n(true);
+          };
+          const ApbRequest request = window_request(write, addr, value);
+          const ApbResult result = b.apb_at(request, setup + 1);
+          b.run_until_edge(first);
+          b.before_edge = nullptr;
+
+          // Answered when pready is high before the first edge with rst_n low, otherwise abandoned. A write is dropped
+          // when rst_n is low at its acting edge or before.
+          const bool written = write && offset > act;
+          const uint32_t after = written ? value : held;
+          if (written) ++written_cases;
+          if (offset >= complete) {
+            expect_answer(b, request, result, setup, true, what);
+            if (!write && !result.abandoned && !result.error && result.rdata != held) {
+              Mismatch m;
+              m.what = what + ": read data";
+              m.expected = hex32(held);
+              m.seen = hex32(result.rdata);
+              b.fail(m);
+            }
+            ++answered;
+          } else {
+            b.check(result.abandoned && result.edge == low,
+                    what + ": the transfer is abandoned at edge " + std::to_string(low) + " without an answer, seen " +
+                        answer_text(result));
+            ++abandoned;
+          }
+
+          // One access set up at edge R: a spy window read, on lane 0 for SPY_IN, or a RAM window read
+          ApbRequest next;
+          uint32_t expected = 0;
+          std::string label;
+          if (kind == FirstAccess::SpyIn) {
+            next = window_request(false, TCJ_SPY_IN(row % 256, part % 2), 0);
+            expected = half_of(lane0, part % 2);
+            label = "SPY_IN lane 0 row " + std::to_string(row % 256);
+          } else if (kind == FirstAccess::SpyFrame) {
+            const int frame_slot = static_cast<int>(b.rng() % spy.held_events);
+            const int frame_row = 8 * frame_slot + static_cast<int>(b.rng() % frame_words);
+            const int word = static_cast<int>(b.rng() % 8);
+            next = window_request(false, TCJ_SPY_FRAME(frame_row, word), 0);
+            expected = frame_word(spy, frame_row, word);
+            label = "SPY_FRAME row " + std::to_string(frame_row);
+          } else {
+            // rst_n makes bank 0 live, so the window reads bank 1
+            const int cal_row = row % n;
+            const int word = b.build.n_phi / 32 + static_cast<int>(b.rng() % 8);
+            next = window_request(false, TCJ_CAL_ROW(cal_row, word), 0);
+            const StoredWord& stored = b.bank_state(1).cal[cal_row][word];
+            b.check(stored.known, what + ": the bench knows calibration row " + std::to_string(cal_row) + " of bank 1");
+            expected = stored.value;
+            label = "calibration row " + std::to_string(cal_row) + " word " + std::to_string(word);
+          }
+          const std::string at_first = label + " read set up at edge R = " + std::to_string(first) + " after " + what;
+          if (b.edge() != first) throw std::runtime_error("edge R " + std::to_string(first) + " missed");
+          const ApbResult reply = b.apb_at(next, first + 1);
+          const uint64_t due = first + 1 + static_cast<uint64_t>(kind == FirstAccess::RamWindow
+                                                                      ? Bench::WINDOW_WAITS
+                                                                      : Bench::SPY_WAITS + Bench::SPY_READ_EXTRA_WAITS);
+          if (reply.abandoned || reply.error || reply.edge != due || reply.rdata != expected) {
+            Mismatch m;
+            m.what = at_first;
+            m.expected = "OKAY at edge " + std::to_string(due) + " data " + hex32(expected);
+            m.seen = answer_text(reply);
+            b.fail(m);
+          }
+
+          // The word holds what the cut access left, and the row of lane 0 is unchanged
+          realign_after_rst_n(b, length);
+          const uint32_t modelled = frame ? frame_word(spy, row, part) : lane_word(spy, lane, row, part);
+          b.check(modelled == after, what + ": the spy model holds " + hex32(modelled) + ", expected " + hex32(after));
+          if (frame) {
+            expect_window_word(b, addr, after, what + ": the word after rst_n");
+          } else {
+            const uint64_t mask = 0xFFFFFFFFull << (32 * part);
+            const uint64_t left = (selected_lane & ~mask) | (static_cast<uint64_t>(after) << (32 * part));
+            expect_lane_row(b, 0, row, lane0, what + ": lane 0 after rst_n");
+            expect_lane_row(b, lane, row, left, what + ": the lane of the access after rst_n");
+          }
+        }
+  }
+  b.note("%ld cut spy accesses abandoned and %ld answered, %ld writes written", abandoned, answered, written_cases);
+  b.check(abandoned == 60 && answered == 24 && written_cases == 18, "every case ran");
+  b.run_events(2);
+  b.drain();
+}
+
 }  // namespace
 
 void test_spy_window_freeze_edge(Bench& b) { spy_window_freeze_edge(b); }
@@ -898,5 +1036,6 @@ void test_spy_frame_playback(Bench& b) { spy_frame_playback(b); }
 void test_spy_window_refused(Bench& b) { spy_window_refused(b); }
 void test_spy_in_lanes(Bench& b) { spy_in_lanes(b); }
 void test_spy_window_first_edge(Bench& b) { spy_window_first_edge(b); }
+void test_spy_window_reset_edges(Bench& b) { spy_window_reset_edges(b); }
 
 }  // namespace tcjtb

@@ -145,6 +145,7 @@ void compare(Bench& b, const ApbRequest& request, uint64_t setup, const Answer& 
              const std::string& what) {
   const std::string name = std::string(request.write ? "write " : "read ") + what;
   const uint64_t due = setup + 1 + static_cast<uint64_t>(answer.waits);
+  b.check(!result.abandoned, name + " (setup edge " + text(setup) + ") completes with an answer");
   if (result.edge != due) {
     Mismatch m;
     m.what = name + " (setup edge " + text(setup) + "), completion edge";
@@ -1372,5 +1373,329 @@ void arm_boundary(Bench& b) {
 void test_window_swap(Bench& b) { window_swap(b); }
 void test_window_swap_cancel(Bench& b) { window_swap_cancel(b); }
 void test_arm_boundary(Bench& b) { arm_boundary(b); }
+
+}  // namespace tcjtb
+
+// Window accesses cut by rst_n for one edge, and window accesses at every phase of an event
+
+namespace tcjtb {
+
+namespace {
+
+enum class CutKind { CalRead, CalWrite, JetRead, JetWrite };
+constexpr CutKind kCutKinds[] = {CutKind::CalRead, CutKind::CalWrite, CutKind::JetRead, CutKind::JetWrite};
+
+// Pull rst_n low at edge low alone, so that edge R = low + 1 can take the next setup phase
+ApbResult access_cut_one_edge(Bench& b, const ApbRequest& request, uint64_t setup, uint64_t low) {
+  if (low < b.edge() + 1) throw std::runtime_error("rst_n edge " + text(low) + " already passed");
+  b.before_edge = [&b, low](uint64_t at) {
+    if (at + 1 == low) b.set_rst_n(false);
+    if (at == low) b.set_rst_n(true);
+  };
+  ApbResult result = b.apb_at(request, setup + 1);
+  b.run_until_edge(low + 1);
+  b.before_edge = nullptr;
+  return result;
+}
+
+WindowWord other_word_in_row(Bench& b, const WindowWord& w) {
+  WindowWord other = w;
+  const int count = w.window == Window::CalMask ? mask_words(b) : 8;
+  while (address_of(other) == address_of(w) && count > 1) {
+    const int index = static_cast<int>(b.rng() % count);
+    other = make_word(b, w.window, w.row, index);
+  }
+  return other;
+}
+
+void expect_word(Bench& b, const WindowWord& w, uint32_t value, const std::string& what) {
+  expect_access(b, window_read(w), served_read(value), word_name(w) + " " + what);
+}
+
+void window_reset_edges(Bench& b) {
+  start(b);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
+  const int n = b.build.n_eta;
+
+  // Make bank 1 idle before and after every rst_n below
+  b.note("rst_n, so that bank 1 is idle through every case");
+  b.set_rst_n(false);
+  b.run(4);
+  b.set_rst_n(true);
+  b.run(2);
+  restore_after_rst_n(b, length);
+  b.check(b.live_bank() == 0, "bank 0 live after rst_n");
+
+  const uint64_t complete = static_cast<uint64_t>(kServedWaits) + 1;
+  long abandoned = 0, answered = 0, first_edge_accesses = 0;
+  std::vector<WindowWord> cut_writes;
+  for (CutKind kind : kCutKinds) {
+    const bool write = kind == CutKind::CalWrite || kind == CutKind::JetWrite;
+    const bool jet = kind == CutKind::JetRead || kind == CutKind::JetWrite;
+    for (uint64_t offset = 0; offset <= complete + 1; ++offset) {
+      // Draw a word, in the first or the last row half of the time
+      Window window = jet ? Window::JetGain : (b.rng() % 2 ? Window::CalGain : Window::CalMask);
+      const int row_pick = static_cast<int>(b.rng() % 4);
+      const int row = row_pick == 0 ? 0 : (row_pick == 1 ? n - 1 : static_cast<int>(b.rng() % n));
+      const int count = window == Window::CalMask ? mask_words(b) : 8;
+      const WindowWord w = make_word(b, window, row, static_cast<int>(b.rng() % count));
+      const WindowWord neighbour = other_word_in_row(b, w);
+      const StoredWord before = stored(b, 1, w);
+      uint32_t value = static_cast<uint32_t>(b.rng());
+      if ((value & stored_bits(w)) == (before.value & stored_bits(w))) value ^= 1;
+
+      const uint64_t setup = b.edge() + 4;
+      const uint64_t low = setup + offset;
+      const uint64_t first = low + 1;
+      const std::string what = std::string(write ? "write " : "read ") + word_name(w) + " set up at edge " +
+                               text(setup) + ", rst_n low at edge " + text(low) + " alone (setup + " +
+                               std::to_string(offset) + ")";
+      b.note("%s", what.c_str());
+      const ApbRequest request = write ? window_write(w, value) : window_read(w);
+      ApbResult result = access_cut_one_edge(b, request, setup, low);
+
+      // Answered when pready is high before the first edge with rst_n low, otherwise abandoned
+      if (offset >= complete) {
+        Answer answer = served();
+        answer.compare_data = !write && before.known;
+        answer.rdata = before.value & stored_bits(w);
+        compare(b, request, setup, answer, result, what);
+        b.check(!result.abandoned, what + ": the access completes with its answer");
+        ++answered;
+      } else {
+        b.check(result.abandoned && result.edge == low,
+                what + ": the transfer is abandoned at edge " + text(low) + " without an answer, seen " +
+                    (result.abandoned ? "abandoned at edge " : "an answer at edge ") + text(result.edge));
+        ++abandoned;
+      }
+      const bool written = write && offset >= 1;
+      const uint32_t expected = written ? value & stored_bits(w) : before.value & stored_bits(w);
+      b.check(stored(b, 1, w).value == expected,
+              what + ": the bench holds " + hex_text(stored(b, 1, w).value) + ", expected " + hex_text(expected));
+      if (write) cut_writes.push_back(w);
+
+      // The first setup phase after rst_n: the same word, a word of the other window, or a register first
+      const int variant = static_cast<int>((offset + static_cast<uint64_t>(kind)) % 3);
+      const std::string at_first = " set up at edge R = " + text(first) + " after " + what;
+      if (b.edge() != first) throw std::runtime_error("edge R " + text(first) + " missed");
+      if (variant == 0) {
+        expect_access_at(b, window_read(w), first, served_read(expected), word_name(w) + at_first);
+      } else if (variant == 1) {
+        const Window other_window = jet ? Window::CalGain : Window::JetGain;
+        const WindowWord other = make_word(b, other_window, row, static_cast<int>(b.rng() % 8));
+        const StoredWord kept = stored(b, 1, other);
+        Answer answer = served_read(kept.value & stored_bits(other));
+        answer.compare_data = kept.known;
+        expect_access_at(b, window_read(other), first, answer, word_name(other) + at_first);
+        expect_word(b, w, expected, "right after the access at edge R");
+      } else {
+        ApbRequest id;
+        id.addr = TCJ_ID;
+        Answer answer;
+        answer.waits = kRegisterWaits;
+        answer.compare_data = true;
+        answer.rdata = TCJ_ID_VALUE;
+        expect_access_at(b, id, first, answer, "ID" + at_first);
+        expect_word(b, w, expected, "right after a register read at edge R");
+      }
+      ++first_edge_accesses;
+
+      // The other word of the row is untouched
+      const StoredWord side = stored(b, 1, neighbour);
+      Answer side_answer = served_read(side.value & stored_bits(neighbour));
+      side_answer.compare_data = side.known;
+      expect_access(b, window_read(neighbour), side_answer, word_name(neighbour) + " beside " + what);
+      restore_after_rst_n(b, length);
+    }
+  }
+  b.note("%ld cut accesses abandoned, %ld answered, %ld accesses at edge R", abandoned, answered,
+         first_edge_accesses);
+
+  // The written words go live with the next update, and the frames follow them
+  b.note("arming bank 1, which holds the words of the cut writes");
+  b.arm_ahead(2);
+  b.wait_unlock();
+  b.check(b.live_bank() == 1, "bank 1 live after the update");
+  for (const WindowWord& w : cut_writes) {
+    const StoredWord copied = stored(b, 0, w);
+    Answer answer = served_read(copied.value & stored_bits(w));
+    answer.compare_data = copied.known;
+    expect_access(b, window_read(w), answer, word_name(w) + " copied into bank 0 after the update");
+  }
+  b.run_events(4);
+  b.drain();
+}
+
+}  // namespace
+
+void test_window_reset_edges(Bench& b) { window_reset_edges(b); }
+
+}  // namespace tcjtb
+
+namespace tcjtb {
+
+namespace {
+
+// Put one window word into a model bank
+void set_model_word(const Bench& b, tcjm::Bank& bank, const WindowWord& w, uint32_t value) {
+  if (w.window == Window::CalMask) {
+    for (int bit = 0; bit < 32; ++bit) bank.cal_mask[w.row][32 * w.word + bit] = (value >> bit) & 1;
+    return;
+  }
+  auto& gains = w.window == Window::JetGain ? bank.jet_gain[w.row] : bank.cal_gain[w.row];
+  const int m = w.window == Window::JetGain ? w.word : w.word - mask_words(b);
+  gains[2 * m] = static_cast<uint16_t>(value & 0x3FFu);
+  gains[2 * m + 1] = static_cast<uint16_t>((value >> 16) & 0x3FFu);
+}
+
+// Every word of the first row, which the calibration holds in flops, the second, which it reads ahead in both
+// banks, and the last
+std::vector<WindowWord> edge_row_words(Bench& b) {
+  std::vector<WindowWord> words;
+  for (int row : {0, 1, b.build.n_eta - 1}) {
+    for (int w = 0; w < mask_words(b); ++w) words.push_back(make_word(b, Window::CalMask, row, w));
+    for (int m = 0; m < 8; ++m) words.push_back(make_word(b, Window::CalGain, row, m));
+    for (int m = 0; m < 8; ++m) words.push_back(make_word(b, Window::JetGain, row, m));
+  }
+  return words;
+}
+
+// A new value that the frames can show: a few more dead towers, or gains far from those stored
+uint32_t changed_value(Bench& b, const WindowWord& w, uint32_t prior) {
+  if (w.window != Window::CalMask) return far_gains(b, prior);
+  uint32_t mask = prior;
+  while (mask == prior)
+    for (int bit = 0; bit < 32; ++bit)
+      if (b.rng() % 6 == 0) mask ^= 1u << bit;
+  return mask;
+}
+
+// A written row that has gone live, with the values it replaced
+struct RowChange {
+  int bank = 0;
+  int row = 0;
+  std::vector<std::pair<WindowWord, uint32_t>> prior;
+  long events = 0;
+  long changed = 0;
+};
+
+// Count the frames of each changed row's bank that the replaced values would have changed
+void watch_rows(Bench& b, std::vector<RowChange>& changes) {
+  b.on_frame = [&b, &changes](const Event& e) {
+    if (!e.data_known || e.played || e.expected.frame != e.frame_seen) return;
+    tcjm::EventIn in;
+    in.tower = e.towers;
+    in.bunch = e.bunch;
+    in.orbit = e.orbit;
+    in.flags = e.flags;
+    for (RowChange& change : changes) {
+      if (e.bank != change.bank) continue;
+      tcjm::Bank without = e.bank_model;
+      for (auto& item : change.prior) set_model_word(b, without, item.first, item.second);
+      ++change.events;
+      if (tcjm::run_event(b.build, without, in).frame != e.frame_seen) ++change.changed;
+    }
+  };
+}
+
+void window_event_edges(Bench& b) {
+  start(b);
+  const int n = b.build.n_eta;
+  const std::vector<WindowWord> words = edge_row_words(b);
+  std::vector<RowChange> changes;
+  long served_count = 0;
+
+  for (int pass = 0; pass < 2; ++pass) {
+    const int live = b.live_bank();
+    const int idle = live ^ 1;
+    b.note("pass %d: window accesses to rows 0, 1 and %d of bank %d at every edge of an event", pass, n - 1, idle);
+    std::vector<RowChange> pass_changes;
+    for (int row : {0, n - 1}) {
+      RowChange change;
+      change.bank = idle;
+      change.row = row;
+      for (const WindowWord& w : words)
+        if (w.row == row && w.window != Window::JetGain)
+          change.prior.push_back({w, stored(b, idle, w).value & stored_bits(w)});
+      pass_changes.push_back(change);
+    }
+
+    // A write set up at each edge E_k + offset of one event and a read at the same offset of the next
+    size_t next_write = 0, next_read = 0;
+    long k = b.next_event_index() + 2;
+    for (int offset = -2; offset <= n + 1; ++offset) {
+      for (int access = 0; access < 2; ++access) {
+        while (b.predict_event_edge(k) + static_cast<uint64_t>(offset + 4) <= b.edge() + 4) ++k;
+        const uint64_t setup = b.predict_event_edge(k) + static_cast<uint64_t>(offset + 4) - 4;
+        const bool write = access == 0;
+        const WindowWord& w = write ? words[next_write++ % words.size()] : words[(7 * next_read++ + 3) % words.size()];
+        const StoredWord before = stored(b, idle, w);
+        const std::string what = word_name(w) + " in bank " + std::to_string(idle) + " set up at E_k " +
+                                 (offset < 0 ? "- " : "+ ") + std::to_string(offset < 0 ? -offset : offset) +
+                                 " of event " + std::to_string(k) + " (edge " + text(setup) + ")";
+        if (write) {
+          const uint32_t value = changed_value(b, w, before.value & stored_bits(w));
+          expect_access_at(b, window_write(w, value), setup, served(), what);
+        } else {
+          Answer answer = served_read(before.value & stored_bits(w));
+          answer.compare_data = before.known;
+          expect_access_at(b, window_read(w), setup, answer, what);
+        }
+        ++served_count;
+        ++k;
+      }
+    }
+
+    // Write the words the sweep did not reach, then read every word back to back
+    for (; next_write < words.size(); ++next_write) {
+      const WindowWord& w = words[next_write];
+      const uint32_t value = changed_value(b, w, stored(b, idle, w).value & stored_bits(w));
+      expect_access(b, window_write(w, value), served(), word_name(w) + " in bank " + std::to_string(idle));
+      ++served_count;
+    }
+    for (const WindowWord& w : words) {
+      const StoredWord word = stored(b, idle, w);
+      Answer answer = served_read(word.value & stored_bits(w));
+      answer.compare_data = word.known;
+      expect_access(b, window_read(w), answer, word_name(w) + " in bank " + std::to_string(idle) + " read back");
+      ++served_count;
+    }
+
+    // Make the bank live. The scoreboard compares every frame with the model of the new rows, and the first row
+    // is decoded from its held copy
+    b.note("arming bank %d with its new first, second and last rows", idle);
+    for (RowChange& change : pass_changes) changes.push_back(change);
+    watch_rows(b, changes);
+    b.arm_ahead(2);
+    b.wait_unlock();
+    b.check(b.live_bank() == idle, "bank " + std::to_string(idle) + " live after the update");
+
+    // The refill copied the rows into the other bank
+    for (const WindowWord& w : words) {
+      const StoredWord word = stored(b, live, w);
+      Answer answer = served_read(word.value & stored_bits(w));
+      answer.compare_data = word.known;
+      expect_access(b, window_read(w), answer,
+                    word_name(w) + " copied into bank " + std::to_string(live) + " by the refill");
+      ++served_count;
+    }
+    b.run_events(6);
+  }
+  b.drain();
+  b.on_frame = nullptr;
+
+  // The frames must have shown the new first and last rows of each bank
+  for (const RowChange& change : changes) {
+    b.note("row %d of bank %d: %ld of %ld frames differ from the replaced row", change.row, change.bank,
+           change.changed, change.events);
+    b.check(change.changed > 0, "frames of bank " + std::to_string(change.bank) + " show the new calibration row " +
+                                    std::to_string(change.row));
+  }
+  b.note("%ld window accesses served", served_count);
+}
+
+}  // namespace
+
+void test_window_event_edges(Bench& b) { window_event_edges(b); }
 
 }  // namespace tcjtb
