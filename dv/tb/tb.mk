@@ -53,7 +53,8 @@ TB_TESTS += window_swap window_swap_cancel arm_boundary
 TB_TESTS += window_reset_edges window_event_edges
 # Spy window accesses at the freeze edge, during playback, at refused addresses, on every lane and at edge R
 TB_SRCS += $(TB_DIR)/tcj_tests_spy_window.cpp
-TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge
+TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge \
+	spy_arm_event_edges
 TB_TESTS += $(TB_SPY_WINDOW_TESTS)
 
 # The N_ETA corners carry the spy tests
@@ -88,7 +89,7 @@ TB_TOP_CASES := $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEED
 # planted fault's run stops at its first failure, so it keeps the short cases first.
 TB_LONG_CASES := play_dead_time:1 dead_time:1 spy_freeze_flags:1 spy_freeze_bunch:1 play_frame_spy_cases:1 \
 	spy_resets:1 play_live_lanes:1 play_frame_spy:1 tmr_spy_settings:1 spy_random:1
-TB_LONG_CASES += spy_window_freeze_edge:1 spy_frame_playback:1
+TB_LONG_CASES += spy_window_freeze_edge:1 spy_frame_playback:1 spy_arm_event_edges:1
 TB_TOP_ORDER = $(if $(TB_STOP_AT_FAIL),$(TB_TOP_CASES), \
 	$(filter $(TB_TOP_CASES),$(TB_LONG_CASES)) $(filter-out $(TB_LONG_CASES),$(TB_TOP_CASES)))
 

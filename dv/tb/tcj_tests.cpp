@@ -1522,6 +1522,7 @@ void test_spy_window_refused(Bench& b);
 void test_spy_in_lanes(Bench& b);
 void test_spy_window_first_edge(Bench& b);
 void test_spy_window_reset_edges(Bench& b);
+void test_spy_arm_event_edges(Bench& b);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1588,6 +1589,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"spy_in_lanes", test_spy_in_lanes},
       {"spy_window_first_edge", test_spy_window_first_edge},
       {"spy_window_reset_edges", test_spy_window_reset_edges},
+      {"spy_arm_event_edges", test_spy_arm_event_edges},
   };
   return table;
 }

@@ -1029,6 +1029,67 @@ void spy_window_reset_edges(Bench& b) {
   b.drain();
 }
 
+// ARM, ARM_FRAME and FREEZE acting around the first edge of an event
+
+void spy_arm_event_edges(Bench& b) {
+  standard_spy_start(b, 400, true);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  spy_write(b, TCJ_SPY_COND, 0);
+  long rounds = 0;
+
+  for (bool frame_only : {false, true}) {
+    // Fill every input row, which ARM_FRAME leaves as it was
+    if (frame_only) {
+      std::vector<Towers> loaded;
+      load_every_row(b, spy, &loaded);
+    }
+    for (int offset = -2; offset <= 2; ++offset) {
+      const std::string kind = frame_only ? "ARM_FRAME" : "ARM";
+      const std::string at = std::string(offset < 0 ? "- " : "+ ") + std::to_string(offset < 0 ? -offset : offset);
+
+      // Arm at E_k + offset. The first captured event is the first that starts at or after the acting edge.
+      const long k = b.next_event_index() + 2;
+      const uint64_t arm_act = b.predict_event_edge(k) + static_cast<uint64_t>(offset + 2) - 2;
+      const std::string what = kind + " acting at E_k " + at + " of event " + std::to_string(k) + " (edge " +
+                               std::to_string(arm_act) + ")";
+      b.note("%s", what.c_str());
+      ApbRequest request = window_request(true, TCJ_SPY_CTRL, frame_only ? TCJ_SPY_CTRL_ARM_FRAME : TCJ_SPY_CTRL_ARM);
+      ApbResult result = access_acting_at(b, request, arm_act);
+      expect_answer(b, request, result, setup_for_act(arm_act), true, what);
+      b.run_events(3);
+      const long first = offset <= 0 ? k : k + 1;
+      b.check(spy.first_capture == first, what + ": the model captures event " + std::to_string(first) +
+                                              " first, seen " + std::to_string(spy.first_capture));
+
+      // Freeze by hand at E_j + offset of a later event. The event registered at the freeze edge takes a slot.
+      const long j = b.next_event_index() + 2;
+      const uint64_t freeze_act = b.predict_event_edge(j) + static_cast<uint64_t>(offset + 2) - 2;
+      const std::string freeze_what = what + ", FREEZE acting at E_j " + at + " of event " + std::to_string(j) +
+                                      " (edge " + std::to_string(freeze_act) + ")";
+      b.note("%s", freeze_what.c_str());
+      request.wdata = TCJ_SPY_CTRL_FREEZE;
+      result = access_acting_at(b, request, freeze_act);
+      expect_answer(b, request, result, setup_for_act(freeze_act), true, freeze_what);
+      b.run(8);
+      b.check(spy.frozen && spy.freeze_edge == freeze_act, freeze_what + ": the model froze at the acting edge");
+      b.drain();
+
+      // Status, records, held rows and frames against the model
+      expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, freeze_what + ": SPY_STATUS");
+      expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN, TCJ_IRQ_SPY_FROZEN, freeze_what + ": SPY_FROZEN");
+      b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
+      read_back(b, spy, freeze_what.c_str());
+      ++rounds;
+    }
+  }
+  b.check(rounds == 10, "every case ran");
+  b.run_events(2);
+  b.drain();
+}
+
 }  // namespace
 
 void test_spy_window_freeze_edge(Bench& b) { spy_window_freeze_edge(b); }
@@ -1037,5 +1098,6 @@ void test_spy_window_refused(Bench& b) { spy_window_refused(b); }
 void test_spy_in_lanes(Bench& b) { spy_in_lanes(b); }
 void test_spy_window_first_edge(Bench& b) { spy_window_first_edge(b); }
 void test_spy_window_reset_edges(Bench& b) { spy_window_reset_edges(b); }
+void test_spy_arm_event_edges(Bench& b) { spy_arm_event_edges(b); }
 
 }  // namespace tcjtb
