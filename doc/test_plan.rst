@@ -181,8 +181,8 @@ cover the corner cases of the requirements:
 build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6), and runs a short random
 regression, the random fault regression, back-to-back events and the latency
 measurement on each. The smallest build also runs ``window_swap``,
-``window_swap_cancel`` and ``arm_boundary``, whose edges follow N_ETA and the
-frame slot.
+``window_swap_cancel``, ``arm_boundary`` and ``window_event_edges``, whose
+edges follow N_ETA and the frame slot.
 
 The timing pins are captured in input flops, so each rule acts one edge after
 the pin's edge. Three directed tests place the pins on the edges where that
@@ -306,6 +306,18 @@ word of the lowest ET bins, which the pile-up reaches in every row.
        or s + 1 the swap and the refill go on, and the accesses are refused
        up to the unlock edge
      - ``window_swap_cancel``
+   * - a served read and write of each window with rst_n low for one edge
+       only, at each edge from the setup edge to the edge after completion,
+       and an access set up at edge R: the same word, a word of the other
+       window, or a register first. The cut access is abandoned unless
+       rst_n is low at its completing edge, and the access at edge R is
+       served with its own wait states and data
+     - ``window_reset_edges``
+   * - every word of rows 0, 1 and N_ETA − 1 of each bank, written and read
+       at every edge of an event, so that an access meets the held first row
+       and the read ahead of row 1 in both banks, then made live with the
+       frames required to show the new first and last rows
+     - ``window_event_edges``
 
 Triplicated configuration
 -------------------------
@@ -645,6 +657,15 @@ checks each played frame on its slot against the model of the stored towers.
        lane 0, and the words of lane 0 and of the lane selected before
        rst_n are read back
      - ``spy_window_first_edge``
+   * - a SPY_IN and a SPY_FRAME read and write with rst_n low for one edge
+       only, at each edge from the setup edge to the edge after completion,
+       and a SPY_IN, SPY_FRAME or calibration window read set up at edge R
+     - ``spy_window_reset_edges``, run by ``make test-top-known`` as a
+       listed known issue
+   * - ARM and ARM_FRAME acting from two edges before to two edges after an
+       event start, and a FREEZE at the same offset of a later event, with
+       every record, held row and held frame read back
+     - ``spy_arm_event_edges``
 
 The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
 of ``make test-corners``, because the spy's geometry and held counts follow
