@@ -666,6 +666,11 @@ checks each played frame on its slot against the model of the stored towers.
        event start, and a FREEZE at the same offset of a later event, with
        every record, held row and held frame read back
      - ``spy_arm_event_edges``
+   * - the first words of a stored event rewritten between two playbacks,
+       STOP acting at each edge from five before to two after the start of
+       an event whose first words were read ahead, and SPY_IN read back to
+       back from the STOP on
+     - ``play_read_ahead_edges``
 
 The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
 of ``make test-corners``, because the spy's geometry and held counts follow

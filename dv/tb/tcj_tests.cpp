@@ -1523,6 +1523,7 @@ void test_spy_in_lanes(Bench& b);
 void test_spy_window_first_edge(Bench& b);
 void test_spy_window_reset_edges(Bench& b);
 void test_spy_arm_event_edges(Bench& b);
+void test_play_read_ahead_edges(Bench& b);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1590,6 +1591,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"spy_window_first_edge", test_spy_window_first_edge},
       {"spy_window_reset_edges", test_spy_window_reset_edges},
       {"spy_arm_event_edges", test_spy_arm_event_edges},
+      {"play_read_ahead_edges", test_play_read_ahead_edges},
   };
   return table;
 }

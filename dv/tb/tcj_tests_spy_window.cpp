@@ -1090,6 +1090,96 @@ void spy_arm_event_edges(Bench& b) {
   b.drain();
 }
 
+// Playback reads words 0 to 2 of the next played event ahead. The first words of an event are rewritten between two
+// playbacks, STOP acts on each edge from five before to two after the start of an event whose words were read
+// ahead, and SPY_IN is read back to back from the STOP on.
+
+void play_read_ahead_edges(Bench& b) {
+  standard_spy_start(b, 400, false);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  const int per_pass = std::min(2, spy.held_events);
+  FrameLog log;
+  log.install(b);
+  long served_reads = 0, refused_reads = 0, played = 0;
+
+  for (int offset = -5; offset <= 2; ++offset) {
+    const int first_row = static_cast<int>(b.rng() % 256);
+    load_rows(b, first_row, random_events(b, per_pass));
+    configure_playback(b, first_row, per_pass, 1);
+    spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    run_until_played(b, spy);
+
+    // Rewrite words 0 to 2 of the first stored event on every lane, which the first playback read ahead
+    const std::vector<Towers> fresh = random_events(b, 1);
+    const std::vector<std::vector<uint64_t>> packed = tcjm::pack_lanes(b.build, fresh.front());
+    for (int lane = 0; lane < b.n_lanes; ++lane) {
+      spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+      for (int j = 0; j < 3; ++j) {
+        const int row = (first_row + j) % 256;
+        spy_write(b, TCJ_SPY_IN(row, 0), half_of(packed[lane][j], 0));
+        spy_write(b, TCJ_SPY_IN(row, 1), half_of(packed[lane][j], 1));
+      }
+    }
+
+    // Play until stopped. The third played event starts the second pass, and its first words are read ahead in the
+    // last three edges of the event before it.
+    configure_playback(b, first_row, per_pass, 0);
+    const ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    const long first_played = first_event_from(b, switch_edge(start));
+    const long k = first_played + 2;
+    const uint64_t act = b.predict_event_edge(k) + static_cast<uint64_t>(offset + 5) - 5;
+    const std::string at = std::string(offset < 0 ? "- " : "+ ") + std::to_string(offset < 0 ? -offset : offset);
+    const std::string what = "STOP acting at E_k " + at + " of event " + std::to_string(k) + " (edge " +
+                             std::to_string(act) + "), playback from row " + std::to_string(first_row);
+    b.note("%s", what.c_str());
+    ApbRequest stop = window_request(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+    const ApbResult stopped = access_acting_at(b, stop, act);
+    expect_answer(b, stop, stopped, setup_for_act(act), true, what);
+
+    // SPY_IN reads back to back: refused while playing, then served with the stored word
+    for (int i = 0; i < 16; ++i) {
+      const int row = (first_row + i % 3) % 256;
+      const int half = (i / 3) % 2;
+      const ApbResult result = b.apb_read(TCJ_SPY_IN(row, half), false);
+      if (result.error) {
+        ++refused_reads;
+        continue;
+      }
+      ++served_reads;
+      const uint32_t expected = lane_word(spy, static_cast<int>(spy.lane_select), row, half);
+      if (result.rdata != expected) {
+        Mismatch m;
+        m.what = what + ": SPY_IN lane " + std::to_string(spy.lane_select) + " row " + std::to_string(row) +
+                 " half " + std::to_string(half) + " read completing at edge " + std::to_string(result.edge);
+        m.expected = hex32(expected);
+        m.seen = hex32(result.rdata);
+        b.fail(m);
+      }
+    }
+    b.run_events(3);
+    b.drain();
+    b.check(!spy.session.active, what + ": playback ended");
+
+    // The rewritten event was played first, and the events from STOP on are live
+    const auto source = spy.played_from.find(first_played);
+    b.check(source != spy.played_from.end() && source->second.first == first_row && source->second.second == 0,
+            what + ": event " + std::to_string(first_played) + " played from the rewritten rows");
+    const long last_played = offset < 0 ? k - 1 : k;
+    const std::vector<long> expected = log.started_between(switch_edge(start), b.predict_event_edge(last_played) + 1);
+    b.check(spy.played_events == expected && !expected.empty() && expected.back() == last_played,
+            what + ": events " + std::to_string(first_played) + " to " + std::to_string(last_played) + " played");
+    played += static_cast<long>(spy.played_events.size());
+    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+  }
+  b.note("%ld events played, %ld SPY_IN reads refused while playing and %ld served", played, refused_reads,
+         served_reads);
+  b.check(served_reads > 0 && refused_reads > 0, "reads of both outcomes");
+  b.run_events(2);
+  b.drain();
+}
+
 }  // namespace
 
 void test_spy_window_freeze_edge(Bench& b) { spy_window_freeze_edge(b); }
@@ -1099,5 +1189,6 @@ void test_spy_in_lanes(Bench& b) { spy_in_lanes(b); }
 void test_spy_window_first_edge(Bench& b) { spy_window_first_edge(b); }
 void test_spy_window_reset_edges(Bench& b) { spy_window_reset_edges(b); }
 void test_spy_arm_event_edges(Bench& b) { spy_arm_event_edges(b); }
+void test_play_read_ahead_edges(Bench& b) { play_read_ahead_edges(b); }
 
 }  // namespace tcjtb
