@@ -1508,8 +1508,45 @@ void window_reset_edges(Bench& b) {
       restore_after_rst_n(b, length);
     }
   }
+  // A refused access has no wait state, so rst_n at its setup edge drops it and rst_n one edge later leaves its
+  // PSLVERR. An unused word of a calibration row is refused.
+  for (uint64_t offset = 0; offset <= 2; ++offset)
+    for (bool write : {false, true}) {
+      const int row = static_cast<int>(b.rng() % n);
+      const uint32_t unused = TCJ_CAL_ROW(row, mask_words(b) + 8);
+      ApbRequest request;
+      request.write = write;
+      request.addr = unused;
+      request.wdata = static_cast<uint32_t>(b.rng());
+      const uint64_t setup = b.edge() + 4;
+      const uint64_t low = setup + offset;
+      const std::string what = std::string(write ? "write" : "read") + " of unused window address " +
+                               hex_text(unused) + " set up at edge " + text(setup) + ", rst_n low at edge " +
+                               text(low) + " alone (setup + " + std::to_string(offset) + ")";
+      b.note("%s", what.c_str());
+      ApbResult result = access_cut_one_edge(b, request, setup, low);
+      if (offset >= 1) {
+        compare(b, request, setup, refused(), result, what);
+        ++answered;
+      } else {
+        b.check(result.abandoned && result.edge == low,
+                what + ": the transfer is abandoned at edge " + text(low) + " without an answer, seen " +
+                    (result.abandoned ? "abandoned at edge " : "an answer at edge ") + text(result.edge));
+        ++abandoned;
+      }
+
+      // A served read of the row's first gain word at edge R
+      const WindowWord w = make_word(b, Window::CalGain, row, 0);
+      const StoredWord kept = stored(b, 1, w);
+      Answer answer = served_read(kept.value & stored_bits(w));
+      answer.compare_data = kept.known;
+      expect_access_at(b, window_read(w), low + 1, answer, word_name(w) + " set up at edge R after " + what);
+      ++first_edge_accesses;
+      restore_after_rst_n(b, length);
+    }
   b.note("%ld cut accesses abandoned, %ld answered, %ld accesses at edge R", abandoned, answered,
          first_edge_accesses);
+  b.check(abandoned == 26 && answered == 12 && first_edge_accesses == 38, "every case ran");
 
   // The written words go live with the next update, and the frames follow them
   b.note("arming bank 1, which holds the words of the cut writes");
