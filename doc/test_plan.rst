@@ -672,6 +672,10 @@ checks each played frame on its slot against the model of the stored towers.
        an event whose first words were read ahead, and SPY_IN read back to
        back from the STOP on
      - ``play_read_ahead_edges``
+   * - RAM window, spy window, spy register and register accesses in random
+       order, mostly with no idle cycle between them, served and refused,
+       each with the wait states of its kind and every read compared
+     - ``window_spy_back_to_back``
 
 The spy and triplication tests also run on the N_ETA 16 and N_ETA 64 builds
 of ``make test-corners``, because the spy's geometry and held counts follow

@@ -54,7 +54,7 @@ TB_TESTS += window_reset_edges window_event_edges
 # Spy window accesses at the freeze edge, during playback, at refused addresses, on every lane and at edge R
 TB_SRCS += $(TB_DIR)/tcj_tests_spy_window.cpp
 TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge \
-	spy_arm_event_edges play_read_ahead_edges
+	spy_arm_event_edges play_read_ahead_edges window_spy_back_to_back
 TB_TESTS += $(TB_SPY_WINDOW_TESTS)
 
 # The N_ETA corners carry the spy tests

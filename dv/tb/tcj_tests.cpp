@@ -1524,6 +1524,7 @@ void test_spy_window_first_edge(Bench& b);
 void test_spy_window_reset_edges(Bench& b);
 void test_spy_arm_event_edges(Bench& b);
 void test_play_read_ahead_edges(Bench& b);
+void test_window_spy_back_to_back(Bench& b);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1592,6 +1593,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"spy_window_reset_edges", test_spy_window_reset_edges},
       {"spy_arm_event_edges", test_spy_arm_event_edges},
       {"play_read_ahead_edges", test_play_read_ahead_edges},
+      {"window_spy_back_to_back", test_window_spy_back_to_back},
   };
   return table;
 }

@@ -1180,6 +1180,108 @@ void play_read_ahead_edges(Bench& b) {
   b.drain();
 }
 
+// RAM window, spy window and register accesses back to back, mostly with no idle cycle between them
+
+void window_spy_back_to_back(Bench& b) {
+  standard_spy_start(b, 400, false);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  const int n = b.build.n_eta;
+  const int frame_words = b.build.frame_words();
+  const int mask_words = b.build.n_phi / 32;
+  const long accesses = b.options.events > 0 ? b.options.events : 600;
+
+  // Fill every frame row and eight input rows of every lane, so that the model knows each word read
+  fill_frames(b);
+  std::vector<int> in_rows;
+  for (int i = 0; i < 8; ++i) in_rows.push_back(static_cast<int>(b.rng() % 256));
+  for (int lane = 0; lane < b.n_lanes; ++lane)
+    for (int row : in_rows) load_lane_row(b, lane, row, b.rng());
+
+  long counts[10] = {};
+  long data_compared = 0;
+  b.note("%ld accesses in random order", accesses);
+  for (long i = 0; i < accesses; ++i) {
+    if (b.rng() % 6 == 0) b.run(1 + static_cast<long>(b.rng() % 2));
+    const int choice = static_cast<int>(b.rng() % 10);
+    const int row = static_cast<int>(b.rng() % n);
+    const int in_row = in_rows[b.rng() % in_rows.size()];
+    const int half = static_cast<int>(b.rng() % 2);
+    const int frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
+    const int frame_part = static_cast<int>(b.rng() % 8);
+    const uint32_t value = static_cast<uint32_t>(b.rng());
+    const uint32_t ram_addr = b.rng() % 2 ? TCJ_CAL_ROW(row, static_cast<int>(b.rng() % (mask_words + 8)))
+                                          : TCJ_JET_ROW(row, static_cast<int>(b.rng() % 8));
+    ApbRequest request;
+    uint32_t expected = 0;
+    bool compare_data = false;
+    switch (choice) {
+      case 0:
+        request = window_request(true, ram_addr, value);
+        break;
+      case 1:
+        // The bench compares the read with the idle bank as written
+        request = window_request(false, ram_addr, 0);
+        request.check_data = true;
+        break;
+      case 2:
+        request = window_request(true, TCJ_SPY_IN(in_row, half), value);
+        break;
+      case 3:
+        request = window_request(false, TCJ_SPY_IN(in_row, half), 0);
+        expected = lane_word(spy, static_cast<int>(spy.lane_select), in_row, half);
+        compare_data = true;
+        break;
+      case 4:
+        request = window_request(b.rng() % 2 != 0, TCJ_SPY_FRAME(frame_row, frame_part), value);
+        expected = frame_word(spy, frame_row, frame_part);
+        compare_data = !request.write;
+        break;
+      case 5:
+        request = window_request(true, TCJ_SPY_LANE, static_cast<uint32_t>(b.rng() % b.n_lanes));
+        break;
+      case 6:
+        request = window_request(false, TCJ_SPY_STATUS, 0);
+        request.check_data = true;
+        break;
+      case 7:
+        // An unused word of a calibration row, refused with no wait state
+        request = window_request(b.rng() % 2 != 0, TCJ_CAL_ROW(row, mask_words + 8), value);
+        break;
+      case 8:
+        // A SPY_IN row past 255, refused with the spy's wait states and zero read data
+        request = window_request(b.rng() % 2 != 0, TCJ_SPY_IN(256 + in_row, half), value);
+        compare_data = !request.write;
+        break;
+      default:
+        request = window_request(b.rng() % 2 != 0, TCJ_IRQ_ENABLE, value & 0x7FFu);
+        request.check_data = true;
+        break;
+    }
+    const ApbResult result = b.apb(request);
+    ++counts[choice];
+    if (compare_data && !result.error && result.rdata != expected) {
+      Mismatch m;
+      m.what = std::string("read ") + hex32(request.addr) + " completing at edge " + std::to_string(result.edge) +
+               " in a back to back sequence";
+      m.expected = hex32(expected);
+      m.seen = hex32(result.rdata);
+      b.fail(m);
+    }
+    if (compare_data && choice == 8 && !(result.error && result.rdata == 0))
+      b.check(false, "SPY_IN row " + std::to_string(256 + in_row) + " refused with zero read data at edge " +
+                         std::to_string(result.edge));
+    if (compare_data) ++data_compared;
+    if (i % 200 == 199) b.note("%ld accesses done", i + 1);
+  }
+  b.note("%ld accesses, %ld spy buffer reads compared", accesses, data_compared);
+  for (int choice = 0; choice < 10; ++choice)
+    b.check(counts[choice] > 0, "access kind " + std::to_string(choice) + " drawn");
+  b.run_events(2);
+  b.drain();
+}
+
 }  // namespace
 
 void test_spy_window_freeze_edge(Bench& b) { spy_window_freeze_edge(b); }
@@ -1190,5 +1292,6 @@ void test_spy_window_first_edge(Bench& b) { spy_window_first_edge(b); }
 void test_spy_window_reset_edges(Bench& b) { spy_window_reset_edges(b); }
 void test_spy_arm_event_edges(Bench& b) { spy_arm_event_edges(b); }
 void test_play_read_ahead_edges(Bench& b) { play_read_ahead_edges(b); }
+void test_window_spy_back_to_back(Bench& b) { window_spy_back_to_back(b); }
 
 }  // namespace tcjtb
