@@ -317,7 +317,8 @@ word of the lowest ET bins, which the pile-up reaches in every row.
    * - every word of rows 0, 1 and N_ETA − 1 of each bank, written and read
        at every edge of an event, so that an access meets the held first row
        and the read ahead of row 1 in both banks, then made live with the
-       frames required to show the new first and last rows
+       frames required to show the new first and last rows, and once more
+       after the refill alone has written them
      - ``window_event_edges``
 
 Triplicated configuration

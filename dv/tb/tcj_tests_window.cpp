@@ -1640,6 +1640,7 @@ void window_event_edges(Bench& b) {
   const int n = b.build.n_eta;
   const std::vector<WindowWord> words = edge_row_words(b);
   std::vector<RowChange> changes;
+  std::vector<RowChange> refilled;
   long served_count = 0;
 
   for (int pass = 0; pass < 2; ++pass) {
@@ -1702,6 +1703,15 @@ void window_event_edges(Bench& b) {
     // is decoded from its held copy
     b.note("arming bank %d with its new first, second and last rows", idle);
     for (RowChange& change : pass_changes) changes.push_back(change);
+    refilled.clear();
+    for (RowChange change : pass_changes) {
+      change.bank = live;
+      change.prior.clear();
+      for (const WindowWord& w : words)
+        if (w.row == change.row && w.window != Window::JetGain)
+          change.prior.push_back({w, stored(b, live, w).value & stored_bits(w)});
+      refilled.push_back(change);
+    }
     watch_rows(b, changes);
     b.arm_ahead(2);
     b.wait_unlock();
@@ -1718,6 +1728,14 @@ void window_event_edges(Bench& b) {
     }
     b.run_events(6);
   }
+
+  // The rows that reach a bank only through the refill, the held first row included, go live with one more update
+  b.note("arming bank %d, whose first and last rows come from the refill alone", b.live_bank() ^ 1);
+  for (const RowChange& change : refilled) changes.push_back(change);
+  watch_rows(b, changes);
+  b.arm_ahead(2);
+  b.wait_unlock();
+  b.run_events(6);
   b.drain();
   b.on_frame = nullptr;
 
