@@ -311,8 +311,10 @@ word of the lowest ET bins, which the pile-up reaches in every row.
        and an access set up at edge R: the same word, a word of the other
        window, or a register first. The cut access is abandoned unless
        rst_n is low at its completing edge, and the access at edge R is
-       served with its own wait states and data. A refused access, which
-       has no wait state, is cut the same way
+       served with its own wait states and data. The writes into calibration
+       row 0 cut at setup + 1 to setup + 3 must show in the frames once the
+       bank is live. A refused access, which has no wait state, is cut the
+       same way
      - ``window_reset_edges``
    * - every word of rows 0, 1 and N_ETA − 1 of each bank, written and read
        at every edge of an event, so that an access meets the held first row

@@ -1408,6 +1408,68 @@ WindowWord other_word_in_row(Bench& b, const WindowWord& w) {
   return other;
 }
 
+// Put one window word into a model bank
+void set_model_word(const Bench& b, tcjm::Bank& bank, const WindowWord& w, uint32_t value) {
+  if (w.window == Window::CalMask) {
+    for (int bit = 0; bit < 32; ++bit) bank.cal_mask[w.row][32 * w.word + bit] = (value >> bit) & 1;
+    return;
+  }
+  auto& gains = w.window == Window::JetGain ? bank.jet_gain[w.row] : bank.cal_gain[w.row];
+  const int m = w.window == Window::JetGain ? w.word : w.word - mask_words(b);
+  gains[2 * m] = static_cast<uint16_t>(value & 0x3FFu);
+  gains[2 * m + 1] = static_cast<uint16_t>((value >> 16) & 0x3FFu);
+}
+
+// Every word of the first row, which the calibration holds in flops, the second, which it reads ahead in both
+// banks, and the last
+std::vector<WindowWord> edge_row_words(Bench& b) {
+  std::vector<WindowWord> words;
+  for (int row : {0, 1, b.build.n_eta - 1}) {
+    for (int w = 0; w < mask_words(b); ++w) words.push_back(make_word(b, Window::CalMask, row, w));
+    for (int m = 0; m < 8; ++m) words.push_back(make_word(b, Window::CalGain, row, m));
+    for (int m = 0; m < 8; ++m) words.push_back(make_word(b, Window::JetGain, row, m));
+  }
+  return words;
+}
+
+// A new value that the frames can show: a few more dead towers, or gains far from those stored
+uint32_t changed_value(Bench& b, const WindowWord& w, uint32_t prior) {
+  if (w.window != Window::CalMask) return far_gains(b, prior);
+  uint32_t mask = prior;
+  while (mask == prior)
+    for (int bit = 0; bit < 32; ++bit)
+      if (b.rng() % 6 == 0) mask ^= 1u << bit;
+  return mask;
+}
+
+// A written row that has gone live, with the values it replaced
+struct RowChange {
+  int bank = 0;
+  int row = 0;
+  std::vector<std::pair<WindowWord, uint32_t>> prior;
+  long events = 0;
+  long changed = 0;
+};
+
+// Count the frames of each changed row's bank that the replaced values would have changed
+void watch_rows(Bench& b, std::vector<RowChange>& changes) {
+  b.on_frame = [&b, &changes](const Event& e) {
+    if (!e.data_known || e.played || e.expected.frame != e.frame_seen) return;
+    tcjm::EventIn in;
+    in.tower = e.towers;
+    in.bunch = e.bunch;
+    in.orbit = e.orbit;
+    in.flags = e.flags;
+    for (RowChange& change : changes) {
+      if (e.bank != change.bank) continue;
+      tcjm::Bank without = e.bank_model;
+      for (auto& item : change.prior) set_model_word(b, without, item.first, item.second);
+      ++change.events;
+      if (tcjm::run_event(b.build, without, in).frame != e.frame_seen) ++change.changed;
+    }
+  };
+}
+
 void expect_word(Bench& b, const WindowWord& w, uint32_t value, const std::string& what) {
   expect_access(b, window_read(w), served_read(value), word_name(w) + " " + what);
 }
@@ -1429,16 +1491,27 @@ void window_reset_edges(Bench& b) {
   const uint64_t complete = static_cast<uint64_t>(kServedWaits) + 1;
   long abandoned = 0, answered = 0, first_edge_accesses = 0;
   std::vector<WindowWord> cut_writes;
+  std::vector<RowChange> first_row(1);
+  first_row.front().bank = 1;
+  first_row.front().row = 0;
   for (CutKind kind : kCutKinds) {
     const bool write = kind == CutKind::CalWrite || kind == CutKind::JetWrite;
     const bool jet = kind == CutKind::JetRead || kind == CutKind::JetWrite;
     for (uint64_t offset = 0; offset <= complete + 1; ++offset) {
-      // Draw a word, in the first or the last row half of the time
+      // Draw a word, in the first or the last row half of the time. The calibration writes cut at setup + 1 to
+      // setup + 3 take row 0, which the calibration also holds in flops, in a mask word or the gain word of the
+      // lowest ET bins, so that the frames show them once the bank is live.
       Window window = jet ? Window::JetGain : (b.rng() % 2 ? Window::CalGain : Window::CalMask);
       const int row_pick = static_cast<int>(b.rng() % 4);
-      const int row = row_pick == 0 ? 0 : (row_pick == 1 ? n - 1 : static_cast<int>(b.rng() % n));
+      int row = row_pick == 0 ? 0 : (row_pick == 1 ? n - 1 : static_cast<int>(b.rng() % n));
       const int count = window == Window::CalMask ? mask_words(b) : 8;
-      const WindowWord w = make_word(b, window, row, static_cast<int>(b.rng() % count));
+      int index = static_cast<int>(b.rng() % count);
+      if (kind == CutKind::CalWrite && offset >= 1 && offset <= 3) {
+        window = offset == 2 ? Window::CalGain : Window::CalMask;
+        row = 0;
+        index = offset == 2 ? 0 : static_cast<int>(b.rng() % mask_words(b));
+      }
+      const WindowWord w = make_word(b, window, row, index);
       const WindowWord neighbour = other_word_in_row(b, w);
       const StoredWord before = stored(b, 1, w);
       uint32_t value = static_cast<uint32_t>(b.rng());
@@ -1473,6 +1546,12 @@ void window_reset_edges(Bench& b) {
       b.check(stored(b, 1, w).value == expected,
               what + ": the bench holds " + hex_text(stored(b, 1, w).value) + ", expected " + hex_text(expected));
       if (write) cut_writes.push_back(w);
+
+      // Keep the value each written word of calibration row 0 had first
+      bool seen_before = false;
+      for (auto& item : first_row.front().prior) seen_before = seen_before || address_of(item.first) == address_of(w);
+      if (written && w.row == 0 && w.window != Window::JetGain && !seen_before)
+        first_row.front().prior.push_back({w, before.value & stored_bits(w)});
 
       // The first setup phase after rst_n: the same word, a word of the other window, or a register first
       const int variant = static_cast<int>((offset + static_cast<uint64_t>(kind)) % 3);
@@ -1548,8 +1627,10 @@ void window_reset_edges(Bench& b) {
          first_edge_accesses);
   b.check(abandoned == 26 && answered == 12 && first_edge_accesses == 38, "every case ran");
 
-  // The written words go live with the next update, and the frames follow them
+  // The written words go live with the next update, and the frames follow them, calibration row 0 from its held
+  // copy
   b.note("arming bank 1, which holds the words of the cut writes");
+  watch_rows(b, first_row);
   b.arm_ahead(2);
   b.wait_unlock();
   b.check(b.live_bank() == 1, "bank 1 live after the update");
@@ -1561,6 +1642,11 @@ void window_reset_edges(Bench& b) {
   }
   b.run_events(4);
   b.drain();
+  b.on_frame = nullptr;
+  const RowChange& change = first_row.front();
+  b.note("calibration row 0 of bank 1: %ld of %ld frames differ from the row before the cut writes", change.changed,
+         change.events);
+  b.check(!change.prior.empty() && change.changed > 0, "frames of bank 1 show the cut writes into calibration row 0");
 }
 
 }  // namespace
@@ -1572,68 +1658,6 @@ void test_window_reset_edges(Bench& b) { window_reset_edges(b); }
 namespace tcjtb {
 
 namespace {
-
-// Put one window word into a model bank
-void set_model_word(const Bench& b, tcjm::Bank& bank, const WindowWord& w, uint32_t value) {
-  if (w.window == Window::CalMask) {
-    for (int bit = 0; bit < 32; ++bit) bank.cal_mask[w.row][32 * w.word + bit] = (value >> bit) & 1;
-    return;
-  }
-  auto& gains = w.window == Window::JetGain ? bank.jet_gain[w.row] : bank.cal_gain[w.row];
-  const int m = w.window == Window::JetGain ? w.word : w.word - mask_words(b);
-  gains[2 * m] = static_cast<uint16_t>(value & 0x3FFu);
-  gains[2 * m + 1] = static_cast<uint16_t>((value >> 16) & 0x3FFu);
-}
-
-// Every word of the first row, which the calibration holds in flops, the second, which it reads ahead in both
-// banks, and the last
-std::vector<WindowWord> edge_row_words(Bench& b) {
-  std::vector<WindowWord> words;
-  for (int row : {0, 1, b.build.n_eta - 1}) {
-    for (int w = 0; w < mask_words(b); ++w) words.push_back(make_word(b, Window::CalMask, row, w));
-    for (int m = 0; m < 8; ++m) words.push_back(make_word(b, Window::CalGain, row, m));
-    for (int m = 0; m < 8; ++m) words.push_back(make_word(b, Window::JetGain, row, m));
-  }
-  return words;
-}
-
-// A new value that the frames can show: a few more dead towers, or gains far from those stored
-uint32_t changed_value(Bench& b, const WindowWord& w, uint32_t prior) {
-  if (w.window != Window::CalMask) return far_gains(b, prior);
-  uint32_t mask = prior;
-  while (mask == prior)
-    for (int bit = 0; bit < 32; ++bit)
-      if (b.rng() % 6 == 0) mask ^= 1u << bit;
-  return mask;
-}
-
-// A written row that has gone live, with the values it replaced
-struct RowChange {
-  int bank = 0;
-  int row = 0;
-  std::vector<std::pair<WindowWord, uint32_t>> prior;
-  long events = 0;
-  long changed = 0;
-};
-
-// Count the frames of each changed row's bank that the replaced values would have changed
-void watch_rows(Bench& b, std::vector<RowChange>& changes) {
-  b.on_frame = [&b, &changes](const Event& e) {
-    if (!e.data_known || e.played || e.expected.frame != e.frame_seen) return;
-    tcjm::EventIn in;
-    in.tower = e.towers;
-    in.bunch = e.bunch;
-    in.orbit = e.orbit;
-    in.flags = e.flags;
-    for (RowChange& change : changes) {
-      if (e.bank != change.bank) continue;
-      tcjm::Bank without = e.bank_model;
-      for (auto& item : change.prior) set_model_word(b, without, item.first, item.second);
-      ++change.events;
-      if (tcjm::run_event(b.build, without, in).frame != e.frame_seen) ++change.changed;
-    }
-  };
-}
 
 void window_event_edges(Bench& b) {
   start(b);
