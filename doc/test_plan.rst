@@ -663,7 +663,8 @@ checks each played frame on its slot against the model of the stored towers.
      - ``spy_window_first_edge``
    * - a SPY_IN and a SPY_FRAME read and write with rst_n low for one edge
        only, at each edge from the setup edge to the edge after completion,
-       and a SPY_IN, SPY_FRAME or calibration window read set up at edge R
+       and a SPY_IN or SPY_FRAME read, a SPY_FRAME write, a PLAY_CFG read or
+       a calibration window read set up at edge R
      - ``spy_window_reset_edges``, run by ``make test-top-known`` as a
        listed known issue
    * - ARM and ARM_FRAME acting from two edges before to two edges after an

@@ -894,7 +894,7 @@ void spy_window_first_edge(Bench& b) {
 
 // Served spy window reads and writes cut by rst_n for one edge, with an access set up at edge R
 
-enum class FirstAccess { SpyIn, SpyFrame, RamWindow };
+enum class FirstAccess { SpyIn, SpyFrame, SpyFrameWrite, SpyRegister, RamWindow };
 
 void spy_window_reset_edges(Bench& b) {
   standard_spy_start(b, 400, false);
@@ -915,7 +915,8 @@ void spy_window_reset_edges(Bench& b) {
     const uint64_t act = 2;
     for (bool frame : {false, true})
       for (uint64_t offset = 0; offset <= complete + 1; ++offset)
-        for (FirstAccess kind : {FirstAccess::SpyIn, FirstAccess::SpyFrame, FirstAccess::RamWindow}) {
+        for (FirstAccess kind : {FirstAccess::SpyIn, FirstAccess::SpyFrame, FirstAccess::SpyFrameWrite,
+                                 FirstAccess::SpyRegister, FirstAccess::RamWindow}) {
           const int lane = b.n_lanes > 1 ? 1 + static_cast<int>(b.rng() % (b.n_lanes - 1)) : 0;
           const int slot = static_cast<int>(b.rng() % spy.held_events);
           const int row = frame ? 8 * slot + static_cast<int>(b.rng() % frame_words) : static_cast<int>(b.rng() % 256);
@@ -970,7 +971,8 @@ void spy_window_reset_edges(Bench& b) {
             ++abandoned;
           }
 
-          // One access set up at edge R: a spy window read, on lane 0 for SPY_IN, or a RAM window read
+          // One access set up at edge R: a spy window read, on lane 0 for SPY_IN, a spy register read or a RAM
+          // window read
           ApbRequest next;
           uint32_t expected = 0;
           std::string label;
@@ -985,6 +987,20 @@ void spy_window_reset_edges(Bench& b) {
             next = window_request(false, TCJ_SPY_FRAME(frame_row, word), 0);
             expected = frame_word(spy, frame_row, word);
             label = "SPY_FRAME row " + std::to_string(frame_row);
+          } else if (kind == FirstAccess::SpyFrameWrite) {
+            // A word of another frame row than the one the cut access used
+            int frame_row = row;
+            while (frame && frame_row == row)
+              frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
+            if (!frame)
+              frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
+            const int word = static_cast<int>(b.rng() % 8);
+            next = window_request(true, TCJ_SPY_FRAME(frame_row, word), static_cast<uint32_t>(b.rng()));
+            label = "SPY_FRAME row " + std::to_string(frame_row) + " word " + std::to_string(word) + " write";
+          } else if (kind == FirstAccess::SpyRegister) {
+            next = window_request(false, TCJ_PLAY_CFG, 0);
+            expected = TCJ_PLAY_CFG_RESET;
+            label = "PLAY_CFG";
           } else {
             // rst_n makes bank 0 live, so the window reads bank 1
             const int cal_row = row % n;
@@ -998,13 +1014,15 @@ void spy_window_reset_edges(Bench& b) {
           const std::string at_first = label + " read set up at edge R = " + std::to_string(first) + " after " + what;
           if (b.edge() != first) throw std::runtime_error("edge R " + std::to_string(first) + " missed");
           const ApbResult reply = b.apb_at(next, first + 1);
-          const uint64_t due = first + 1 + static_cast<uint64_t>(kind == FirstAccess::RamWindow
-                                                                      ? Bench::WINDOW_WAITS
-                                                                      : Bench::SPY_WAITS + Bench::SPY_READ_EXTRA_WAITS);
-          if (reply.abandoned || reply.error || reply.edge != due || reply.rdata != expected) {
+          const bool short_spy = kind == FirstAccess::SpyRegister || kind == FirstAccess::SpyFrameWrite;
+          const int waits = kind == FirstAccess::RamWindow ? Bench::WINDOW_WAITS
+                            : short_spy                    ? Bench::SPY_WAITS
+                                                           : Bench::SPY_WAITS + Bench::SPY_READ_EXTRA_WAITS;
+          const uint64_t due = first + 1 + static_cast<uint64_t>(waits);
+          if (reply.abandoned || reply.error || reply.edge != due || (!next.write && reply.rdata != expected)) {
             Mismatch m;
             m.what = at_first;
-            m.expected = "OKAY at edge " + std::to_string(due) + " data " + hex32(expected);
+            m.expected = "OKAY at edge " + std::to_string(due) + (next.write ? "" : " data " + hex32(expected));
             m.seen = answer_text(reply);
             b.fail(m);
           }
@@ -1013,6 +1031,7 @@ void spy_window_reset_edges(Bench& b) {
           realign_after_rst_n(b, length);
           const uint32_t modelled = frame ? frame_word(spy, row, part) : lane_word(spy, lane, row, part);
           b.check(modelled == after, what + ": the spy model holds " + hex32(modelled) + ", expected " + hex32(after));
+          if (next.write) expect_window_word(b, next.addr, next.wdata, at_first + ": the word after rst_n");
           if (frame) {
             expect_window_word(b, addr, after, what + ": the word after rst_n");
           } else {
@@ -1024,7 +1043,7 @@ void spy_window_reset_edges(Bench& b) {
         }
   }
   b.note("%ld cut spy accesses abandoned and %ld answered, %ld writes written", abandoned, answered, written_cases);
-  b.check(abandoned == 60 && answered == 24 && written_cases == 18, "every case ran");
+  b.check(abandoned == 100 && answered == 40 && written_cases == 30, "every case ran");
   b.run_events(2);
   b.drain();
 }
