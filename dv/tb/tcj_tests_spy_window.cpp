@@ -949,8 +949,8 @@ void spy_window_reset_edges(Bench& b) {
           b.run_until_edge(first);
           b.before_edge = nullptr;
 
-          // Answered when pready is high before the first edge with rst_n low, otherwise abandoned. A write is dropped
-          // when rst_n is low at its acting edge or before.
+          // Check the cut access. It is answered only when pready is high before the first edge with rst_n low, and
+          // a write is dropped when rst_n is low at its acting edge or before.
           const bool written = write && offset > act;
           const uint32_t after = written ? value : held;
           if (written) ++written_cases;
@@ -971,8 +971,8 @@ void spy_window_reset_edges(Bench& b) {
             ++abandoned;
           }
 
-          // One access set up at edge R: a spy window read, on lane 0 for SPY_IN, a spy register read or a RAM
-          // window read
+          // Set up one access at edge R, a spy window read (lane 0 for SPY_IN), a SPY_FRAME write, a spy register
+          // read or a RAM window read
           ApbRequest next;
           uint32_t expected = 0;
           std::string label;
@@ -988,7 +988,7 @@ void spy_window_reset_edges(Bench& b) {
             expected = frame_word(spy, frame_row, word);
             label = "SPY_FRAME row " + std::to_string(frame_row);
           } else if (kind == FirstAccess::SpyFrameWrite) {
-            // A word of another frame row than the one the cut access used
+            // Pick a frame row other than the one the cut access used
             int frame_row = row;
             while (frame && frame_row == row)
               frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
@@ -1027,7 +1027,7 @@ void spy_window_reset_edges(Bench& b) {
             b.fail(m);
           }
 
-          // The word holds what the cut access left, and the row of lane 0 is unchanged
+          // Read back the word the cut access left and the row of lane 0
           realign_after_rst_n(b, length);
           const uint32_t modelled = frame ? frame_word(spy, row, part) : lane_word(spy, lane, row, part);
           b.check(modelled == after, what + ": the spy model holds " + hex32(modelled) + ", expected " + hex32(after));
@@ -1096,7 +1096,7 @@ void spy_arm_event_edges(Bench& b) {
       b.check(spy.frozen && spy.freeze_edge == freeze_act, freeze_what + ": the model froze at the acting edge");
       b.drain();
 
-      // Status, records, held rows and frames against the model
+      // Compare the status, records, held rows and frames with the model
       expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, freeze_what + ": SPY_STATUS");
       expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN, TCJ_IRQ_SPY_FROZEN, freeze_what + ": SPY_FROZEN");
       b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
@@ -1157,7 +1157,7 @@ void play_read_ahead_edges(Bench& b) {
     const ApbResult stopped = access_acting_at(b, stop, act);
     expect_answer(b, stop, stopped, setup_for_act(act), true, what);
 
-    // SPY_IN reads back to back: refused while playing, then served with the stored word
+    // Read SPY_IN back to back, refused while playing and then served with the stored word
     for (int i = 0; i < 16; ++i) {
       const int row = (first_row + i % 3) % 256;
       const int half = (i / 3) % 2;
@@ -1181,7 +1181,7 @@ void play_read_ahead_edges(Bench& b) {
     b.drain();
     b.check(!spy.session.active, what + ": playback ended");
 
-    // The rewritten event was played first, and the events from STOP on are live
+    // Check that the rewritten event played first and the events from STOP on are live
     const auto source = spy.played_from.find(first_played);
     b.check(source != spy.played_from.end() && source->second.first == first_row && source->second.second == 0,
             what + ": event " + std::to_string(first_played) + " played from the rewritten rows");

@@ -1527,7 +1527,7 @@ void window_reset_edges(Bench& b) {
       const ApbRequest request = write ? window_write(w, value) : window_read(w);
       ApbResult result = access_cut_one_edge(b, request, setup, low);
 
-      // Answered when pready is high before the first edge with rst_n low, otherwise abandoned
+      // Check the cut access, answered only when pready is high before the first edge with rst_n low
       if (offset >= complete) {
         Answer answer = served();
         answer.compare_data = !write && before.known;
@@ -1553,7 +1553,7 @@ void window_reset_edges(Bench& b) {
       if (written && w.row == 0 && w.window != Window::JetGain && !seen_before)
         first_row.front().prior.push_back({w, before.value & stored_bits(w)});
 
-      // The first setup phase after rst_n: the same word, a word of the other window, or a register first
+      // Set up a read of the same word, a read of the other window or a register read at edge R
       const int variant = static_cast<int>((offset + static_cast<uint64_t>(kind)) % 3);
       const std::string at_first = " set up at edge R = " + text(first) + " after " + what;
       if (b.edge() != first) throw std::runtime_error("edge R " + text(first) + " missed");
@@ -1579,7 +1579,7 @@ void window_reset_edges(Bench& b) {
       }
       ++first_edge_accesses;
 
-      // The other word of the row is untouched
+      // Read the other word of the row
       const StoredWord side = stored(b, 1, neighbour);
       Answer side_answer = served_read(side.value & stored_bits(neighbour));
       side_answer.compare_data = side.known;
@@ -1587,8 +1587,8 @@ void window_reset_edges(Bench& b) {
       restore_after_rst_n(b, length);
     }
   }
-  // A refused access has no wait state, so rst_n at its setup edge drops it and rst_n one edge later leaves its
-  // PSLVERR. An unused word of a calibration row is refused.
+  // Cut a refused access to an unused word of a calibration row. It has no wait state, so rst_n at its setup edge
+  // drops it and rst_n one edge later leaves its PSLVERR.
   for (uint64_t offset = 0; offset <= 2; ++offset)
     for (bool write : {false, true}) {
       const int row = static_cast<int>(b.rng() % n);
@@ -1614,7 +1614,7 @@ void window_reset_edges(Bench& b) {
         ++abandoned;
       }
 
-      // A served read of the row's first gain word at edge R
+      // Read the row's first gain word at edge R
       const WindowWord w = make_word(b, Window::CalGain, row, 0);
       const StoredWord kept = stored(b, 1, w);
       Answer answer = served_read(kept.value & stored_bits(w));
@@ -1627,8 +1627,7 @@ void window_reset_edges(Bench& b) {
          first_edge_accesses);
   b.check(abandoned == 26 && answered == 12 && first_edge_accesses == 38, "every case ran");
 
-  // The written words go live with the next update, and the frames follow them, calibration row 0 from its held
-  // copy
+  // Make the written words live, and follow calibration row 0, decoded from its held copy, into the frames
   b.note("arming bank 1, which holds the words of the cut writes");
   watch_rows(b, first_row);
   b.arm_ahead(2);
@@ -1682,7 +1681,7 @@ void window_event_edges(Bench& b) {
       pass_changes.push_back(change);
     }
 
-    // A write set up at each edge E_k + offset of one event and a read at the same offset of the next
+    // Set up a write at each edge E_k + offset of one event and a read at the same offset of the next
     size_t next_write = 0, next_read = 0;
     long k = b.next_event_index() + 2;
     for (int offset = -2; offset <= n + 1; ++offset) {
@@ -1741,7 +1740,7 @@ void window_event_edges(Bench& b) {
     b.wait_unlock();
     b.check(b.live_bank() == idle, "bank " + std::to_string(idle) + " live after the update");
 
-    // The refill copied the rows into the other bank
+    // Read the refill's copy in the other bank
     for (const WindowWord& w : words) {
       const StoredWord word = stored(b, live, w);
       Answer answer = served_read(word.value & stored_bits(w));
@@ -1753,7 +1752,7 @@ void window_event_edges(Bench& b) {
     b.run_events(6);
   }
 
-  // The rows that reach a bank only through the refill, the held first row included, go live with one more update
+  // Make live the bank whose rows, the held first row included, came from the refill alone
   b.note("arming bank %d, whose first and last rows come from the refill alone", b.live_bank() ^ 1);
   for (const RowChange& change : refilled) changes.push_back(change);
   watch_rows(b, changes);
@@ -1763,7 +1762,7 @@ void window_event_edges(Bench& b) {
   b.drain();
   b.on_frame = nullptr;
 
-  // The frames must have shown the new first and last rows of each bank
+  // Require frames that show the new first and last rows of each bank
   for (const RowChange& change : changes) {
     b.note("row %d of bank %d: %ld of %ld frames differ from the replaced row", change.row, change.bank,
            change.changed, change.events);
