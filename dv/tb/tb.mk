@@ -20,7 +20,8 @@ TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 play_live_lanes:1 play_mid_event:1 \
 	spy_resets:1 spy_soft_reset_frame:1 spy_registers:1 spy_random:1 play_frame_spy:1 play_frame_spy_cases:1 \
 	spy_window_reset:1 tmr_upset:1 tmr_two_copies:1 tmr_double_upset:1 tmr_swap_edge:1 tmr_spy_settings:1 \
-	spy_window_freeze_edge:1 spy_frame_playback:1 spy_window_refused:1 spy_in_lanes:1 spy_window_first_edge:1
+	spy_window_freeze_edge:1 spy_frame_playback:1 spy_window_refused:1 spy_in_lanes:1 spy_window_first_edge:1 \
+	spy_arm_event_edges:1 play_read_ahead_edges:1 window_spy_back_to_back:1
 TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
 TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
 # The window and ARM edges around a swap follow N_ETA and the frame slot
