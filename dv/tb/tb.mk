@@ -20,11 +20,12 @@ TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
 TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 play_live_lanes:1 play_mid_event:1 \
 	spy_resets:1 spy_soft_reset_frame:1 spy_registers:1 spy_random:1 play_frame_spy:1 play_frame_spy_cases:1 \
 	spy_window_reset:1 tmr_upset:1 tmr_two_copies:1 tmr_double_upset:1 tmr_swap_edge:1 tmr_spy_settings:1 \
-	spy_window_freeze_edge:1 spy_frame_playback:1 spy_window_refused:1 spy_in_lanes:1 spy_window_first_edge:1
+	spy_window_freeze_edge:1 spy_frame_playback:1 spy_window_refused:1 spy_in_lanes:1 spy_window_first_edge:1 \
+	spy_arm_event_edges:1 play_read_ahead_edges:1 window_spy_back_to_back:1
 TB_CORNER_CASES_eta16 := $(TB_CORNER_SPY_CASES)
 TB_CORNER_CASES_eta64 := $(TB_CORNER_SPY_CASES)
 # The window and ARM edges around a swap follow N_ETA and the frame slot
-TB_CORNER_CASES_small := window_swap:1 window_swap_cancel:1 arm_boundary:1
+TB_CORNER_CASES_small := window_swap:1 window_swap_cancel:1 arm_boundary:1 window_event_edges:1
 TB_JOBS ?= 2
 TB_VERILATOR ?= verilator
 # Schedule checks at elaboration stop the build, although other warnings do not.
@@ -49,9 +50,12 @@ TB_TESTS += window_timing window_sequences window_refused window_lock window_can
 
 # Window accesses at each edge around a bank swap, its cancel and its unlock, and ARM boundary values
 TB_TESTS += window_swap window_swap_cancel arm_boundary
+# Window accesses cut by rst_n for one edge, and set up at every edge of an event on rows 0, 1 and N_ETA - 1
+TB_TESTS += window_reset_edges window_event_edges
 # Spy window accesses at the freeze edge, during playback, at refused addresses, on every lane and at edge R
 TB_SRCS += $(TB_DIR)/tcj_tests_spy_window.cpp
-TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge
+TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refused spy_in_lanes spy_window_first_edge \
+	spy_arm_event_edges play_read_ahead_edges window_spy_back_to_back
 TB_TESTS += $(TB_SPY_WINDOW_TESTS)
 
 # The N_ETA corners carry the spy tests
@@ -86,7 +90,7 @@ TB_TOP_CASES := $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEED
 # planted fault's run stops at its first failure, so it keeps the short cases first.
 TB_LONG_CASES := play_dead_time:1 dead_time:1 spy_freeze_flags:1 spy_freeze_bunch:1 play_frame_spy_cases:1 \
 	spy_resets:1 play_live_lanes:1 play_frame_spy:1 tmr_spy_settings:1 spy_random:1
-TB_LONG_CASES += spy_window_freeze_edge:1 spy_frame_playback:1
+TB_LONG_CASES += spy_window_freeze_edge:1 spy_frame_playback:1 spy_arm_event_edges:1
 TB_TOP_ORDER = $(if $(TB_STOP_AT_FAIL),$(TB_TOP_CASES), \
 	$(filter $(TB_TOP_CASES),$(TB_LONG_CASES)) $(filter-out $(TB_LONG_CASES),$(TB_TOP_CASES)))
 
@@ -109,7 +113,7 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*: PASS"
 
 # Known issues: tests of a listed fault, run in CI as a step of their own that is not counted
-TB_KNOWN_TESTS := plateau_u
+TB_KNOWN_TESTS := plateau_u spy_window_reset_edges
 KNOWN_STEPS += test-top-known
 KNOWN_ISSUES += test-top-known
 .PHONY: test-top-known

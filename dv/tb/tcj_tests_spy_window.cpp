@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -891,6 +892,415 @@ void spy_window_first_edge(Bench& b) {
   b.drain();
 }
 
+// Served spy window reads and writes cut by rst_n for one edge, with an access set up at edge R
+
+enum class FirstAccess { SpyIn, SpyFrame, SpyFrameWrite, SpyRegister, RamWindow };
+
+void spy_window_reset_edges(Bench& b) {
+  standard_spy_start(b, 400, false);
+  const uint32_t length = static_cast<uint32_t>(b.orbit_length());
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  const int n = b.build.n_eta;
+  const int frame_words = b.build.frame_words();
+  long abandoned = 0, answered = 0, written_cases = 0;
+
+  // Fill every frame row, so that the model knows each word
+  fill_frames(b);
+
+  for (bool write : {false, true}) {
+    // A read completes at setup + 6 and a write at setup + 4. Both act at setup + 2.
+    const uint64_t complete = 1 + Bench::SPY_WAITS + (write ? 0 : Bench::SPY_READ_EXTRA_WAITS);
+    const uint64_t act = 2;
+    for (bool frame : {false, true})
+      for (uint64_t offset = 0; offset <= complete + 1; ++offset)
+        for (FirstAccess kind : {FirstAccess::SpyIn, FirstAccess::SpyFrame, FirstAccess::SpyFrameWrite,
+                                 FirstAccess::SpyRegister, FirstAccess::RamWindow}) {
+          const int lane = b.n_lanes > 1 ? 1 + static_cast<int>(b.rng() % (b.n_lanes - 1)) : 0;
+          const int slot = static_cast<int>(b.rng() % spy.held_events);
+          const int row = frame ? 8 * slot + static_cast<int>(b.rng() % frame_words) : static_cast<int>(b.rng() % 256);
+          const int part = static_cast<int>(b.rng() % (frame ? 8 : 2));
+          const uint32_t addr = frame ? TCJ_SPY_FRAME(row, part) : TCJ_SPY_IN(row, part);
+          const uint64_t lane0 = b.rng(), selected_lane = b.rng();
+
+          // Load the row on lane 0 and on the lane the read selects, which rst_n sets back to lane 0
+          load_lane_row(b, 0, row % 256, lane0);
+          load_lane_row(b, lane, row % 256, selected_lane);
+          if (frame) spy_write(b, addr, static_cast<uint32_t>(b.rng()));
+          const uint32_t held = frame ? frame_word(spy, row, part) : half_of(selected_lane, part);
+          const uint32_t value = other_value(b, held);
+
+          const uint64_t setup = b.edge() + 4;
+          const uint64_t low = setup + offset;
+          const uint64_t first = low + 1;
+          const std::string buffer = frame ? "SPY_FRAME row " : "SPY_IN lane " + std::to_string(lane) + " row ";
+          const std::string what = buffer + std::to_string(row) + " word " + std::to_string(part) +
+                                   (write ? " write" : " read") + " set up at edge " + std::to_string(setup) +
+                                   ", rst_n low at edge " + std::to_string(low) + " alone (setup + " +
+                                   std::to_string(offset) + ")";
+          b.note("%s", what.c_str());
+          b.before_edge = [&b, low](uint64_t at) {
+            if (at + 1 == low) b.set_rst_n(false);
+            if (at == low) b.set_rst_n(true);
+          };
+          const ApbRequest request = window_request(write, addr, value);
+          const ApbResult result = b.apb_at(request, setup + 1);
+          b.run_until_edge(first);
+          b.before_edge = nullptr;
+
+          // Check the cut access. It is answered only when pready is high before the first edge with rst_n low, and
+          // a write is dropped when rst_n is low at its acting edge or before.
+          const bool written = write && offset > act;
+          const uint32_t after = written ? value : held;
+          if (written) ++written_cases;
+          if (offset >= complete) {
+            expect_answer(b, request, result, setup, true, what);
+            if (!write && !result.abandoned && !result.error && result.rdata != held) {
+              Mismatch m;
+              m.what = what + ": read data";
+              m.expected = hex32(held);
+              m.seen = hex32(result.rdata);
+              b.fail(m);
+            }
+            ++answered;
+          } else {
+            b.check(result.abandoned && result.edge == low,
+                    what + ": the transfer is abandoned at edge " + std::to_string(low) + " without an answer, seen " +
+                        answer_text(result));
+            ++abandoned;
+          }
+
+          // Set up one access at edge R, a spy window read (lane 0 for SPY_IN), a SPY_FRAME write, a spy register
+          // read or a RAM window read
+          ApbRequest next;
+          uint32_t expected = 0;
+          std::string label;
+          if (kind == FirstAccess::SpyIn) {
+            next = window_request(false, TCJ_SPY_IN(row % 256, part % 2), 0);
+            expected = half_of(lane0, part % 2);
+            label = "SPY_IN lane 0 row " + std::to_string(row % 256);
+          } else if (kind == FirstAccess::SpyFrame) {
+            const int frame_slot = static_cast<int>(b.rng() % spy.held_events);
+            const int frame_row = 8 * frame_slot + static_cast<int>(b.rng() % frame_words);
+            const int word = static_cast<int>(b.rng() % 8);
+            next = window_request(false, TCJ_SPY_FRAME(frame_row, word), 0);
+            expected = frame_word(spy, frame_row, word);
+            label = "SPY_FRAME row " + std::to_string(frame_row);
+          } else if (kind == FirstAccess::SpyFrameWrite) {
+            // Pick a frame row other than the one the cut access used
+            int frame_row = row;
+            while (frame && frame_row == row)
+              frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
+            if (!frame)
+              frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
+            const int word = static_cast<int>(b.rng() % 8);
+            next = window_request(true, TCJ_SPY_FRAME(frame_row, word), static_cast<uint32_t>(b.rng()));
+            label = "SPY_FRAME row " + std::to_string(frame_row) + " word " + std::to_string(word) + " write";
+          } else if (kind == FirstAccess::SpyRegister) {
+            next = window_request(false, TCJ_PLAY_CFG, 0);
+            expected = TCJ_PLAY_CFG_RESET;
+            label = "PLAY_CFG";
+          } else {
+            // rst_n makes bank 0 live, so the window reads bank 1
+            const int cal_row = row % n;
+            const int word = b.build.n_phi / 32 + static_cast<int>(b.rng() % 8);
+            next = window_request(false, TCJ_CAL_ROW(cal_row, word), 0);
+            const StoredWord& stored = b.bank_state(1).cal[cal_row][word];
+            b.check(stored.known, what + ": the bench knows calibration row " + std::to_string(cal_row) + " of bank 1");
+            expected = stored.value;
+            label = "calibration row " + std::to_string(cal_row) + " word " + std::to_string(word);
+          }
+          const std::string at_first = label + " read set up at edge R = " + std::to_string(first) + " after " + what;
+          if (b.edge() != first) throw std::runtime_error("edge R " + std::to_string(first) + " missed");
+          const ApbResult reply = b.apb_at(next, first + 1);
+          const bool short_spy = kind == FirstAccess::SpyRegister || kind == FirstAccess::SpyFrameWrite;
+          const int waits = kind == FirstAccess::RamWindow ? Bench::WINDOW_WAITS
+                            : short_spy                    ? Bench::SPY_WAITS
+                                                           : Bench::SPY_WAITS + Bench::SPY_READ_EXTRA_WAITS;
+          const uint64_t due = first + 1 + static_cast<uint64_t>(waits);
+          if (reply.abandoned || reply.error || reply.edge != due || (!next.write && reply.rdata != expected)) {
+            Mismatch m;
+            m.what = at_first;
+            m.expected = "OKAY at edge " + std::to_string(due) + (next.write ? "" : " data " + hex32(expected));
+            m.seen = answer_text(reply);
+            b.fail(m);
+          }
+
+          // Read back the word the cut access left and the row of lane 0
+          realign_after_rst_n(b, length);
+          const uint32_t modelled = frame ? frame_word(spy, row, part) : lane_word(spy, lane, row, part);
+          b.check(modelled == after, what + ": the spy model holds " + hex32(modelled) + ", expected " + hex32(after));
+          if (next.write) expect_window_word(b, next.addr, next.wdata, at_first + ": the word after rst_n");
+          if (frame) {
+            expect_window_word(b, addr, after, what + ": the word after rst_n");
+          } else {
+            const uint64_t mask = 0xFFFFFFFFull << (32 * part);
+            const uint64_t left = (selected_lane & ~mask) | (static_cast<uint64_t>(after) << (32 * part));
+            expect_lane_row(b, 0, row, lane0, what + ": lane 0 after rst_n");
+            expect_lane_row(b, lane, row, left, what + ": the lane of the access after rst_n");
+          }
+        }
+  }
+  b.note("%ld cut spy accesses abandoned and %ld answered, %ld writes written", abandoned, answered, written_cases);
+  b.check(abandoned == 100 && answered == 40 && written_cases == 30, "every case ran");
+  b.run_events(2);
+  b.drain();
+}
+
+// ARM, ARM_FRAME and FREEZE acting around the first edge of an event
+
+void spy_arm_event_edges(Bench& b) {
+  standard_spy_start(b, 400, true);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  spy_write(b, TCJ_SPY_FLAG_MASK, 0);
+  spy_write(b, TCJ_SPY_COND, 0);
+  long rounds = 0;
+
+  for (bool frame_only : {false, true}) {
+    // Fill every input row, which ARM_FRAME leaves as it was
+    if (frame_only) {
+      std::vector<Towers> loaded;
+      load_every_row(b, spy, &loaded);
+    }
+    for (int offset = -2; offset <= 2; ++offset) {
+      const std::string kind = frame_only ? "ARM_FRAME" : "ARM";
+      const std::string at = std::string(offset < 0 ? "- " : "+ ") + std::to_string(offset < 0 ? -offset : offset);
+
+      // Arm at E_k + offset. The first captured event is the first that starts at or after the acting edge.
+      const long k = b.next_event_index() + 2;
+      const uint64_t arm_act = b.predict_event_edge(k) + static_cast<uint64_t>(offset + 2) - 2;
+      const std::string what = kind + " acting at E_k " + at + " of event " + std::to_string(k) + " (edge " +
+                               std::to_string(arm_act) + ")";
+      b.note("%s", what.c_str());
+      ApbRequest request = window_request(true, TCJ_SPY_CTRL, frame_only ? TCJ_SPY_CTRL_ARM_FRAME : TCJ_SPY_CTRL_ARM);
+      ApbResult result = access_acting_at(b, request, arm_act);
+      expect_answer(b, request, result, setup_for_act(arm_act), true, what);
+      b.run_events(3);
+      const long first = offset <= 0 ? k : k + 1;
+      b.check(spy.first_capture == first, what + ": the model captures event " + std::to_string(first) +
+                                              " first, seen " + std::to_string(spy.first_capture));
+
+      // Freeze by hand at E_j + offset of a later event. The event registered at the freeze edge takes a slot.
+      const long j = b.next_event_index() + 2;
+      const uint64_t freeze_act = b.predict_event_edge(j) + static_cast<uint64_t>(offset + 2) - 2;
+      const std::string freeze_what = what + ", FREEZE acting at E_j " + at + " of event " + std::to_string(j) +
+                                      " (edge " + std::to_string(freeze_act) + ")";
+      b.note("%s", freeze_what.c_str());
+      request.wdata = TCJ_SPY_CTRL_FREEZE;
+      result = access_acting_at(b, request, freeze_act);
+      expect_answer(b, request, result, setup_for_act(freeze_act), true, freeze_what);
+      b.run(8);
+      b.check(spy.frozen && spy.freeze_edge == freeze_act, freeze_what + ": the model froze at the acting edge");
+      b.drain();
+
+      // Compare the status, records, held rows and frames with the model
+      expect_masked(b, TCJ_SPY_STATUS, spy.status_now(), 0xFFFFFFFFu, freeze_what + ": SPY_STATUS");
+      expect_masked(b, TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN, TCJ_IRQ_SPY_FROZEN, freeze_what + ": SPY_FROZEN");
+      b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_SPY_FROZEN);
+      read_back(b, spy, freeze_what.c_str());
+      ++rounds;
+    }
+  }
+  b.check(rounds == 10, "every case ran");
+  b.run_events(2);
+  b.drain();
+}
+
+// Playback reads words 0 to 2 of the next played event ahead. The first words of an event are rewritten between two
+// playbacks, STOP acts on each edge from five before to two after the start of an event whose words were read
+// ahead, and SPY_IN is read back to back from the STOP on.
+
+void play_read_ahead_edges(Bench& b) {
+  standard_spy_start(b, 400, false);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  const int per_pass = std::min(2, spy.held_events);
+  FrameLog log;
+  log.install(b);
+  long served_reads = 0, refused_reads = 0, played = 0;
+
+  for (int offset = -5; offset <= 2; ++offset) {
+    const int first_row = static_cast<int>(b.rng() % 256);
+    load_rows(b, first_row, random_events(b, per_pass));
+    configure_playback(b, first_row, per_pass, 1);
+    spy_write(b, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    run_until_played(b, spy);
+
+    // Rewrite words 0 to 2 of the first stored event on every lane, which the first playback read ahead
+    const std::vector<Towers> fresh = random_events(b, 1);
+    const std::vector<std::vector<uint64_t>> packed = tcjm::pack_lanes(b.build, fresh.front());
+    for (int lane = 0; lane < b.n_lanes; ++lane) {
+      spy_write(b, TCJ_SPY_LANE, static_cast<uint32_t>(lane));
+      for (int j = 0; j < 3; ++j) {
+        const int row = (first_row + j) % 256;
+        spy_write(b, TCJ_SPY_IN(row, 0), half_of(packed[lane][j], 0));
+        spy_write(b, TCJ_SPY_IN(row, 1), half_of(packed[lane][j], 1));
+      }
+    }
+
+    // Play until stopped. The third played event starts the second pass, and its first words are read ahead in the
+    // last three edges of the event before it.
+    configure_playback(b, first_row, per_pass, 0);
+    const ApbResult start = b.apb_write(TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_START);
+    const long first_played = first_event_from(b, switch_edge(start));
+    const long k = first_played + 2;
+    const uint64_t act = b.predict_event_edge(k) + static_cast<uint64_t>(offset + 5) - 5;
+    const std::string at = std::string(offset < 0 ? "- " : "+ ") + std::to_string(offset < 0 ? -offset : offset);
+    const std::string what = "STOP acting at E_k " + at + " of event " + std::to_string(k) + " (edge " +
+                             std::to_string(act) + "), playback from row " + std::to_string(first_row);
+    b.note("%s", what.c_str());
+    ApbRequest stop = window_request(true, TCJ_PLAY_CTRL, TCJ_PLAY_CTRL_STOP);
+    const ApbResult stopped = access_acting_at(b, stop, act);
+    expect_answer(b, stop, stopped, setup_for_act(act), true, what);
+
+    // Read SPY_IN back to back, refused while playing and then served with the stored word
+    for (int i = 0; i < 16; ++i) {
+      const int row = (first_row + i % 3) % 256;
+      const int half = (i / 3) % 2;
+      const ApbResult result = b.apb_read(TCJ_SPY_IN(row, half), false);
+      if (result.error) {
+        ++refused_reads;
+        continue;
+      }
+      ++served_reads;
+      const uint32_t expected = lane_word(spy, static_cast<int>(spy.lane_select), row, half);
+      if (result.rdata != expected) {
+        Mismatch m;
+        m.what = what + ": SPY_IN lane " + std::to_string(spy.lane_select) + " row " + std::to_string(row) +
+                 " half " + std::to_string(half) + " read completing at edge " + std::to_string(result.edge);
+        m.expected = hex32(expected);
+        m.seen = hex32(result.rdata);
+        b.fail(m);
+      }
+    }
+    b.run_events(3);
+    b.drain();
+    b.check(!spy.session.active, what + ": playback ended");
+
+    // Check that the rewritten event played first and the events from STOP on are live
+    const auto source = spy.played_from.find(first_played);
+    b.check(source != spy.played_from.end() && source->second.first == first_row && source->second.second == 0,
+            what + ": event " + std::to_string(first_played) + " played from the rewritten rows");
+    const long last_played = offset < 0 ? k - 1 : k;
+    const std::vector<long> expected = log.started_between(switch_edge(start), b.predict_event_edge(last_played) + 1);
+    b.check(spy.played_events == expected && !expected.empty() && expected.back() == last_played,
+            what + ": events " + std::to_string(first_played) + " to " + std::to_string(last_played) + " played");
+    played += static_cast<long>(spy.played_events.size());
+    b.apb_write(TCJ_IRQ_STATUS, TCJ_IRQ_PLAY_DONE);
+  }
+  b.note("%ld events played, %ld SPY_IN reads refused while playing and %ld served", played, refused_reads,
+         served_reads);
+  b.check(served_reads > 0 && refused_reads > 0, "reads of both outcomes");
+  b.run_events(2);
+  b.drain();
+}
+
+// RAM window, spy window and register accesses back to back, mostly with no idle cycle between them
+
+void window_spy_back_to_back(Bench& b) {
+  standard_spy_start(b, 400, false);
+  SpyModel spy(b);
+  use_random_events(b);
+  b.run_events(2);
+  const int n = b.build.n_eta;
+  const int frame_words = b.build.frame_words();
+  const int mask_words = b.build.n_phi / 32;
+  const long accesses = b.options.events > 0 ? b.options.events : 600;
+
+  // Fill every frame row and eight input rows of every lane, so that the model knows each word read
+  fill_frames(b);
+  std::vector<int> in_rows;
+  for (int i = 0; i < 8; ++i) in_rows.push_back(static_cast<int>(b.rng() % 256));
+  for (int lane = 0; lane < b.n_lanes; ++lane)
+    for (int row : in_rows) load_lane_row(b, lane, row, b.rng());
+
+  long counts[10] = {};
+  long data_compared = 0;
+  b.note("%ld accesses in random order", accesses);
+  for (long i = 0; i < accesses; ++i) {
+    if (b.rng() % 6 == 0) b.run(1 + static_cast<long>(b.rng() % 2));
+    const int choice = static_cast<int>(b.rng() % 10);
+    const int row = static_cast<int>(b.rng() % n);
+    const int in_row = in_rows[b.rng() % in_rows.size()];
+    const int half = static_cast<int>(b.rng() % 2);
+    const int frame_row = 8 * static_cast<int>(b.rng() % spy.held_events) + static_cast<int>(b.rng() % frame_words);
+    const int frame_part = static_cast<int>(b.rng() % 8);
+    const uint32_t value = static_cast<uint32_t>(b.rng());
+    const uint32_t ram_addr = b.rng() % 2 ? TCJ_CAL_ROW(row, static_cast<int>(b.rng() % (mask_words + 8)))
+                                          : TCJ_JET_ROW(row, static_cast<int>(b.rng() % 8));
+    ApbRequest request;
+    uint32_t expected = 0;
+    bool compare_data = false;
+    switch (choice) {
+      case 0:
+        request = window_request(true, ram_addr, value);
+        break;
+      case 1:
+        // The bench compares the read with the idle bank as written
+        request = window_request(false, ram_addr, 0);
+        request.check_data = true;
+        break;
+      case 2:
+        request = window_request(true, TCJ_SPY_IN(in_row, half), value);
+        break;
+      case 3:
+        request = window_request(false, TCJ_SPY_IN(in_row, half), 0);
+        expected = lane_word(spy, static_cast<int>(spy.lane_select), in_row, half);
+        compare_data = true;
+        break;
+      case 4:
+        request = window_request(b.rng() % 2 != 0, TCJ_SPY_FRAME(frame_row, frame_part), value);
+        expected = frame_word(spy, frame_row, frame_part);
+        compare_data = !request.write;
+        break;
+      case 5:
+        request = window_request(true, TCJ_SPY_LANE, static_cast<uint32_t>(b.rng() % b.n_lanes));
+        break;
+      case 6:
+        request = window_request(false, TCJ_SPY_STATUS, 0);
+        request.check_data = true;
+        break;
+      case 7:
+        // An unused word of a calibration row, refused with no wait state
+        request = window_request(b.rng() % 2 != 0, TCJ_CAL_ROW(row, mask_words + 8), value);
+        break;
+      case 8:
+        // A SPY_IN row past 255, refused with the spy's wait states and zero read data
+        request = window_request(b.rng() % 2 != 0, TCJ_SPY_IN(256 + in_row, half), value);
+        compare_data = !request.write;
+        break;
+      default:
+        request = window_request(b.rng() % 2 != 0, TCJ_IRQ_ENABLE, value & 0x7FFu);
+        request.check_data = true;
+        break;
+    }
+    const ApbResult result = b.apb(request);
+    ++counts[choice];
+    if (compare_data && !result.error && result.rdata != expected) {
+      Mismatch m;
+      m.what = std::string("read ") + hex32(request.addr) + " completing at edge " + std::to_string(result.edge) +
+               " in a back to back sequence";
+      m.expected = hex32(expected);
+      m.seen = hex32(result.rdata);
+      b.fail(m);
+    }
+    if (compare_data && choice == 8 && !(result.error && result.rdata == 0))
+      b.check(false, "SPY_IN row " + std::to_string(256 + in_row) + " refused with zero read data at edge " +
+                         std::to_string(result.edge));
+    if (compare_data) ++data_compared;
+    if (i % 200 == 199) b.note("%ld accesses done", i + 1);
+  }
+  b.note("%ld accesses, %ld spy buffer reads compared", accesses, data_compared);
+  for (int choice = 0; choice < 10; ++choice)
+    b.check(counts[choice] > 0, "access kind " + std::to_string(choice) + " drawn");
+  b.run_events(2);
+  b.drain();
+}
+
 }  // namespace
 
 void test_spy_window_freeze_edge(Bench& b) { spy_window_freeze_edge(b); }
@@ -898,5 +1308,9 @@ void test_spy_frame_playback(Bench& b) { spy_frame_playback(b); }
 void test_spy_window_refused(Bench& b) { spy_window_refused(b); }
 void test_spy_in_lanes(Bench& b) { spy_in_lanes(b); }
 void test_spy_window_first_edge(Bench& b) { spy_window_first_edge(b); }
+void test_spy_window_reset_edges(Bench& b) { spy_window_reset_edges(b); }
+void test_spy_arm_event_edges(Bench& b) { spy_arm_event_edges(b); }
+void test_play_read_ahead_edges(Bench& b) { play_read_ahead_edges(b); }
+void test_window_spy_back_to_back(Bench& b) { window_spy_back_to_back(b); }
 
 }  // namespace tcjtb
