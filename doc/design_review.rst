@@ -359,3 +359,14 @@ SPY_LANE hold, gaps between played events and playback wrapping from row 255.
      - the spy unit test plays across gaps of 1 to 7 edges and resets at each
        edge of the read ahead
      - ``make test-spy``
+
+A later review of the top-level tests against the RAM window and spy window
+protocols added tests of accesses cut by a one-edge reset and of accesses at
+every edge of an event on the first, second and last rows. One found a fault
+in the spy checker. When ``rst_n`` was low for one edge only, at the acting
+edge of a served SPY_IN or SPY_FRAME read, and a spy access followed at edge R,
+``a_one_outstanding`` fired, because ``$past`` still saw the abandoned read.
+The answers at the ports followed the specification. The checker now counts the
+read's wait states in flops that ``rst_n`` clears, and ``spy_window_reset_edges``
+passes. The same review fixed the testbench, which reported the first transfer
+completed after an abandoned one as abandoned too.

@@ -665,8 +665,7 @@ checks each played frame on its slot against the model of the stored towers.
        only, at each edge from the setup edge to the edge after completion,
        and a SPY_IN or SPY_FRAME read, a SPY_FRAME write, a PLAY_CFG read or
        a calibration window read set up at edge R
-     - ``spy_window_reset_edges``, run by ``make test-top-known`` as a
-       listed known issue
+     - ``spy_window_reset_edges``
    * - ARM and ARM_FRAME acting from two edges before to two edges after an
        event start, and a FREEZE at the same offset of a later event, with
        every record, held row and held frame read back

@@ -92,8 +92,20 @@ module tcj_spy_chk
 
   assign window_read = !access_we && ((in_access && !in_hold) || frame_access);
 
+  // Track the window read's wait states in flops that rst_n clears, because
+  // $past would still see a read that a one-edge reset abandoned
+  logic [1:0] read_waits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_waits <= '0;
+    end else begin
+      read_waits <= {read_waits[0], window_read};
+    end
+  end
+
   a_one_outstanding :
-  assert property (req |-> !pending && !ack && !$past(window_read) && !$past(window_read, 2));
+  assert property (req |-> !pending && !ack && read_waits == '0);
 
   a_ack_after_pending :
   assert property ((pending || in_access) && !in_hold && !window_read |=> ack);

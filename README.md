@@ -310,14 +310,6 @@ have not been timed with those budgets.
   window whose towers are not pairwise within h in eta and phi (a U) gives
   two seeds where the requirement asks for one, because each seed sees only
   its own window ([examples](doc/interface.rst#windows-and-the-tie-rule)).
-- `spy_window_reset_edges` fails (`make test-top-known`). When rst_n is low
-  for one edge only, at the edge where a served SPY_IN or SPY_FRAME read
-  acts (setup + 2), and any spy access is set up at edge R, the spy
-  checker's `a_one_outstanding` fires one edge after R. The answers at the
-  pins follow the specification, because the cut read is abandoned and the
-  access at R completes with its own wait states and data. With rst_n low
-  for three edges the assertion does not fire. Whether the spy's request
-  state or its checker is at fault was not determined.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
