@@ -19,9 +19,13 @@ export IO_PLACER_V = Metal2 Metal4
 
 # Repair hold again on the routed wires (syn/pnr/route_hold.tcl). The minimum
 # delays of the outputs toward the box slices and the cluster slots reach
-# 1.0 ns, so those outputs need delay of their own, and the repair after
-# global routing saw the fast corner's clock tree slower than it is once
-# routed. The first run with these budgets ended 0.074 ns short of hold at an
-# output toward the box slices (u_box_lower), with 1.0 ns of setup to spare.
+# 1.0 ns. After global routing the estimate puts the fast corner's clock at
+# the leaves at 0.84 ns, where the routed tree takes 0.43 ns, and an output is
+# timed against the clock pin alone, so the outputs lose about 0.4 ns of hold
+# slack once routed. Without this repair 91 endpoints ended below 0.1 ns at
+# the fast corner, the worst at -0.076 ns on an output toward the box slices.
+# A larger margin before routing is not used, because it would also buffer
+# about 4,200 register endpoints, whose launch and capture clocks move
+# together.
 export POST_DETAIL_ROUTE_TCL = $(SRC)/syn/pnr/route_hold.tcl
 export TCJ_ROUTE_HOLD_MARGIN = 0.1
