@@ -1,28 +1,47 @@
 # Calibration layout
 
-# Lay the unit out whole, with its eight gain bank macros in one column of
-# facing pairs in the middle of the die. Laid out alone, the banks brought 640
-# bits of rd_gain out to the side edges, and global routing overflowed in the
-# side channels. Whole, the calibration datapath sits on both sides of the
-# column and takes the gains from the channels between the pairs.
-include $(SRC)/syn/pnr/tcj_lut_banks_column.mk
+# Lay the unit out whole, with the four macros of gain bank 0 in a row along
+# the bottom edge and those of bank 1 along the top edge, pin edges facing the
+# core. Each column of bank 1 stands above the same column of bank 0, because
+# the datapath selects between the banks bit by bit. The banks' read data then
+# enters the core along the whole width of the die. In one central column of
+# facing pairs the read data could only leave the channels between the pin
+# edges sideways, and global routing overflowed at the channel mouths on a
+# 1.6 mm die with 60 um channels and on a 1.9 mm die with 120 um channels.
 ifneq ($(TCJ_BUILD),small)
 $(error tcj_cal: a die size is given for the smallest build only)
 endif
+export MACRO_PLACEMENT_TCL = $(SRC)/syn/pnr/tcj_cal_macros.tcl
+export MACRO_PLACE_HALO = 2 2
+export TCJ_MACRO_HALO = 4
+export CORE_UTILIZATION =
 
-# Size the die for about 25% utilization of the core beside the column, and
-# widen the channels between the pin edges of a pair to 120 um. On a 1.6 mm
-# die with 60 um channels global routing overflowed on 4,700 routing cells,
-# nearly all vertical and over the macros, on the gain banks' own nets (the
-# read data and its selects), which can only pass the column through the side
-# channels. On this die with 90 um channels 136 horizontal overflows were left
-# after 20 iterations, all where the channels open to the sides. With 120 um
-# channels about 60 were still left after 20 iterations, in the mouths of the
-# second channel from the bottom, so this floorplan does not yet route.
-export TCJ_MACRO_CHANNEL = 120
-export DIE_AREA = 0 0 1900.32 1900.08
-export CORE_AREA = 20.16 22.68 1880.16 1877.40
+# Set the macros of a row 3.36 um apart, inside the 2 um halos on either side,
+# so that no row of cells is left between them. With 10 um gaps the short rows
+# there met no power stripe and the power grid could not be built.
+export TCJ_MACRO_GAP = 3.36
 
-# Bring the pins out on every edge, because the column leaves room above and
-# below it
-export PLACE_PINS_ARGS =
+# Make the die as wide as a row of four macros and 0.95 mm tall, for 42%
+# utilization after the clock tree. A die 1.18 mm tall ended the clock tree
+# 0.59 ns short of setup against 0.38 ns for this one, because the ports and
+# the clock tree were farther from the logic.
+export DIE_AREA = 0 0 3228.48 952.56
+export CORE_AREA = 20.16 22.68 3208.32 929.88
+
+# Bring the pins out on the side edges, on Metal3 and Metal5, because the
+# macro rows take the top and bottom edges. The 1,447 port bits have 4,520
+# slots there.
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+export IO_PLACER_H = Metal3 Metal5
+
+# Repair setup to 0.1 ns in the repairs up to global routing. The port paths
+# are the critical ones, because a port can be 1.6 mm from its logic, and the
+# repair after global routing took them to 0.003 ns, from which the rerouting
+# of the moved cells left -0.06 ns.
+export SETUP_SLACK_MARGIN = 0.1
+
+# Repair timing again on the routed wires (syn/pnr/route_hold.tcl), as in the
+# spy and the jet finder remainder, whose flop to SRAM macro paths lost hold
+# slack once routed
+export POST_DETAIL_ROUTE_TCL = $(SRC)/syn/pnr/route_hold.tcl
+export TCJ_ROUTE_HOLD_MARGIN = 0.1
