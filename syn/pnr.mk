@@ -155,7 +155,7 @@ pnr-block-%:
 	work=$(PNR_DIR)/$*; done=$$work/reports/ihp-sg13g2/$*/base/6_pnr_check.rpt; \
 	source="$(if $(filter $*,$(PNR_ALONE)),synthesized alone,full netlist)"; \
 	if [ -f $$done ] && [ "$$(cat $$work/source 2>/dev/null)" = "$$source" ] && \
-	  [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk $(PNR_BUDGET_DIR)/$*.sdc) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
+	  [ -z "$$(find $(PNR_SETUP) $(wildcard $(CURDIR)/syn/pnr/$*.mk $(CURDIR)/syn/pnr/$*_macros.tcl $(PNR_BUDGET_DIR)/$*.sdc) $(PNR_DIR)/netlist/$*.v -newer $$done)" ]; then \
 	  echo "pnr: $* up to date"; exit 0; fi; \
 	rm -rf $$work; mkdir -p $$work; echo "$$source" > $$work/source; \
 	echo "pnr: $* started ($$source), flow log in $$work/flow.log"; \
