@@ -350,10 +350,10 @@ files of their own are below.
    ``tcj_spy``, "two macro columns, 110.4 µm channels of logic, 180 µm between the columns and 90 µm beside them, 45% placement density", "one column overflowed its side channels, channels of 160 µm and 60 µm left 2 overflows, and at 50% and 55% density global placement diverged"
    ``tcj_jet_rest``, "the six gain bank macros in a column that sets the die, 100 µm side channels, pins on four edges on two layers each way", "with core to spare around the column, cells and pins gathered away from the channels"
    ``tcj_spy`` and ``tcj_jet_rest``, "a timing repair on the routed wires (``syn/pnr/route_hold.tcl``), hold margin 0.1 ns", "flop-to-macro paths lost up to 0.4 ns of hold slack once routed, and a spy window read net reached 0.57 pF"
-   ``tcj_egc_rest``, "a die of 1520.64 × 922.32 µm, side pins on Metal3 only, the repair on routed wires with a hold margin of 0.1 ns", "6,908 port bits for 28,243 cells. At 15% utilization for its earlier 12,413 bits the die was 1.6 mm square and detailed routing never ended, and its outputs' raised minimum delays need delay of their own"
+   ``tcj_egc_rest``, "a die of 1520.64 × 922.32 µm, side pins on Metal3 only, the repair on routed wires with a hold margin of 0.1 ns", "6,908 port bits for 28,243 cells. At 15% utilization for its earlier 12,413 bits the die was 1.6 mm square and detailed routing never ended. After global routing the fast corner's clock was estimated at 0.84 ns at the leaves, where the routed tree takes 0.43 ns, so its outputs toward the box slices, with minimum delays up to 1.0 ns, lost about 0.4 ns of hold slack once routed"
    ``tcj_sort_0``, "25% utilization, cells padded as in ``tcj_sort_2``", "cut at its network, the network's outputs ran straight into registers of the remainder and missed setup in three runs"
    ``tcj_sort_1_no_merge``, "30% utilization, padded, horizontal pins on Metal3 only", "most of its cells are the sorting network, whose levels exchange slots across the block"
-   ``tcj_cal``, "one column of facing macro pairs in the middle of the die, 1.9 mm die, 120 µm channels between the pin edges, pins on every edge", "cut apart, the banks' 640 ``rd_gain`` bits overflowed the side channels. Whole, the channels carry the banks' own nets, and 60 µm channels on a 1.6 mm die overflowed on about 14,000 routing cells (this floorplan does not route yet)"
+   ``tcj_cal``, "bank 0's four macros in a row along the bottom edge and bank 1's along the top, each column above the same column of the other bank, pin edges facing the core, a die of 3228.48 × 952.56 µm, side pins on Metal3 and Metal5, setup repaired to 0.1 ns before routing, the repair on routed wires with a hold margin of 0.1 ns", "cut apart, the banks' 640 ``rd_gain`` bits overflowed the side channels. In one central column of facing pairs the banks' nets could leave the channels only at their mouths, which overflowed on 1.6 mm and 1.9 mm dies, and two halves with back-to-back rows between them overflowed vertically over those rows. A die 1.18 mm tall ended the clock tree 0.59 ns short of setup, against 0.38 ns at 0.95 mm"
    ``tcj_jet_eta_rest``, a die of 300 µm for the pins, "1,764 port bits around 106 cells"
    ``tcj_jet_seed_rest``, a die of 200 µm for the pins, 831 port bits around 296 cells
    ``tcj_sum_rest``, "20% utilization, pins on two layers each way, hold margin 0.1 ns", "195 port bits around 811 cells, and a hold buffer on each of its 388 inputs passed the repair's limit of 20% added cells"
@@ -363,70 +363,65 @@ files of their own are below.
 Results
 ~~~~~~~
 
-The table gives the last ``make pnr`` run of each block of the smallest
-build, which together cover every module, with one run for identical
-instances. ``tcj_spy``, ``tcj_cal`` and ``tcj_jet_rest`` were cut from this
-release's ``make synth SYNTH_BUILD=small``, in which the spy and the gain banks
-take every SRAM macro input from flops. The other runs of this release were cut
-from a synthesis of the RTL before that change, which differs from it only in
-``tcj_spy``, ``tcj_cal`` and ``tcj_jet``. The budgets of the jet finder's
-blocks were therefore formed from a ``tcj_jet`` whose refill decision, inside
-``tcj_jet_rest``, was not yet registered. The older rows come from earlier
-netlists whose RTL for their blocks is the same as this release's. The budgets
-column names the port budgets of the run: "unit" for the unit budgets alone,
-and for the cut-port budgets "current" in this release's final form, "held" in
-this release's first form (minimum delays from the hold timing, without the
-longest clock tree and with an allowance of 0.4 ns), "0.8 ns" in the earlier
-form that kept 0.8 ns of each path's slack for a shorter clock tree, and
-"first" in the form before it.
+The table gives the ``make pnr`` run of each block of the smallest build,
+which together cover every module, with one run for identical instances. The
+netlist column says where a block was cut from. "This release" is this
+release's ``make synth SYNTH_BUILD=small``, and its cut blocks were laid out on
+the budgets that ``make pnr-budget`` made from that netlist ("cut, final"),
+which ``make pnr-budget-check`` finds positive on every cut block. Every block
+from this netlist was timed again by ``make pnr-retime`` on those budgets, with
+the same slacks as its own run. "Earlier synthesis" is a synthesis made before this
+release's change to the spy and the gain banks. Those blocks were not laid
+out again, so their rows give the layout figures of that run, and for a cut
+block the slacks that ``make pnr-retime`` finds on its routed database with the
+final budgets ("STA only"). ``make pnr-retime`` counts them as failures,
+because the budgets hold for this release's cut alone.
 
-Of the 26 blocks, 18 pass on their unit budgets or on the current cut-port
-budgets. ``tcj_jet_cal``, ``tcj_jet_eta_slice``, ``tcj_jet_pu``,
-``tcj_jet_ring``, ``tcj_sum_met`` and ``tcj_sum_mht`` pass on earlier budgets
-and have not been laid out or timed with the current ones. ``tcj_egc_rest`` and
-``tcj_cal`` miss.
+Of the 26 blocks, 21 were laid out from this release's netlist and 20 of them
+pass. ``tcj_cal`` routes with no DRC violation and misses setup by 0.043 ns at
+the slow corner. ``tcj_csr``, ``tcj_jet_eta_slice``, ``tcj_sort_0``, ``tcj_sort_1_no_merge`` and ``tcj_sort_merge_1`` were not laid out on this release's netlist.
 
 .. csv-table::
-   :header: "Block", "Holds", "Source", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
+   :header: "Block", "Holds", "Netlist", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
 
-   ``tcj_ctl``, the unit, full netlist, unit, "6,878", "94,839", 47%, 1.858 / 3.090, 0.467 / 0.144, 0, passes
-   ``tcj_rx``, the unit, full netlist, unit, "24,875", "350,246", 49%, 0.587 / 2.300, 0.335 / 0.001, 0, passes
-   ``tcj_perm``, the unit, alone, unit, "9,928", "235,994", 51%, 1.393 / 2.633, 0.263 / 0.116, 0, passes
-   ``tcj_csr``, the unit, alone, unit, "19,396", "254,943", 45%, 0.914 / 2.715, 0.265 / 0.190, 0, passes
-   ``tcj_tx``, the unit, alone, unit, "15,458", "222,297", 51%, 2.049 / 3.164, 0.281 / 0.002, 0, passes
-   ``tcj_spy``, "the unit, 12 macros", "full netlist, this release", unit, "34,010", "1,573,570", 75%, 0.105 / 2.071, 0.095 / 0.096, 0, passes
-   ``tcj_cal``, "the unit, 8 macros", "full netlist, this release", unit, "64,241 after placement", , , 0.003 after the clock tree, 0.200 after the clock tree, , "misses: global routing did not converge on the 1.6 mm die"
-   ``tcj_egc_slot``, one of 16 cluster slots, full netlist, "cut, current", "10,513", "128,886", 45%, 1.340 / 1.531, 0.311 / 0.155, 0, passes
-   ``tcj_egc_box_slice``, one of 4 box-sum slices, full netlist, "cut, current", "18,380", "241,537", 47%, 1.207 / 1.571, 0.346 / 0.037, 0, passes
-   ``tcj_egc_rest``, the rest of ``tcj_egc``, full netlist, "cut, held", "45,920", "672,143", 52%, 1.062 / 2.665, 0.407 / −0.074, 0, misses hold at the fast corner
-   ``tcj_jet_cal``, jet calibration, full netlist, "cut, 0.8 ns", "22,296", "275,050", 44%, 0.168 / 0.337, 0.318 / 0.199, 0, passes
-   ``tcj_jet_eta_slice``, one of 8 eta-sum slices, full netlist, "cut, first", "18,671", "278,801", 48%, 0.135 / 0.297, 0.323 / 0.175, 0, passes
-   ``tcj_jet_eta_rest``, the rest of ``tcj_jet_eta``, full netlist, "cut, current", 106, 983, 1%, 0.079 / 0.598, 0.377 / 0.149, 0, passes
-   ``tcj_jet_pu``, pile-up subtraction, full netlist, "cut, 0.8 ns", "28,999", "400,306", 49%, 0.182 / 0.354, 0.291 / 0.161, 0, passes
-   ``tcj_jet_ring``, ring sums, full netlist, unit, "33,149", "472,201", 35%, 2.120 / 3.156, 0.424 / 0.171, 0, passes
-   ``tcj_jet_seed_slice``, one of 8 seed-test slices, full netlist, "cut, current", "9,052", "139,916", 51%, 1.283 / 1.498, 0.290 / 0.152, 0, passes
-   ``tcj_jet_seed_rest``, the rest of ``tcj_jet_seed``, full netlist, "cut, current", 296, "3,293", 13%, 0.130 / 0.691, 0.371 / 0.150, 0, passes
-   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", "full netlist, this release", "cut, current", "6,755", "396,946", 66%, 0.338 / 2.773, 0.154 / 0.058, 0, passes
-   ``tcj_sort_0``, the tau sorter, full netlist, unit, "54,451", "693,083", 26%, 1.112 / 2.741, 0.390 / 0.168, 0, passes
-   ``tcj_sort_1_no_merge``, the e/γ sorter less its merge, full netlist, "cut, current", "43,366", "637,014", 35%, 0.845 / 1.401, 0.455 / 0.183, 0, passes
-   ``tcj_sort_merge_1``, the e/γ merge, full netlist, "cut, current", "41,738", "385,408", 21%, 0.148 / 2.203, 0.557 / 0.062, 0, passes
-   ``tcj_sort_2``, the jet sorter, full netlist, unit, "24,902", "305,723", 26%, 1.513 / 2.936, 0.332 / 0.149, 0, passes
-   ``tcj_cordic``, the CORDIC, full netlist, "cut, current", "8,567", "122,909", 48%, 2.901 / 3.746, 0.284 / 0.031, 0, passes
-   ``tcj_sum_met``, MET sums, full netlist, unit, "32,113", "436,311", 41%, 2.125 / 3.145, 0.439 / 0.184, 0, passes
-   ``tcj_sum_mht``, MHT sums, full netlist, unit, "37,038", "464,568", 39%, 1.181 / 2.791, 0.408 / 0.170, 0, passes
-   ``tcj_sum_rest``, the rest of ``tcj_sum``, full netlist, "cut, current", 811, "12,314", 29%, 0.770 / 1.318, 0.330 / 0.089, 0, passes
+   ``tcj_ctl``, the unit, this release, unit, "6,781", "94,851", 46%, 1.870 / 3.096, 0.370 / 0.144, 0, passes
+   ``tcj_rx``, the unit, this release, unit, "24,754", "358,712", 50%, 0.491 / 2.237, 0.322 / 0.192, 0, passes
+   ``tcj_perm``, the unit, this release, unit, "9,958", "236,375", 51%, 1.601 / 2.719, 0.285 / 0.113, 0, passes
+   ``tcj_csr``, the unit, "earlier synthesis, alone", unit, "19,396", "254,943", 45%, 0.914 / 2.715, 0.265 / 0.190, 0, "passed on an earlier synthesis, not laid out again"
+   ``tcj_tx``, the unit, this release, unit, "14,729", "216,696", 50%, 2.029 / 3.151, 0.337 / 0.172, 0, passes
+   ``tcj_spy``, "the unit, 12 macros", this release, unit, "34,010", "1,573,570", 75%, 0.105 / 2.071, 0.095 / 0.096, 0, passes
+   ``tcj_cal``, "the unit, 8 macros", this release, unit, "67,357", "1,222,500", 42%, −0.043 / 2.118, 0.210 / 0.107, 0, "misses setup at the slow corner"
+   ``tcj_egc_slot``, one of 16 cluster slots, this release, "cut, final", "10,540", "129,423", 45%, 1.334 / 1.528, 0.367 / 0.155, 0, passes
+   ``tcj_egc_box_slice``, one of 4 box-sum slices, this release, "cut, final", "18,476", "243,233", 47%, 1.109 / 1.601, 0.326 / 0.063, 0, passes
+   ``tcj_egc_rest``, the rest of ``tcj_egc``, this release, "cut, final", "46,068", "668,739", 52%, 1.205 / 2.747, 0.385 / 0.076, 0, passes
+   ``tcj_jet_cal``, jet calibration, this release, "cut, final", "22,235", "274,110", 43%, 0.799 / 1.504, 0.401 / 0.070, 0, passes
+   ``tcj_jet_eta_slice``, one of 8 eta-sum slices, earlier synthesis, "cut, final (STA only)", "18,671", "278,801", 48%, 1.652 / 1.833, 0.342 / 0.158, 0, "no negative slack on the final budgets, not laid out on this netlist"
+   ``tcj_jet_eta_rest``, the rest of ``tcj_jet_eta``, this release, "cut, final", 103, "1,002", 2%, 0.062 / 0.600, 0.397 / 0.163, 0, passes
+   ``tcj_jet_pu``, pile-up subtraction, this release, "cut, final", "29,030", "400,864", 49%, 0.866 / 1.376, 0.260 / 0.165, 0, passes
+   ``tcj_jet_ring``, ring sums, this release, "cut, final", "33,031", "468,734", 35%, 1.634 / 2.632, 0.441 / 0.180, 0, passes
+   ``tcj_jet_seed_slice``, one of 8 seed-test slices, this release, "cut, final", "9,108", "141,019", 51%, 1.280 / 1.495, 0.288 / 0.147, 0, passes
+   ``tcj_jet_seed_rest``, the rest of ``tcj_jet_seed``, this release, "cut, final", 296, "3,311", 13%, 0.074 / 0.643, 0.389 / 0.162, 0, passes
+   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", this release, "cut, final", "6,793", "397,510", 66%, 0.839 / 1.983, 0.115 / 0.101, 0, passes
+   ``tcj_sort_0``, the tau sorter, earlier synthesis, unit, "54,451", "693,083", 26%, 1.112 / 2.741, 0.390 / 0.168, 0, "passes on an earlier synthesis, 18 cells fewer than this one, not laid out again"
+   ``tcj_sort_1_no_merge``, the e/γ sorter less its merge, earlier synthesis, "cut, final (STA only)", "43,366", "637,014", 35%, 0.127 / 1.340, 0.455 / 0.183, 0, "24 cut ports named differently in this netlist, not laid out again"
+   ``tcj_sort_merge_1``, the e/γ merge, earlier synthesis, "cut, final (STA only)", "41,738", "385,408", 21%, −0.032 / 2.474, 0.557 / 0.045, 0, "misses setup on the final budgets, not laid out again"
+   ``tcj_sort_2``, the jet sorter, this release, unit, "24,887", "305,135", 26%, 1.556 / 2.944, 0.376 / 0.165, 0, passes
+   ``tcj_cordic``, the CORDIC, this release, "cut, final", "8,589", "122,878", 48%, 2.931 / 3.697, 0.295 / 0.046, 0, passes
+   ``tcj_sum_met``, MET sums, this release, "cut, final", "32,344", "437,056", 41%, 1.605 / 2.598, 0.325 / 0.153, 0, passes
+   ``tcj_sum_mht``, MHT sums, this release, "cut, final", "37,104", "465,588", 39%, 0.734 / 2.492, 0.356 / 0.157, 0, passes
+   ``tcj_sum_rest``, the rest of ``tcj_sum``, this release, "cut, final", 811, "12,314", 29%, 0.767 / 1.317, 0.333 / 0.089, 0, passes
 
-``tcj_egc_rest`` routed with no DRC violation for the first time on its new
-die, and missed hold by 0.074 ns at the fast corner at an output toward the box
-slices (``u_box_lower``), whose minimum delay from the hold timing asks the
-block to hold it near 1.0 ns, with 1.0 ns of setup to spare. Its next run
-repairs hold once more on the routed wires and had not finished. ``tcj_cal``
-was laid out on the 1.6 mm die with 60 µm channels, where global routing was
-still removing overflow after 19 of its 30 extra iterations and was stopped.
-Global routing alone on wider floorplans left 136 overflowing routing cells
-with 90 µm channels on a 1.9 mm die, and about 60 with 120 µm channels, at the
-mouths of the second channel from the bottom. Two columns with shorter channels,
-or a lower routing reserve inside the channels, were not tried.
+``tcj_egc_rest`` passes with the repair on the routed wires. It found 91
+endpoints below its 0.1 ns margin, all outputs toward the box slices, added 49
+delay buffers and routed 98 nets again in 6 minutes, and the block ended with
+0.076 ns of hold slack at the fast corner. ``tcj_cal`` misses on the path from
+its input ``raw.tower[407]``, which arrives 9.0 ns after the edge, to
+``in_bin[498]``. Its ports lie on the side edges up to 1.6 mm from their logic,
+and its clock tree reaches the leaves about 2 ns after the clock pin. Setup
+slack was +0.033 ns after global routing and −0.457 ns on the routed wires,
+where the repair, which only sizes cells, brought its estimate to +0.007 ns. A
+lower die, input pins beside their flops and a repair that buffers on the
+routed wires were not tried.
 
 ``tcj_ctl`` also passes at the default build (``make pnr PNR_BLOCKS=tcj_ctl
 PNR_ALONE=tcj_ctl``), synthesized alone from the RTL before the timing pins
