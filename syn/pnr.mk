@@ -147,7 +147,7 @@ pnr-synth-%:
 PNR_SETUP := $(CURDIR)/syn/config.mk $(CURDIR)/syn/tcj_top.sdc $(CURDIR)/syn/pnr/pdn.tcl \
   $(CURDIR)/syn/pnr/tracks.tcl \
   $(CURDIR)/syn/pnr/routing.tcl $(CURDIR)/syn/pnr/final.tcl \
-  $(CURDIR)/syn/pnr/tcj_macro_column.tcl $(CURDIR)/syn/pnr/tcj_spy_macros.tcl \
+  $(CURDIR)/syn/pnr/tcj_macro_column.tcl $(CURDIR)/syn/pnr/tcj_macro_pins.tcl $(CURDIR)/syn/pnr/tcj_spy_macros.tcl \
   $(CURDIR)/syn/pnr/tcj_lut_banks_macros.tcl $(CURDIR)/syn/pnr/tcj_lut_banks_column.mk \
   $(CURDIR)/syn/pnr/output_ports.tcl $(CURDIR)/syn/pnr/route_hold.tcl
 pnr-block-%:
