@@ -377,9 +377,9 @@ block the slacks that ``make pnr-retime`` finds on its routed database with the
 final budgets ("STA only"). ``make pnr-retime`` counts them as failures,
 because the budgets hold for this release's cut alone.
 
-Of the 26 blocks, 21 were laid out from this release's netlist and 20 of them
+Of the 26 blocks, 25 were laid out from this release's netlist and 24 of them
 pass. ``tcj_cal`` routes with no DRC violation and misses setup by 0.043 ns at
-the slow corner. ``tcj_csr``, ``tcj_jet_eta_slice``, ``tcj_sort_0``, ``tcj_sort_1_no_merge`` and ``tcj_sort_merge_1`` were not laid out on this release's netlist.
+the slow corner. ``tcj_sort_merge_1`` was not laid out on this release's netlist.
 
 .. csv-table::
    :header: "Block", "Holds", "Netlist", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
@@ -387,7 +387,7 @@ the slow corner. ``tcj_csr``, ``tcj_jet_eta_slice``, ``tcj_sort_0``, ``tcj_sort_
    ``tcj_ctl``, the unit, this release, unit, "6,781", "94,851", 46%, 1.870 / 3.096, 0.370 / 0.144, 0, passes
    ``tcj_rx``, the unit, this release, unit, "24,754", "358,712", 50%, 0.491 / 2.237, 0.322 / 0.192, 0, passes
    ``tcj_perm``, the unit, this release, unit, "9,958", "236,375", 51%, 1.601 / 2.719, 0.285 / 0.113, 0, passes
-   ``tcj_csr``, the unit, "earlier synthesis, alone", unit, "19,396", "254,943", 45%, 0.914 / 2.715, 0.265 / 0.190, 0, "passed on an earlier synthesis, not laid out again"
+   ``tcj_csr``, the unit, this release, unit, "19,469", "257,736", 45%, 0.845 / 2.689, 0.344 / 0.192, 0, passes
    ``tcj_tx``, the unit, this release, unit, "14,729", "216,696", 50%, 2.029 / 3.151, 0.337 / 0.172, 0, passes
    ``tcj_spy``, "the unit, 12 macros", this release, unit, "34,010", "1,573,570", 75%, 0.105 / 2.071, 0.095 / 0.096, 0, passes
    ``tcj_cal``, "the unit, 8 macros", this release, unit, "67,357", "1,222,500", 42%, −0.043 / 2.118, 0.210 / 0.107, 0, "misses setup at the slow corner"
@@ -395,15 +395,15 @@ the slow corner. ``tcj_csr``, ``tcj_jet_eta_slice``, ``tcj_sort_0``, ``tcj_sort_
    ``tcj_egc_box_slice``, one of 4 box-sum slices, this release, "cut, final", "18,476", "243,233", 47%, 1.109 / 1.601, 0.326 / 0.063, 0, passes
    ``tcj_egc_rest``, the rest of ``tcj_egc``, this release, "cut, final", "46,068", "668,739", 52%, 1.205 / 2.747, 0.385 / 0.076, 0, passes
    ``tcj_jet_cal``, jet calibration, this release, "cut, final", "22,235", "274,110", 43%, 0.799 / 1.504, 0.401 / 0.070, 0, passes
-   ``tcj_jet_eta_slice``, one of 8 eta-sum slices, earlier synthesis, "cut, final (STA only)", "18,671", "278,801", 48%, 1.652 / 1.833, 0.342 / 0.158, 0, "no negative slack on the final budgets, not laid out on this netlist"
+   ``tcj_jet_eta_slice``, one of 8 eta-sum slices, this release, "cut, final", "18,645", "278,781", 48%, 1.679 / 1.850, 0.324 / 0.170, 0, passes
    ``tcj_jet_eta_rest``, the rest of ``tcj_jet_eta``, this release, "cut, final", 103, "1,002", 2%, 0.062 / 0.600, 0.397 / 0.163, 0, passes
    ``tcj_jet_pu``, pile-up subtraction, this release, "cut, final", "29,030", "400,864", 49%, 0.866 / 1.376, 0.260 / 0.165, 0, passes
    ``tcj_jet_ring``, ring sums, this release, "cut, final", "33,031", "468,734", 35%, 1.634 / 2.632, 0.441 / 0.180, 0, passes
    ``tcj_jet_seed_slice``, one of 8 seed-test slices, this release, "cut, final", "9,108", "141,019", 51%, 1.280 / 1.495, 0.288 / 0.147, 0, passes
    ``tcj_jet_seed_rest``, the rest of ``tcj_jet_seed``, this release, "cut, final", 296, "3,311", 13%, 0.074 / 0.643, 0.389 / 0.162, 0, passes
    ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", this release, "cut, final", "6,793", "397,510", 66%, 0.839 / 1.983, 0.115 / 0.101, 0, passes
-   ``tcj_sort_0``, the tau sorter, earlier synthesis, unit, "54,451", "693,083", 26%, 1.112 / 2.741, 0.390 / 0.168, 0, "passes on an earlier synthesis, 18 cells fewer than this one, not laid out again"
-   ``tcj_sort_1_no_merge``, the e/γ sorter less its merge, earlier synthesis, "cut, final (STA only)", "43,366", "637,014", 35%, 0.127 / 1.340, 0.455 / 0.183, 0, "24 cut ports named differently in this netlist, not laid out again"
+   ``tcj_sort_0``, the tau sorter, this release, unit, "54,679", "695,538", 25%, 0.963 / 2.680, 0.354 / 0.153, 0, passes
+   ``tcj_sort_1_no_merge``, the e/γ sorter less its merge, this release, "cut, final", "43,328", "638,680", 34%, 0.760 / 1.358, 0.369 / 0.161, 0, passes
    ``tcj_sort_merge_1``, the e/γ merge, earlier synthesis, "cut, final (STA only)", "41,738", "385,408", 21%, −0.032 / 2.474, 0.557 / 0.045, 0, "misses setup on the final budgets, not laid out again"
    ``tcj_sort_2``, the jet sorter, this release, unit, "24,887", "305,135", 26%, 1.556 / 2.944, 0.376 / 0.165, 0, passes
    ``tcj_cordic``, the CORDIC, this release, "cut, final", "8,589", "122,878", 48%, 2.931 / 3.697, 0.295 / 0.046, 0, passes

@@ -165,7 +165,7 @@ make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.627 ns slow and +5.476 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro's clock to output) and 2.133 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,310 endpoints over 2.344 ns at the slow corner, the worst 5.574 ns (an SRAM macro's clock to output) and 5.126 ns in logic (the csr's ARM check into the read data). The stages were tallied into kinds on an earlier run, where no row is a miss. Against those rows the calibration row select grew to 4.88 ns with the held first row and the ARM check to 5.13 ns with the same logic, and every other unit's worst delay is within 0.08 ns ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build 21 of 26 blocks laid out from this release's netlist, on the budgets made from it; 20 pass at both corners, among them `tcj_egc_rest` (hold +0.076 ns fast) and `tcj_spy` (setup +0.105 ns slow); `tcj_cal` routes but misses setup by 0.043 ns slow; `tcj_csr`, `tcj_jet_eta_slice`, `tcj_sort_0`, `tcj_sort_1_no_merge` and `tcj_sort_merge_1` laid out only from an earlier synthesis ([Results](doc/implementation.rst#results)) | `make pnr`, `make pnr-retime` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build 25 of 26 blocks laid out from this release's netlist, on the budgets made from it; 24 pass at both corners, among them `tcj_egc_rest` (hold +0.076 ns fast) and `tcj_spy` (setup +0.105 ns slow); `tcj_cal` routes but misses setup by 0.043 ns slow; `tcj_sort_merge_1` laid out only from an earlier synthesis ([Results](doc/implementation.rst#results)) | `make pnr`, `make pnr-retime` |
 
 Other checks:
 
@@ -186,12 +186,12 @@ Other checks:
 Each line is a feature not built, a missed target or a weakness found by a
 test, a probe or by reasoning. Release 1.0 is not made, because a release
 must pass `make pnr` for every block of the layout table with no negative
-slack at both corners on the final budgets, and one block misses while five
-were not laid out on this release's netlist.
+slack at both corners on the final budgets, and `tcj_cal` misses while
+`tcj_sort_merge_1` was not laid out on this release's netlist.
 
 - `make pnr` does not pass for every block of the smallest build. Of its 26
-  blocks, 21 were laid out from this release's `make synth SYNTH_BUILD=small`
-  on the budgets made from it, and 20 of them pass `make pnr` and
+  blocks, 25 were laid out from this release's `make synth SYNTH_BUILD=small`
+  on the budgets made from it, and 24 of them pass `make pnr` and
   `make pnr-retime` ([Results](doc/implementation.rst#results)).
   - `tcj_cal`, laid out whole with its gain banks along the bottom and top
     edges, routes with no DRC violation and meets hold, but misses setup by
@@ -199,12 +199,10 @@ were not laid out on this release's netlist.
     to its ET-bin flop, because its ports lie on the side edges up to 1.6 mm
     from their logic. A lower die, input pins beside their flops and a
     repair that buffers on the routed wires were not tried.
-  - `tcj_csr`, `tcj_jet_eta_slice`, `tcj_sort_0`, `tcj_sort_1_no_merge` and `tcj_sort_merge_1` were laid out only from a synthesis made before this release's change
-    to the spy and the gain banks. Their routed databases, timed on this
-    release's budgets by `make pnr-retime`, show no negative slack for `tcj_jet_eta_slice` and `tcj_sort_0`,
-    0.032 ns short of setup at the slow corner for `tcj_sort_merge_1`, and
-    24 ports of `tcj_sort_1_no_merge` named differently in this release's
-    cut. `tcj_csr`'s earlier routed database was not kept.
+  - `tcj_sort_merge_1` was laid out only from a synthesis made before this
+    release's change to the spy and the gain banks. Its routed database,
+    timed on this release's budgets by `make pnr-retime`, is 0.032 ns short
+    of setup at the slow corner.
 - A layout holds for the synthesis it was cut from. A new synthesis of a
   unit whose RTL did not change can differ (the tau sorter by 18 cells), and a
   new cut can keep a different bit of a repeated output under the same port
