@@ -88,6 +88,30 @@ def read_ports(netlist, block):
     return ports
 
 
+# Read the blocks that leave out named sub-modules, as block:unit:module,module
+def read_parts(text):
+    parts = {}
+    for part in text.split():
+        fields = part.split(":")
+        if len(fields) != 3 or not all(fields):
+            raise BudgetError(f"unparsed part {part}, expected block:unit:module,module")
+        parts[fields[0]] = fields[1]
+    return parts
+
+
+# Find the module a block is cut from, and whether it leaves sub-modules out
+def block_module(block, children, parts):
+    if block in parts:
+        module, rest = parts[block], True
+    elif block not in children and block.endswith("_rest"):
+        module, rest = block[: -len("_rest")], True
+    else:
+        module, rest = block, False
+    if module not in children:
+        raise BudgetError(f"no module for {block} in the netlist")
+    return module, rest
+
+
 # Read the block boundaries of a path as (arrival, from, to)
 def read_crossings(crossings):
     boundaries = []
@@ -214,27 +238,12 @@ def main():
     children = read_hierarchy(arguments.netlist)
     units = [child for child, _ in children[TOP]]
 
-    # Read the blocks that leave out named sub-modules
-    parts = {}
-    for part in arguments.parts.split():
-        fields = part.split(":")
-        if len(fields) != 3 or not all(fields):
-            raise BudgetError(f"unparsed part {part}, expected block:unit:module,module")
-        parts[fields[0]] = fields[1]
+    parts = read_parts(arguments.parts)
 
     # Find the unit of every block and the instances that hold its ports
     plans = {}
     for block in arguments.blocks.split():
-        module = block
-        rest = False
-        if block in parts:
-            module = parts[block]
-            rest = True
-        elif block not in children and block.endswith("_rest"):
-            module = block[: -len("_rest")]
-            rest = True
-        if module not in children:
-            raise BudgetError(f"no module for {block} in the netlist")
+        module, rest = block_module(block, children, parts)
         if module in units:
             if not rest:
                 progress(f"{block} is a whole unit and keeps the unit budgets")

@@ -11,7 +11,7 @@ from datetime import datetime, timezone
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from pnr_budget import BudgetError, TOP, read_hierarchy, read_ports  # noqa: E402
+from pnr_budget import BudgetError, TOP, block_module, read_hierarchy, read_parts, read_ports  # noqa: E402
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
@@ -34,11 +34,8 @@ def fragment_blocks(netlist, cut, parts):
     units = {child for child, _ in children[TOP]}
     needed = set()
     for block in cut:
-        if block in parts or (block not in children and block.endswith("_rest")):
-            needed.add(block)
-        elif block not in children:
-            raise RetimeError(f"no module for {block} in {netlist}")
-        elif block not in units:
+        module, rest = block_module(block, children, parts)
+        if rest or module not in units:
             needed.add(block)
     return needed
 
@@ -189,9 +186,8 @@ def main():
 
     failures = []
     cut = args.cut.split()
-    parts = {part.split(":")[0] for part in args.parts.split()}
     try:
-        needed = fragment_blocks(args.netlist, cut, parts) if cut else set()
+        needed = fragment_blocks(args.netlist, cut, read_parts(args.parts)) if cut else set()
     except (RetimeError, BudgetError) as error:
         failures.append(f"all blocks: {error}")
         needed = set(cut)
