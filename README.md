@@ -208,6 +208,13 @@ slack at both corners on the final budgets, and `tcj_cal` misses while
   new cut can keep a different bit of a repeated output under the same port
   name, so `make pnr-retime` fails a block whose routed netlist is not the
   current cut, byte for byte, even where only cell names differ.
+- `make pnr-budget` with only part of the blocks in `PNR_BLOCKS` writes
+  other fragments for them than a run over every block (for example
+  `tcj_sum_rest` and `tcj_jet_cal`), because the cuts of the neighbours that
+  are left out move the budget points. `make pnr` on part of the table
+  therefore lays a block out on other budgets than the table's, so run
+  `make pnr-budget` over every block first and lay out single blocks with
+  `make pnr-block-<block>`.
 - The minimum delays of the cut-port budgets are taken at the slow corner and
   applied at both, so a driving block may have to add delay at the fast
   corner on outputs whose minimum delay was raised, as `tcj_egc_rest` does
