@@ -2,6 +2,7 @@ rtl/units/tcj_cal_chk.sv
 rtl/units/tcj_csr_chk.sv
 rtl/units/tcj_ctl_chk.sv
 rtl/units/tcj_egc_chk.sv
+rtl/units/tcj_plateau_chk.sv
 rtl/units/tcj_jet_bind.sv
 rtl/units/tcj_jet_chk.sv
 rtl/units/tcj_lut_banks_chk.sv
