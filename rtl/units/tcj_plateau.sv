@@ -130,6 +130,21 @@ module tcj_plateau
     assign track_peak  = peak;
   end
 
+  // Follow the event. A strip outside an event, as after a clear in mid-event,
+  // is ignored, so that no plateau is sent without its first strips.
+  logic in_event;
+  logic taken;
+
+  assign taken = track_valid && (track_first || in_event);
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      in_event <= 1'b0;
+    end else if (taken) begin
+      in_event <= !track_last;
+    end
+  end
+
   // Tracker state
   // live counts the strips that can still link to a column. Every open plateau
   // has one home sector, where its seed and its object are kept.
@@ -189,34 +204,39 @@ module tcj_plateau
 
   // Join sectors by links and by a shared home
   row_t [Sectors-1:0] joined;
-  row_t [Sectors-1:0] reach;
 
-  always_comb begin
-    for (int s = 0; s < Sectors; s++) begin
+  for (genvar s = 0; s < Sectors; s++) begin : g_join
+    localparam int Up = (s + 1) % Sectors;
+    localparam int Down = (s + Sectors - 1) % Sectors;
+
+    always_comb begin
       for (int t = 0; t < Sectors; t++) begin
-        joined[s][t] = active[s] && active[t]
-            && ((s == t) || (old[s] && old[t] && home[s] == home[t]));
+        joined[s][t] = active[s] && active[t] && old[s] && old[t] && (home[s] == home[t]);
       end
-    end
-    for (int s = 0; s < Sectors; s++) begin
-      joined[s][(s+1)%Sectors] |= link_up[s];
-      joined[(s+1)%Sectors][s] |= link_up[s];
+      joined[s][s]    = active[s];
+      joined[s][Up]   |= link_up[s];
+      joined[s][Down] |= link_up[Down];
     end
   end
 
   // Close the relation by repeated squaring, one doubling of path length each
-  always_comb begin
-    row_t [Sectors-1:0] step;
-    reach = joined;
-    for (int n = 0; n < Squarings; n++) begin
-      step = reach;
-      for (int s = 0; s < Sectors; s++) begin
+  row_t [Squarings:0][Sectors-1:0] square;
+  row_t [Sectors-1:0] reach;
+
+  assign square[0] = joined;
+
+  for (genvar n = 0; n < Squarings; n++) begin : g_square
+    for (genvar s = 0; s < Sectors; s++) begin : g_row
+      always_comb begin
+        square[n+1][s] = square[n][s];
         for (int k = 0; k < Sectors; k++) begin
-          if (step[s][k]) reach[s] |= step[k];
+          if (square[n][s][k]) square[n+1][s] |= square[n][k];
         end
       end
     end
   end
+
+  assign reach = square[Squarings];
 
   // Pick the winner of each merged plateau, the home of the lowest seed
   row_t is_home;
@@ -226,14 +246,18 @@ module tcj_plateau
 
   always_comb begin
     for (int u = 0; u < Sectors; u++) is_home[u] = old[u] && (home[u] == SectorBits'(u));
-    // Compare each pair once, because the seeds of two homes never tie
-    lower_seed = '0;
-    for (int u = 0; u < Sectors; u++) begin
-      for (int v = u + 1; v < Sectors; v++) begin
-        lower_seed[v][u] = seed[u] < seed[v];
-        lower_seed[u][v] = !lower_seed[v][u];
-      end
+  end
+
+  // Compare each pair once, because the seeds of two homes never tie
+  for (genvar u = 0; u < Sectors; u++) begin : g_order
+    always_comb begin
+      lower_seed[u][u] = 1'b0;
+      for (int v = 0; v < u; v++) lower_seed[u][v] = seed[v] < seed[u];
+      for (int v = u + 1; v < Sectors; v++) lower_seed[u][v] = !(seed[u] < seed[v]);
     end
+  end
+
+  always_comb begin
     for (int u = 0; u < Sectors; u++) begin
       winner[u]  = is_home[u] && ((reach[u] & is_home & lower_seed[u]) == '0);
       has_old[u] = (reach[u] & old) != '0;
@@ -267,25 +291,26 @@ module tcj_plateau
   index_t [Sectors-1:0] seed_next;
   logic [Sectors-1:0][SectorBits-1:0] source;
 
-  always_comb begin
-    for (int s = 0; s < Sectors; s++) begin
-      row_t below;
-      below = '0;
-      for (int t = 0; t < s; t++) below[t] = 1'b1;
-      head[s] = active[s] && !has_old[s] && ((reach[s] & below) == '0);
+  for (genvar s = 0; s < Sectors; s++) begin : g_place
+    localparam row_t Below = row_t'((Sectors'(1) << s) - 1'b1);
+
+    always_comb begin
+      head[s] = active[s] && !has_old[s] && ((reach[s] & Below) == '0);
       closing[s] = active[s] && (track_last || ((reach[s] & live_after) == '0));
-      new_home[s] = live_after[s] && !track_last && ((reach[s] & live_after & below) == '0);
+      new_home[s] = live_after[s] && !track_last && ((reach[s] & live_after & Below) == '0);
       winner_of[s] = reach[s] & winner;
     end
+  end
 
-    for (int s = 0; s < Sectors; s++) begin
+  for (genvar s = 0; s < Sectors; s++) begin : g_next
+    always_comb begin
       home_next[s] = '0;
       source[s] = '0;
-      seed_next[s] = {track_eta, first_col[s]};
       for (int t = 0; t < Sectors; t++) begin
         if (reach[s][t] && new_home[t]) home_next[s] |= SectorBits'(t);
         if (winner_of[s][t]) source[s] |= SectorBits'(t);
       end
+      seed_next[s] = {track_eta, first_col[s]};
       if (has_old[s]) begin
         seed_next[s] = '0;
         for (int t = 0; t < Sectors; t++) begin
@@ -298,13 +323,13 @@ module tcj_plateau
   always_ff @(posedge clk) begin
     if (clear) begin
       live <= '0;
-    end else if (track_valid) begin
+    end else if (taken) begin
       live <= live_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (track_valid) begin
+    if (taken) begin
       home <= home_next;
       for (int s = 0; s < Sectors; s++) begin
         if (new_home[s]) seed[s] <= seed_next[s];
@@ -325,7 +350,7 @@ module tcj_plateau
   index_t [Sectors-1:0] send_seed;
 
   always_ff @(posedge clk) begin
-    if (clear || !track_valid) begin
+    if (clear || !taken) begin
       take <= '0;
       move <= '0;
       send_kept <= '0;

@@ -94,7 +94,7 @@ bind tcj_plateau tcj_plateau_chk #(
 ) u_plateau_chk (
     .clk(clk),
     .clear(clear),
-    .track_valid(track_valid),
+    .track_valid(taken),
     .track_last(track_last),
     .track_peak(track_peak),
     .active(active),
