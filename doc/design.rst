@@ -182,9 +182,13 @@ Sorter
 A centre's candidates enter a bitonic network padded to a power of two, with
 the outputs that cannot reach the top N pruned. Every compare-exchange level
 is a stage of its own, and the first level sits in the input stage, so the
-network takes as many stages as it has levels. Every candidate of a centre has
-the centre's eta, so the network sorts on valid, ET and phi and carries the eta
-once per centre.
+network takes as many stages as it has levels. A plateau's object leaves its
+finder when the plateau closes, which can be several strips after its seed, so
+a centre can carry candidates of any eta up to its own, in any slot and with
+any phi. The network therefore carries each candidate's eta and sorts on the
+merge key (valid, ET, lower eta, lower phi). The eta is cut to ``ETA_BITS``
+in the network, and ``tcj_sort_chk`` asserts that no candidate lies above its
+centre.
 
 The merge keeps the running-list loop to a select. Two cycles before a
 centre's merge, its entries are compared with the running list and with both

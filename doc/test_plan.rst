@@ -75,7 +75,8 @@ Unit testbenches
    * - ``test-sort``
      - tcj_sort
      - eleven slot and list sizes
-     - every list against a full sort, plateaus, exact list edge
+     - every list against a full sort, candidates of mixed eta and phi in
+       every slot, equal ET across strips and phis, plateaus, exact list edge
    * - ``test-tx``
      - tcj_tx
      - all ten builds

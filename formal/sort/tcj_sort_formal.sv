@@ -17,6 +17,7 @@ module tcj_sort_formal
     input logic [ETA_BITS-1:0] cand_centre,
     input logic [N_SLOT-1:0] slot_valid,
     input logic [N_SLOT-1:0][ET_BITS-1:0] slot_et,
+    input logic [N_SLOT-1:0][ETA_BITS-1:0] slot_eta,
     input logic [N_SLOT-1:0][PHI_BITS-1:0] slot_phi,
     input logic [N_SLOT-1:0] slot_quality,
     input logic [ET_BITS-1:0] watch_et_init,
@@ -38,8 +39,7 @@ module tcj_sort_formal
     if (start) assume (!rst_n);
   end
 
-  // Build slots from short fields, so that the upper bits are constant. The
-  // candidates of a centre share its eta.
+  // Build slots from short fields, so that the upper bits are constant
   function automatic slot_t make_slot(input logic valid, input logic [ET_BITS-1:0] et,
                                       input logic [ETA_BITS-1:0] eta,
                                       input logic [PHI_BITS-1:0] phi, input logic quality);
@@ -58,7 +58,14 @@ module tcj_sort_formal
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
       cand_slot[s] =
-          make_slot(slot_valid[s], slot_et[s], cand_centre, slot_phi[s], slot_quality[s]);
+          make_slot(slot_valid[s], slot_et[s], slot_eta[s], slot_phi[s], slot_quality[s]);
+    end
+  end
+
+  // A candidate lies at or below its centre, in any slot
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      if (cand_valid && slot_valid[s]) assume (slot_eta[s] <= cand_centre);
     end
   end
 
@@ -109,7 +116,7 @@ module tcj_sort_formal
   always_comb begin
     centre_mask = '0;
     for (int s = 0; s < N_SLOT; s++) begin
-      if (slot_valid[s]) centre_mask[{cand_centre, slot_phi[s]}] = 1'b1;
+      if (slot_valid[s]) centre_mask[{slot_eta[s], slot_phi[s]}] = 1'b1;
     end
   end
 
@@ -117,8 +124,8 @@ module tcj_sort_formal
     used_now = cand_first ? '0 : used;
     for (int s = 0; s < N_SLOT; s++) begin
       if (accept && slot_valid[s]) begin
-        assume (!used_now[{cand_centre, slot_phi[s]}]);
-        used_now[{cand_centre, slot_phi[s]}] = 1'b1;
+        assume (!used_now[{slot_eta[s], slot_phi[s]}]);
+        used_now[{slot_eta[s], slot_phi[s]}] = 1'b1;
       end
     end
   end
@@ -337,6 +344,10 @@ module tcj_sort_formal
       cover (list.valid && list.entry[N_OUT-1].valid
              && list.entry[0].obj.et == list.entry[N_OUT-1].obj.et);
       cover (list.valid && list.entry[0].valid && !list.entry[N_OUT-1].valid);
+      cover (list.valid && list.entry[1].valid && list.entry[0].obj.et == list.entry[1].obj.et
+             && list.entry[0].obj.eta != list.entry[1].obj.eta);
+      cover (cand_valid && slot_valid[0] && slot_valid[1] && slot_et[0] == slot_et[1]
+             && slot_eta[0] < slot_eta[1] && slot_phi[0] > slot_phi[1] && slot_eta[1] < cand_centre);
       cover (list.valid && !list.entry[0].valid);
       cover (list.valid && u_sort.restart);
       cover (soft_rst && merge_state.open);

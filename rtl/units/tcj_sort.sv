@@ -28,12 +28,12 @@ module tcj_sort
 
   assign clear = !rst_n || cfg.soft_rst;
 
-  // Sort the centre, empty slots zeroed, one eta per centre
-  tcj_sort_pkg::strip_slot_t in_slot[N_SLOT];
-  tcj_sort_pkg::strip_slot_t net_out[ NKeep];
+  // Sort the centre, empty slots zeroed
+  tcj_sort_pkg::centre_slot_t in_slot[N_SLOT];
+  tcj_sort_pkg::centre_slot_t net_out[ NKeep];
 
   for (genvar s = 0; s < N_SLOT; s++) begin : g_in
-    assign in_slot[s] = tcj_sort_pkg::to_strip(cand.slot[s]);
+    assign in_slot[s] = tcj_sort_pkg::to_centre(cand.slot[s]);
   end
 
   tcj_sort_net #(
@@ -45,12 +45,11 @@ module tcj_sort
       .dout(net_out)
   );
 
-  // Carry the markers and the eta alongside the network
+  // Carry the markers alongside the network
   logic pipe_valid[NetStages];
   logic pipe_first[NetStages];
   logic pipe_last[NetStages];
   logic [TAG_W-1:0] pipe_tag[NetStages];
-  logic [ETA_BITS-1:0] pipe_eta[NetStages];
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -65,12 +64,10 @@ module tcj_sort
     pipe_first[0] <= cand.first;
     pipe_last[0]  <= cand.last;
     pipe_tag[0]   <= cand.tag;
-    pipe_eta[0]   <= cand.centre;
     for (int l = 1; l < NetStages; l++) begin
       pipe_first[l] <= pipe_first[l-1];
       pipe_last[l]  <= pipe_last[l-1];
       pipe_tag[l]   <= pipe_tag[l-1];
-      pipe_eta[l]   <= pipe_eta[l-1];
     end
   end
 
@@ -80,14 +77,12 @@ module tcj_sort
   logic next_first;
   logic next_last;
   logic [TAG_W-1:0] next_tag;
-  logic [ETA_BITS-1:0] next_eta;
-  tcj_sort_pkg::strip_slot_t next_q[NKeep];
+  tcj_sort_pkg::centre_slot_t next_q[NKeep];
 
   logic sorted_valid;
   logic sorted_last;
   logic [TAG_W-1:0] sorted_tag;
-  logic [ETA_BITS-1:0] sorted_eta;
-  tcj_sort_pkg::strip_slot_t sorted_q[NKeep];
+  tcj_sort_pkg::centre_slot_t sorted_q[NKeep];
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -103,11 +98,9 @@ module tcj_sort
     next_first  <= pipe_first[NetStages-1];
     next_last   <= pipe_last[NetStages-1];
     next_tag    <= pipe_tag[NetStages-1];
-    next_eta    <= pipe_eta[NetStages-1];
     next_q      <= net_out;
     sorted_last <= next_last;
     sorted_tag  <= next_tag;
-    sorted_eta  <= next_eta;
     sorted_q    <= next_q;
   end
 
@@ -116,9 +109,9 @@ module tcj_sort
   slot_t sorted[NKeep];
 
   for (genvar k = 0; k < NKeep; k++) begin : g_attach
-    assign ahead[k]  = tcj_sort_pkg::with_eta(net_out[k], pipe_eta[NetStages-1]);
-    assign next[k]   = tcj_sort_pkg::with_eta(next_q[k], next_eta);
-    assign sorted[k] = tcj_sort_pkg::with_eta(sorted_q[k], sorted_eta);
+    assign ahead[k]  = tcj_sort_pkg::to_slot(net_out[k]);
+    assign next[k]   = tcj_sort_pkg::to_slot(next_q[k]);
+    assign sorted[k] = tcj_sort_pkg::to_slot(sorted_q[k]);
   end
 
   // Track the open event. A centre that arrives with no open event, as

@@ -72,11 +72,12 @@ module tcj_sort_chk
   a_first_closed :
   assert property (@(posedge clk) disable iff (clear) !(cand_valid && cand_first) || !open);
 
-  // Every candidate of a centre lies in the centre's strip
+  // No candidate lies above its centre. A plateau closes several strips
+  // after its seed, so its object can come with any later centre.
   for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
     a_slot_eta :
     assert property (@(posedge clk) disable iff (clear)
-        !cand_valid || !cand_slot[s].valid || cand_slot[s].obj.eta == OBJ_ETA_W'(cand_centre));
+        !cand_valid || !cand_slot[s].valid || cand_slot[s].obj.eta <= OBJ_ETA_W'(cand_centre));
   end
 
   // Valid entries in key order, then empty ones

@@ -7,8 +7,8 @@ module tcj_sort_net
     parameter int N_KEEP = 12
 ) (
     input  logic        clk,
-    input  strip_slot_t din [  N_IN],
-    output strip_slot_t dout[N_KEEP]
+    input  centre_slot_t din [  N_IN],
+    output centre_slot_t dout[N_KEEP]
 );
 
   localparam int Width = 1 << $clog2(N_IN);
@@ -60,7 +60,7 @@ module tcj_sort_net
   endfunction
 
   // Pad to a power of two with empty slots
-  strip_slot_t level_in[Width];
+  centre_slot_t level_in[Width];
 
   for (genvar w = 0; w < Width; w++) begin : g_pad
     if (w < N_IN) begin : g_input
@@ -78,9 +78,9 @@ module tcj_sort_net
     localparam int Distance = distance_of(l);
     localparam wire_mask_t Live = live_outputs(l);
 
-    strip_slot_t prev[Width];
-    strip_slot_t next[Width];
-    strip_slot_t q[Width];
+    centre_slot_t prev[Width];
+    centre_slot_t next[Width];
+    centre_slot_t q[Width];
 
     if (l == 1) begin : g_first
       assign prev = level_in;
@@ -99,7 +99,7 @@ module tcj_sort_net
         upper = WireBits'(w & ~Distance);
         lower = WireBits'(w | Distance);
         take_higher = ((w & Block) == 0) == (w == int'(upper));
-        take_lower = strip_above(prev[lower], prev[upper]) == take_higher;
+        take_lower = centre_above(prev[lower], prev[upper]) == take_higher;
         if (Live[w]) begin
           next[w] = take_lower ? prev[lower] : prev[upper];
         end else begin

@@ -15,55 +15,44 @@ package tcj_sort_pkg;
     return sort_key(a) > sort_key(b);
   endfunction
 
-  // Candidate of one centre. Every candidate of a centre has the centre's
-  // eta, so the network carries it once per centre instead of per slot.
+  // Candidate in the network. Eta is cut to ETA_BITS to save flops, which is
+  // safe because tcj_sort_chk asserts that no candidate lies above its centre.
   typedef struct packed {
     logic valid;
     logic [OBJ_QUAL_W-1:0] quality;
     logic [OBJ_PHI_W-1:0] phi;
+    logic [ETA_BITS-1:0] eta;
     logic [OBJ_ET_W-1:0] et;
-  } strip_slot_t;
+  } centre_slot_t;
 
-  localparam int STRIP_KEY_W = 1 + OBJ_ET_W + PHI_BITS;
-  typedef logic [STRIP_KEY_W-1:0] strip_key_t;
-
-  // Order within one centre: valid first, then ET, then the lower phi. The
-  // quality bits ride along unsorted.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic strip_key_t strip_key(input strip_slot_t entry);
-    return {entry.valid, entry.et, ~entry.phi[PHI_BITS-1:0]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic strip_above(input strip_slot_t a, input strip_slot_t b);
-    return strip_key(a) > strip_key(b);
-  endfunction
-
-  // Drop the eta of a candidate, empty slots zeroed
-  function automatic strip_slot_t to_strip(input slot_t entry);
-    strip_slot_t slot;
+  // Narrow a candidate, empty slots zeroed
+  function automatic centre_slot_t to_centre(input slot_t entry);
+    centre_slot_t slot;
     slot = '0;
     if (entry.valid) begin
       slot.valid = 1'b1;
       slot.quality = entry.obj.quality;
       slot.phi = entry.obj.phi;
+      slot.eta = entry.obj.eta[ETA_BITS-1:0];
       slot.et = entry.obj.et;
     end
     return slot;
   endfunction
 
-  // Put the centre's eta back, empty slots zeroed
-  function automatic slot_t with_eta(input strip_slot_t entry, input logic [ETA_BITS-1:0] eta);
+  // Widen a network entry. Empty entries are already zero in the network.
+  function automatic slot_t to_slot(input centre_slot_t entry);
     slot_t slot;
-    slot = '0;
-    if (entry.valid) begin
-      slot.valid = 1'b1;
-      slot.obj.quality = entry.quality;
-      slot.obj.phi = entry.phi;
-      slot.obj.eta = OBJ_ETA_W'(eta);
-      slot.obj.et = entry.et;
-    end
+    slot.valid = entry.valid;
+    slot.obj.quality = entry.quality;
+    slot.obj.phi = entry.phi;
+    slot.obj.eta = OBJ_ETA_W'(entry.eta);
+    slot.obj.et = entry.et;
     return slot;
+  endfunction
+
+  // Order within the network, on the key of the merge
+  function automatic logic centre_above(input centre_slot_t a, input centre_slot_t b);
+    return ranks_above(to_slot(a), to_slot(b));
   endfunction
 
   // Network stages of n inputs, one compare-exchange level per stage with

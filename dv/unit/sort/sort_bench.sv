@@ -15,10 +15,6 @@ module sort_bench
 
   localparam int Latency = sort_lat(N_SLOT);
 
-  if (N_SLOT > N_PHI) begin : g_check
-    $error("the bench puts the slots of a centre in one strip, so N_SLOT must not exceed N_PHI");
-  end
-
   // Sorter under test
   logic  rst_n;
   slot_t watch;
@@ -119,10 +115,14 @@ module sort_bench
 
     new_watch();
     for (int i = 0; i < 40; i++) begin
-      stim.add_event(stim.rng.range(1, N_ETA), 8, stim.rng.chance(1, 2) ? EtPlateau : EtStripEqual,
+      stim.add_event(stim.rng.range(1, N_ETA), 8, stim.rng.chance(1, 2) ? EtPlateau : EtCentreEqual,
                      stim.rng.chance(1, 2), stim.rng.chance(1, 3) ? 2 : 0);
     end
-    play("plateaus and equal strips");
+    play("plateaus and equal centres");
+
+    new_watch();
+    for (int i = 0; i < 40; i++) stim.add_tie_event(stim.rng.range(1, N_ETA));
+    play("equal pairs across strips and phis");
 
     new_watch();
     for (int i = 0; i < 40; i++) begin

@@ -71,12 +71,13 @@ package sort_tb_pkg;
     EtNarrow,
     EtSmall,
     EtPlateau,
-    EtStripEqual,
+    EtCentreEqual,
     EtSaturated
   } et_mode_e;
 
-  // Event builder. Strips are taken in a random eta order so that ties
-  // break both ways across centres, and every index is used once.
+  // Event builder. Centres are taken in a random eta order so that ties
+  // break both ways across centres. A candidate has any eta up to its centre
+  // and any phi, and every index is used once in an event.
   class stimulus_t;
     rng_t rng;
     int n_slot;
@@ -107,12 +108,12 @@ package sort_tb_pkg;
     endfunction
 
     function logic [OBJ_ET_W-1:0] pick_et(input et_mode_e mode, input logic [OBJ_ET_W-1:0] level,
-                                          input logic [OBJ_ET_W-1:0] strip_level);
+                                          input logic [OBJ_ET_W-1:0] centre_level);
       case (mode)
         EtNarrow: return OBJ_ET_W'(rng.range(0, 3));
         EtSmall: return OBJ_ET_W'(rng.range(0, 255));
         EtPlateau: return level;
-        EtStripEqual: return strip_level;
+        EtCentreEqual: return centre_level;
         EtSaturated: return rng.chance(1, 2) ? '1 : OBJ_ET_W'(rng.range(0, 65535));
         default: return OBJ_ET_W'(rng.range(0, 65535));
       endcase
@@ -130,35 +131,65 @@ package sort_tb_pkg;
       end
     endfunction
 
+    // Pick a free index at or below the centre, half of them in the centre's
+    // own strip. Give up after a few tries, so that a crowded event leaves
+    // the slot empty.
+    function bit pick_index(ref bit used[N_ETA][N_PHI], input int centre, output int eta,
+                            output int phi);
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        eta = rng.chance(1, 2) ? centre : rng.range(0, centre);
+        phi = rng.range(0, N_PHI - 1);
+        if (!used[eta][phi]) begin
+          used[eta][phi] = 1'b1;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function void add_event(input int centres, input int density, input et_mode_e mode,
                             input bit inject, input int max_gap);
       int etas[$];
+      int watch_centre;
+      int watch_slot;
+      bit used[N_ETA][N_PHI];
       logic [OBJ_ET_W-1:0] level;
-      logic [OBJ_ET_W-1:0] strip_levels[2];
+      logic [OBJ_ET_W-1:0] centre_levels[2];
       bit [TAG_W-1:0] tag;
 
       tag = TAG_W'(tag_count);
       tag_count++;
       level = OBJ_ET_W'(rng.range(0, 65535));
-      strip_levels[0] = OBJ_ET_W'(rng.range(0, 65535));
-      strip_levels[1] = rng.chance(1, 2) ? strip_levels[0] : OBJ_ET_W'(rng.range(0, 65535));
+      centre_levels[0] = OBJ_ET_W'(rng.range(0, 65535));
+      centre_levels[1] = rng.chance(1, 2) ? centre_levels[0] : OBJ_ET_W'(rng.range(0, 65535));
 
       for (int e = 0; e < N_ETA; e++) etas.push_back(e);
       shuffle(etas);
-      if (inject) bring_forward(etas, int'(watch.obj.eta), centres);
+
+      // Reserve the watched index on a random centre at or above its eta
+      watch_centre = -1;
+      watch_slot   = -1;
+      if (inject) begin
+        int above[$];
+        for (int c = 0; c < centres; c++) begin
+          if (etas[c] >= int'(watch.obj.eta)) above.push_back(c);
+        end
+        if (above.size() == 0) begin
+          bring_forward(etas, int'(watch.obj.eta), centres);
+          for (int c = 0; c < centres; c++) begin
+            if (etas[c] == int'(watch.obj.eta)) above.push_back(c);
+          end
+        end
+        watch_centre = above[rng.range(0, above.size()-1)];
+        watch_slot = rng.range(0, n_slot - 1);
+        used[int'(watch.obj.eta)][int'(watch.obj.phi)] = 1'b1;
+      end
 
       for (int c = 0; c < centres; c++) begin
-        int phis[$];
         beat_t beat;
-        logic [OBJ_ET_W-1:0] strip_level;
-        bit watch_strip;
+        logic [OBJ_ET_W-1:0] centre_level;
 
-        strip_level = strip_levels[rng.range(0, 1)];
-        watch_strip = inject && etas[c] == int'(watch.obj.eta);
-        for (int p = 0; p < N_PHI; p++) phis.push_back(p);
-        shuffle(phis);
-        if (watch_strip) bring_forward(phis, int'(watch.obj.phi), n_slot);
-
+        centre_level = centre_levels[rng.range(0, 1)];
         beat = new(n_slot);
         beat.valid = 1'b1;
         beat.first = (c == 0);
@@ -166,13 +197,15 @@ package sort_tb_pkg;
         beat.tag = tag;
         beat.centre = ETA_BITS'(etas[c]);
         for (int s = 0; s < n_slot; s++) begin
-          if (watch_strip && phis[s] == int'(watch.obj.phi)) begin
+          int eta;
+          int phi;
+          if (c == watch_centre && s == watch_slot) begin
             beat.slots[s] = watch;
-          end else if (rng.chance(density, 8)) begin
+          end else if (rng.chance(density, 8) && pick_index(used, etas[c], eta, phi)) begin
             beat.slots[s].valid = 1'b1;
-            beat.slots[s].obj.et = pick_et(mode, level, strip_level);
-            beat.slots[s].obj.eta = OBJ_ETA_W'(etas[c]);
-            beat.slots[s].obj.phi = OBJ_PHI_W'(phis[s]);
+            beat.slots[s].obj.et = pick_et(mode, level, centre_level);
+            beat.slots[s].obj.eta = OBJ_ETA_W'(eta);
+            beat.slots[s].obj.phi = OBJ_PHI_W'(phi);
             beat.slots[s].obj.quality = OBJ_QUAL_W'(rng.range(0, 7));
           end else begin
             // Empty slots carry junk, which the sorter must clear
@@ -182,6 +215,73 @@ package sort_tb_pkg;
         end
         plan.push_back(beat);
         if (max_gap > 0 && rng.chance(1, 4)) add_idle(rng.range(1, max_gap));
+      end
+    endfunction
+
+    // Fill each centre with pairs of equal ET, one pair at one phi in two
+    // strips and the next in one strip at two phis, so that the network
+    // must break ties on eta and then on phi
+    function void add_tie_event(input int centres);
+      int etas[$];
+      bit used[N_ETA][N_PHI];
+      logic [OBJ_ET_W-1:0] levels[2];
+      bit [TAG_W-1:0] tag;
+
+      tag = TAG_W'(tag_count);
+      tag_count++;
+      levels[0] = OBJ_ET_W'(rng.range(0, 65535));
+      levels[1] = OBJ_ET_W'(rng.range(0, 65535));
+      for (int e = 0; e < N_ETA; e++) etas.push_back(e);
+      shuffle(etas);
+
+      for (int c = 0; c < centres; c++) begin
+        beat_t beat;
+        beat = new(n_slot);
+        beat.valid = 1'b1;
+        beat.first = (c == 0);
+        beat.last = (c == centres - 1);
+        beat.tag = tag;
+        beat.centre = ETA_BITS'(etas[c]);
+        for (int s = 0; s < n_slot; s++) begin
+          beat.slots[s] = any_slot();
+          beat.slots[s].valid = 1'b0;
+        end
+        for (int s = 0; s + 1 < n_slot; s += 2) begin
+          int eta;
+          int phi;
+          int pair_eta;
+          int pair_phi;
+          if (!pick_index(used, etas[c], eta, phi)) continue;
+          pair_eta = eta;
+          pair_phi = phi;
+          if ((s / 2) % 2 == 0 && etas[c] > 0) begin
+            pair_eta = (eta + rng.range(1, etas[c])) % (etas[c] + 1);
+          end else begin
+            pair_phi = (phi + rng.range(1, N_PHI - 1)) % N_PHI;
+          end
+          beat.slots[s].valid = 1'b1;
+          beat.slots[s].obj.et = levels[rng.range(0, 1)];
+          beat.slots[s].obj.eta = OBJ_ETA_W'(eta);
+          beat.slots[s].obj.phi = OBJ_PHI_W'(phi);
+          beat.slots[s].obj.quality = OBJ_QUAL_W'(rng.range(0, 7));
+          if (!used[pair_eta][pair_phi]) begin
+            used[pair_eta][pair_phi] = 1'b1;
+            beat.slots[s+1] = beat.slots[s];
+            beat.slots[s+1].obj.eta = OBJ_ETA_W'(pair_eta);
+            beat.slots[s+1].obj.phi = OBJ_PHI_W'(pair_phi);
+          end
+        end
+
+        // Swap slots at random, so that the lower index comes on either wire
+        for (int s = n_slot - 1; s > 0; s--) begin
+          int j;
+          slot_t swap;
+          j = rng.range(0, s);
+          swap = beat.slots[s];
+          beat.slots[s] = beat.slots[j];
+          beat.slots[j] = swap;
+        end
+        plan.push_back(beat);
       end
     endfunction
 
@@ -270,6 +370,10 @@ package sort_tb_pkg;
     int lists_partial;
     int lists_empty;
     int lists_with_ties;
+    int lists_eta_ties;
+    int lists_phi_ties;
+    int centres_mixed;
+    int centres_eta_ties;
     int lists_dropped;
     int events_cut;
     int watch_listed;
@@ -288,6 +392,10 @@ package sort_tb_pkg;
       lists_partial = 0;
       lists_empty = 0;
       lists_with_ties = 0;
+      lists_eta_ties = 0;
+      lists_phi_ties = 0;
+      centres_mixed = 0;
+      centres_eta_ties = 0;
       lists_dropped = 0;
       events_cut = 0;
       watch_listed = 0;
@@ -318,11 +426,15 @@ package sort_tb_pkg;
                              input slot_t entries[], input slot_t watch);
       int valid_count;
       bit ties;
+      bit eta_ties;
+      bit phi_ties;
       bit listed;
       if (list_tag !== expected.tag)
         fail($sformatf("tag %0d, expected %0d", list_tag, expected.tag));
       valid_count = 0;
       ties = 1'b0;
+      eta_ties = 1'b0;
+      phi_ties = 1'b0;
       listed = 1'b0;
       for (int p = 0; p < n_out; p++) begin
         if (entries[p] !== expected.entries[p]) begin
@@ -333,6 +445,8 @@ package sort_tb_pkg;
         if (p > 0 && expected.entries[p].valid
             && expected.entries[p].obj.et == expected.entries[p-1].obj.et) begin
           ties = 1'b1;
+          if (expected.entries[p].obj.eta != expected.entries[p-1].obj.eta) eta_ties = 1'b1;
+          else phi_ties = 1'b1;
         end
       end
       lists_checked++;
@@ -340,6 +454,8 @@ package sort_tb_pkg;
       else if (valid_count == 0) lists_empty++;
       else lists_partial++;
       if (ties) lists_with_ties++;
+      if (eta_ties) lists_eta_ties++;
+      if (phi_ties) lists_phi_ties++;
       if (listed) watch_listed++;
       else if (expected.watch_in_event) watch_left_out++;
     endfunction
@@ -362,10 +478,31 @@ package sort_tb_pkg;
           watch_in_event = 1'b0;
         end
         if (open) begin
+          bit mixed;
+          bit eta_tie;
+          int first_eta;
+          int eta_of_et [int];
+          mixed = 1'b0;
+          eta_tie = 1'b0;
+          first_eta = -1;
           foreach (slots[s]) begin
-            if (slots[s].valid) candidates.push_back(slots[s]);
             if (slots[s] == watch) watch_in_event = 1'b1;
+            if (slots[s].valid) begin
+              int et;
+              int eta;
+              candidates.push_back(slots[s]);
+
+              // Note candidates of two strips, and equal ET in two strips
+              et  = int'(slots[s].obj.et);
+              eta = int'(slots[s].obj.eta);
+              if (first_eta < 0) first_eta = eta;
+              else if (eta != first_eta) mixed = 1'b1;
+              if (!eta_of_et.exists(et)) eta_of_et[et] = eta;
+              else if (eta_of_et[et] != eta) eta_tie = 1'b1;
+            end
           end
+          if (mixed) centres_mixed++;
+          if (eta_tie) centres_eta_ties++;
           if (last) begin
             expect_t expected;
             expected = new();
@@ -386,6 +523,10 @@ package sort_tb_pkg;
       if (lists_partial == 0) fail("no partly filled list");
       if (lists_empty == 0) fail("no empty list");
       if (lists_with_ties == 0) fail("no list with equal ET");
+      if (lists_eta_ties == 0) fail("no list with equal ET in two strips");
+      if (lists_phi_ties == 0) fail("no list with equal ET in one strip");
+      if (centres_mixed == 0) fail("no centre with candidates of two strips");
+      if (centres_eta_ties == 0) fail("no centre with equal ET in two strips");
       if (lists_dropped == 0) fail("no list dropped by a reset");
       if (events_cut == 0) fail("no event cut by a reset");
       if (watch_listed == 0) fail("watched candidate never listed");
@@ -393,6 +534,10 @@ package sort_tb_pkg;
       if (pending.size() != 0) fail("lists still pending at the end");
       $display("%s: %0d lists (%0d full, %0d partial, %0d empty, %0d with ties)", name,
                lists_checked, lists_full, lists_partial, lists_empty, lists_with_ties);
+      $display("%s: %0d lists with equal ET in two strips, %0d in one strip", name, lists_eta_ties,
+               lists_phi_ties);
+      $display("%s: %0d centres of mixed strips, %0d of them with equal ET in two strips", name,
+               centres_mixed, centres_eta_ties);
       $display("%s: %0d lists dropped and %0d events cut by resets", name, lists_dropped,
                events_cut);
       $display("%s: watched candidate listed %0d times and left out %0d times, %0d errors", name,
