@@ -841,11 +841,11 @@ second of which also holds the running pair. The multiplier is busy for eight
 of the N_ETA cycles between two events.
 
 MHT multiplies each jet slot's ET by the table entry of its phi in radix-4
-digits. A slot holds phi 4s to 4s + 3 only, so each digit's selects (ET,
-twice ET, negated) are fixed functions of the two low phi bits, and the
-selection stage registers them. Each slot's ET is compared with the HT
-thresholds of both banks, and the centre's bank bit selects one result per
-slot. Each slot gives eight rows of ET times a digit from −2 to 2,
+digits. A jet can come on any slot with any phi, so every slot looks up each
+digit's selects (ET, twice ET, negated) in one constant table indexed by the
+jet's phi, and the selection stage registers them. Each slot's ET is compared
+with the HT thresholds of both banks, and the centre's bank bit selects one
+result per slot. Each slot gives eight rows of ET times a digit from −2 to 2,
 inverted for a negative digit, and one row of the ones that complete those
 negations. The rows of all slots are reduced together to three rows over
 ``SUM_TREE_LAT`` stages of at most five carry-save levels. The first stage
@@ -863,7 +863,7 @@ The path from the last jet centre to the MHT output group is as follows.
      - Logic
    * - Selection
      - 1
-     - HT threshold compare, digit selects from the phi within the slot
+     - HT threshold compare, digit selects from the jet's phi
    * - Product tree
      - 3
      - digit rows and carry-save levels over the ``N_JET_SLOTS`` × 9 rows

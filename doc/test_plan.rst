@@ -71,7 +71,8 @@ Unit testbenches
    * - ``test-sum``
      - tcj_sum, tcj_cordic
      - 32 × 64 with W 9, 32 × 128 with W 7, 16 × 32 with W 11
-     - total ET, HT, MET and MHT bit-exact, output edges
+     - total ET, HT, MET and MHT bit-exact, jets of any phi and eta on any
+       slot with every phi on every slot, output edges
    * - ``test-sort``
      - tcj_sort
      - eleven slot and list sizes

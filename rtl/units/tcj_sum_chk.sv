@@ -16,6 +16,7 @@ module tcj_sum_chk
     input logic jet_first,
     input logic jet_last,
     input logic [TAG_W-1:0] jet_tag,
+    input slot_t [N_JET_SLOTS-1:0] jet_slot,
     input logic met_req,
     input logic mht_req,
     input logic met_valid,
@@ -93,6 +94,13 @@ module tcj_sum_chk
   a_jet_first_closed :
   assert property (@(posedge clk) disable iff (clear) !(jet_valid && jet_first) || !jet_open);
 
+  // The MHT looks up a jet's phi in the low PHI_BITS only, on any slot
+  for (genvar s = 0; s < N_JET_SLOTS; s++) begin : g_jet_slot
+    a_jet_phi :
+    assert property (@(posedge clk) disable iff (clear)
+        !jet_valid || !jet_slot[s].valid || int'(jet_slot[s].obj.phi) < N_PHI);
+  end
+
   // Check that each output group holds its value between its valid pulses.
   // A reset cycle may load a discarded result, so the check restarts after it.
   logic clear_q;
@@ -100,10 +108,14 @@ module tcj_sum_chk
   always_ff @(posedge clk) clear_q <= clear;
 
   a_met_hold :
-  assert property (@(posedge clk) disable iff (clear) !met_valid && !clear_q |-> $stable({met_tag, met_group}));
+  assert property (@(posedge clk) disable iff (clear) !met_valid && !clear_q |-> $stable(
+      {met_tag, met_group}
+  ));
 
   a_mht_hold :
-  assert property (@(posedge clk) disable iff (clear) !mht_valid && !clear_q |-> $stable({mht_tag, mht_group}));
+  assert property (@(posedge clk) disable iff (clear) !mht_valid && !clear_q |-> $stable(
+      {mht_tag, mht_group}
+  ));
 
 endmodule
 
@@ -121,6 +133,7 @@ bind tcj_sum tcj_sum_chk #(
     .jet_first(jet.first),
     .jet_last(jet.last),
     .jet_tag(jet.tag),
+    .jet_slot(jet.slot),
     .met_req(met_go),
     .mht_req(mht_req),
     .met_valid(sums.met_valid),

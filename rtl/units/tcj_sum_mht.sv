@@ -35,7 +35,6 @@ module tcj_sum_mht
   localparam int Slots = N_JET_SLOTS;
   localparam int TableW = 16;
   localparam int Digits = TableW / 2;
-  localparam int Picks = 4;
   localparam int HtFull = OBJ_ET_W + $clog2(Slots) + ETA_BITS;
   localparam int HtW = (HtFull > SUM_HT_W) ? HtFull : SUM_HT_W + 1;
 
@@ -55,32 +54,28 @@ module tcj_sum_mht
     return -2 * int'(bits[2*d+2]) + int'(bits[2*d+1]) + int'(bits[2*d]);
   endfunction
 
-  // Phi positions within a slot that give digit d one of the magnitudes, or
-  // a negative sign. A slot holds phi 4s to 4s + 3 only.
-  function automatic logic [Picks-1:0] digit_picks(input bit use_sin, input int s, input int d,
-                                                   input int kind);
+  // Digit selects of the table entries of every phi, by kind (magnitude one,
+  // magnitude two, negative). One table serves every slot, because a jet can
+  // come on any slot with any phi.
+  function automatic logic [N_PHI-1:0][1:0][Digits-1:0] digit_table(input int kind);
     int digit;
-    for (int j = 0; j < Picks; j++) begin
-      digit = booth_digit(TableW'(neg_entry(use_sin, Picks * s + j)), d);
-      case (kind)
-        0: digit_picks[j] = (digit == 1) || (digit == -1);
-        1: digit_picks[j] = (digit == 2) || (digit == -2);
-        default: digit_picks[j] = digit < 0;
-      endcase
-    end
-  endfunction
-
-  function automatic logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] pick_table(input int kind);
-    for (int s = 0; s < Slots; s++) begin
+    for (int p = 0; p < N_PHI; p++) begin
       for (int a = 0; a < 2; a++) begin
-        for (int d = 0; d < Digits; d++) pick_table[s][a][d] = digit_picks(a == 1, s, d, kind);
+        for (int d = 0; d < Digits; d++) begin
+          digit = booth_digit(TableW'(neg_entry(a == 1, p)), d);
+          case (kind)
+            0: digit_table[p][a][d] = (digit == 1) || (digit == -1);
+            1: digit_table[p][a][d] = (digit == 2) || (digit == -2);
+            default: digit_table[p][a][d] = digit < 0;
+          endcase
+        end
       end
     end
   endfunction
 
-  localparam logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] OnePicks = pick_table(0);
-  localparam logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] TwoPicks = pick_table(1);
-  localparam logic [Slots-1:0][1:0][Digits-1:0][Picks-1:0] NegPicks = pick_table(2);
+  localparam logic [N_PHI-1:0][1:0][Digits-1:0] OneTable = digit_table(0);
+  localparam logic [N_PHI-1:0][1:0][Digits-1:0] TwoTable = digit_table(1);
+  localparam logic [N_PHI-1:0][1:0][Digits-1:0] NegTable = digit_table(2);
 
   function automatic logic [Slots-1:0] saturated(input slot_t [Slots-1:0] slots);
     for (int s = 0; s < Slots; s++) saturated[s] = slots[s].obj.quality[QUAL_JET_SAT];
@@ -99,8 +94,11 @@ module tcj_sum_mht
   logic [Slots-1:0][1:0][Digits-1:0] sel_negative;
   logic sel_sat;
   logic [Slots-1:0] pass;
-  logic [Slots-1:0][Picks-1:0] pick;
   logic [Slots-1:0][N_BANKS-1:0] above;
+  logic [Slots-1:0][PHI_BITS-1:0] phi;
+  logic [Slots-1:0][1:0][Digits-1:0] look_one;
+  logic [Slots-1:0][1:0][Digits-1:0] look_two;
+  logic [Slots-1:0][1:0][Digits-1:0] look_negative;
 
   // Compare with the thresholds of both banks, so that the bank bit of the
   // centre selects one result per slot rather than every threshold bit
@@ -108,7 +106,16 @@ module tcj_sum_mht
     for (int s = 0; s < Slots; s++) begin
       for (int b = 0; b < N_BANKS; b++) above[s][b] = jet_slot[s].obj.et >= thr[b].ht_thr;
       pass[s] = jet_slot[s].valid && above[s][jet_bank];
-      pick[s] = pass[s] ? Picks'(1) << jet_slot[s].obj.phi[1:0] : '0;
+    end
+  end
+
+  // Look up the digit selects of each slot's phi
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      phi[s] = jet_slot[s].obj.phi[PHI_BITS-1:0];
+      look_one[s] = pass[s] ? OneTable[phi[s]] : '0;
+      look_two[s] = pass[s] ? TwoTable[phi[s]] : '0;
+      look_negative[s] = pass[s] ? NegTable[phi[s]] : '0;
     end
   end
 
@@ -125,16 +132,10 @@ module tcj_sum_mht
     sel_last  <= jet_last;
     sel_tag   <= jet_tag;
     sel_sat   <= |(pass & saturated(jet_slot));
-    for (int s = 0; s < Slots; s++) begin
-      sel_et[s] <= pass[s] ? jet_slot[s].obj.et : '0;
-      for (int a = 0; a < 2; a++) begin
-        for (int d = 0; d < Digits; d++) begin
-          sel_one[s][a][d] <= |(pick[s] & OnePicks[s][a][d]);
-          sel_two[s][a][d] <= |(pick[s] & TwoPicks[s][a][d]);
-          sel_negative[s][a][d] <= |(pick[s] & NegPicks[s][a][d]);
-        end
-      end
-    end
+    for (int s = 0; s < Slots; s++) sel_et[s] <= pass[s] ? jet_slot[s].obj.et : '0;
+    sel_one <= look_one;
+    sel_two <= look_two;
+    sel_negative <= look_negative;
   end
 
   // Follow the event on the jet markers
@@ -162,8 +163,7 @@ module tcj_sum_mht
   localparam int TreeFirst = TreeLevels - (TreeLat - 1) * TreeStage;
   localparam int TreeOut = csa_rows_after(Rows, TreeLevels);
 
-  if (TreeStage > SUM_CSA_MAX || TreeFirst < 1 || TreeOut != 3 || TreeLat < 2)
-  begin : g_check_tree
+  if (TreeStage > SUM_CSA_MAX || TreeFirst < 1 || TreeOut != 3 || TreeLat < 2) begin : g_check_tree
     $error("tcj_sum_mht product tree needs %0d levels per stage", TreeStage);
   end
 

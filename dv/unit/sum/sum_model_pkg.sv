@@ -16,6 +16,7 @@ package sum_model_pkg;
     bit jet_valid[N_ETA][N_JET_SLOTS];
     logic [OBJ_ET_W-1:0] jet_et[N_ETA][N_JET_SLOTS];
     int jet_phi[N_ETA][N_JET_SLOTS];
+    int jet_eta[N_ETA][N_JET_SLOTS];
     bit jet_sat[N_ETA][N_JET_SLOTS];
   } event_t;
 
@@ -170,17 +171,25 @@ package sum_model_pkg;
         for (int s = 0; s < N_JET_SLOTS; s++) begin
           ev.jet_valid[e][s] = 1'b0;
           ev.jet_et[e][s] = '0;
-          ev.jet_phi[e][s] = 4 * s;
+          ev.jet_phi[e][s] = 0;
+          ev.jet_eta[e][s] = 0;
           ev.jet_sat[e][s] = 1'b0;
         end
       end
     endfunction
 
-    function void add_jet(ref event_t ev, input int e, input int s, input int et, input bit sat);
+    // Put a jet of the given phi on slot s of centre e, with any eta up to e
+    function void add_jet_at(ref event_t ev, input int e, input int s, input int et, input bit sat,
+                             input int phi);
       ev.jet_valid[e][s] = 1'b1;
       ev.jet_et[e][s] = sat ? 16'hFFFF : OBJ_ET_W'(et);
-      ev.jet_phi[e][s] = 4 * s + int'(below(4));
+      ev.jet_phi[e][s] = phi;
+      ev.jet_eta[e][s] = int'(below(2)) == 0 ? e : int'(below(e + 1));
       ev.jet_sat[e][s] = sat;
+    endfunction
+
+    function void add_jet(ref event_t ev, input int e, input int s, input int et, input bit sat);
+      add_jet_at(ev, e, s, et, sat, int'(below(N_PHI)));
     endfunction
 
     // Pile-up, showers, taus and jets
@@ -229,13 +238,39 @@ package sum_model_pkg;
       end
     endfunction
 
-    // Every tower of one phi half at full scale drives MET into saturation
+    // Every tower of one phi half at full scale drives MET into saturation,
+    // and jets of the same half on random slots drive MHT there
     function void fill_half(ref event_t ev);
       int offset;
       offset = int'(below(N_PHI));
       for (int e = 0; e < N_ETA; e++) begin
         for (int p = 0; p < N_PHI / 2; p++) ev.et[e][(p+offset)%N_PHI] = CET_W'(32767 - below(3));
-        for (int s = 0; s < N_JET_SLOTS / 2; s++) add_jet(ev, e, s, 65534 - int'(below(3)), 1'b0);
+        for (int n = 0; n < N_JET_SLOTS / 2; n++) begin
+          add_jet_at(ev, e, int'(below(N_JET_SLOTS)), 65534 - int'(below(3)), 1'b0,
+                     (offset + int'(below(N_PHI / 2))) % N_PHI);
+        end
+      end
+    endfunction
+
+    // Every slot of every centre, with phis that step by one from slot to
+    // slot and from centre to centre. Events with offsets 0, N_ETA, 2 N_ETA
+    // and so on put every phi on every slot.
+    function void fill_sweep(ref event_t ev, input int offset);
+      for (int e = 0; e < N_ETA; e++) begin
+        for (int s = 0; s < N_JET_SLOTS; s++) begin
+          add_jet_at(ev, e, s, 2500 + int'(below(20000)), 1'b0, (s + e + offset) % N_PHI);
+        end
+      end
+    endfunction
+
+    // Jets of one phi on random slots, so that MHT points at that phi
+    function void fill_one_phi(ref event_t ev);
+      int phi;
+      phi = int'(below(N_PHI));
+      for (int e = 0; e < N_ETA; e++) begin
+        for (int s = 0; s < N_JET_SLOTS; s++) begin
+          if (below(4) == 0) add_jet_at(ev, e, s, 2500 + int'(below(40000)), 1'b0, phi);
+        end
       end
     endfunction
 
@@ -269,6 +304,10 @@ package sum_model_pkg;
 
     function void fill(input string kind, ref event_t ev);
       clear_event(ev);
+      if (kind.substr(0, 4) == "sweep") begin
+        fill_sweep(ev, kind.substr(5, kind.len() - 1).atoi());
+        return;
+      end
       case (kind)
         "random": fill_random(ev);
         "saturated": fill_saturated(ev);
@@ -276,6 +315,7 @@ package sum_model_pkg;
         "sparse": fill_sparse(ev);
         "late_jets": fill_late_jets(ev);
         "early_jets": fill_early_jets(ev);
+        "one_phi": fill_one_phi(ev);
         default: ;
       endcase
     endfunction
@@ -291,13 +331,18 @@ package sum_model_pkg;
       end
     endfunction
 
+    // Empty slots carry random fields, which the unit must ignore
     function slot_t [N_JET_SLOTS-1:0] slots(input event_t ev, input int c);
       for (int s = 0; s < N_JET_SLOTS; s++) begin
         slots[s].valid = ev.jet_valid[c][s];
-        slots[s].obj.et = ev.jet_valid[c][s] ? ev.jet_et[c][s] : 16'(below(65536));
-        slots[s].obj.eta = OBJ_ETA_W'(c);
-        slots[s].obj.phi = OBJ_PHI_W'(ev.jet_phi[c][s]);
-        slots[s].obj.quality = {2'b00, ev.jet_sat[c][s]};
+        if (ev.jet_valid[c][s]) begin
+          slots[s].obj.et = ev.jet_et[c][s];
+          slots[s].obj.eta = OBJ_ETA_W'(ev.jet_eta[c][s]);
+          slots[s].obj.phi = OBJ_PHI_W'(ev.jet_phi[c][s]);
+          slots[s].obj.quality = {2'b00, ev.jet_sat[c][s]};
+        end else begin
+          slots[s].obj = obj_t'(rnd());
+        end
       end
     endfunction
   endclass

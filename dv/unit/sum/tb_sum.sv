@@ -59,6 +59,10 @@ module tb_sum
   int mht_checked = 0;
   bit met_seen[MaxEvents];
 
+  // Slot and phi pairs of the jets that passed HT_THR
+  bit slot_phi_seen[N_JET_SLOTS][N_PHI];
+  int jets_off_group = 0;
+
   // Check what the unit presents at this edge and drive one edge ahead
   always @(posedge clk) begin
     int k;
@@ -164,6 +168,15 @@ module tb_sum
       jet.bank <= events[k].bank[0];
       jet.centre <= ETA_BITS'(c);
       jet.slot <= gen.slots(events[k], c);
+
+      // Note where the passing jets came
+      for (int s = 0; s < N_JET_SLOTS; s++) begin
+        if (events[k].jet_valid[c][s]
+            && int'(events[k].jet_et[c][s]) >= int'(thr_now[events[k].bank].ht_thr)) begin
+          slot_phi_seen[s][events[k].jet_phi[c][s]] = 1'b1;
+          if (events[k].jet_phi[c][s] / 4 != s) jets_off_group++;
+        end
+      end
     end
 
     cycle++;
@@ -197,6 +210,10 @@ module tb_sum
     add_step("zero", 0);
     add_step("random", 0);
 
+    // Every phi on every slot, then jets of one phi on any slot
+    for (int n = 0; n * N_ETA < N_PHI; n++) add_step($sformatf("sweep%0d", n * N_ETA), 0);
+    repeat (6) add_step("one_phi", 0);
+
     // Gaps as after a resync
     add_step("random", N_ETA + D_MIN);
     add_step("late_jets", 3);
@@ -222,6 +239,20 @@ module tb_sum
     $display("tb_sum: reset from cycle %0d to %0d", hard_reset_from[i], hard_reset_to[i]);
   end
 
+  // Fail unless every phi passed on every slot, and jets came off the slot's
+  // own phi group
+  function automatic void check_slot_phi();
+    int missing;
+    missing = 0;
+    foreach (slot_phi_seen[s, p]) begin
+      if (!slot_phi_seen[s][p]) missing++;
+    end
+    $display("tb_sum: %0d jets off their slot's phi group, %0d slot and phi pairs never used",
+             jets_off_group, missing);
+    if (missing != 0) fail($sformatf("%0d slot and phi pairs never used", missing));
+    if (jets_off_group == 0) fail("no jet off its slot's phi group");
+  endfunction
+
   // Progress and the end of the run
   always @(posedge clk) begin
     if (cycle % 1000 == 999) begin
@@ -235,6 +266,7 @@ module tb_sum
       end
       if (met_checked < n_events - 12 || mht_checked < n_events - 12)
         fail("too few results checked");
+      check_slot_phi();
       if (errors == 0) begin
         $display("tb_sum: PASS, %0d MET and %0d MHT groups checked", met_checked, mht_checked);
         $finish;
