@@ -565,11 +565,12 @@ Formal proofs and planted faults
 
 ``make formal`` proves at small sizes that the reorderer delivers every tower
 of an event exactly once at its processing slot, and that the sorter's list is
-the top N of its candidates. ``make mutants`` applies each planted fault of
+the top N of its candidates. The sorter proof gives every slot its own eta, at
+or below the centre. ``make mutants`` applies each planted fault of
 ``mutants/mutants.tsv`` to a copy of the tree and runs the unit's test against
 it. The table holds rows on the spy's playback sequencer and request decode,
-and on every candidate line of the triplication voter and copy
-(``tcj_tmr``, ``tcj_tmr_copy``), which the csr unit test runs.
+and on every candidate line of the triplication voter and copy (``tcj_tmr``,
+``tcj_tmr_copy``), which the csr unit test runs.
 
 Spy and playback
 ----------------
