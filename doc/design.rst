@@ -182,9 +182,13 @@ Sorter
 A centre's candidates enter a bitonic network padded to a power of two, with
 the outputs that cannot reach the top N pruned. Every compare-exchange level
 is a stage of its own, and the first level sits in the input stage, so the
-network takes as many stages as it has levels. Every candidate of a centre has
-the centre's eta, so the network sorts on valid, ET and phi and carries the eta
-once per centre.
+network takes as many stages as it has levels. A plateau's object leaves its
+finder when the plateau closes, which can be several strips after its seed, so
+a centre can carry candidates of any eta up to its own, in any slot and with
+any phi. The network therefore carries each candidate's eta and sorts on the
+merge key (valid, ET, lower eta, lower phi). The eta is cut to ``ETA_BITS``
+in the network, and ``tcj_sort_chk`` asserts that no candidate lies above its
+centre.
 
 The merge keeps the running-list loop to a select. Two cycles before a
 centre's merge, its entries are compared with the running list and with both
@@ -837,11 +841,11 @@ second of which also holds the running pair. The multiplier is busy for eight
 of the N_ETA cycles between two events.
 
 MHT multiplies each jet slot's ET by the table entry of its phi in radix-4
-digits. A slot holds phi 4s to 4s + 3 only, so each digit's selects (ET,
-twice ET, negated) are fixed functions of the two low phi bits, and the
-selection stage registers them. Each slot's ET is compared with the HT
-thresholds of both banks, and the centre's bank bit selects one result per
-slot. Each slot gives eight rows of ET times a digit from −2 to 2,
+digits. A jet can come on any slot with any phi, so every slot looks up each
+digit's selects (ET, twice ET, negated) in one constant table indexed by the
+jet's phi, and the selection stage registers them. Each slot's ET is compared
+with the HT thresholds of both banks, and the centre's bank bit selects one
+result per slot. Each slot gives eight rows of ET times a digit from −2 to 2,
 inverted for a negative digit, and one row of the ones that complete those
 negations. The rows of all slots are reduced together to three rows over
 ``SUM_TREE_LAT`` stages of at most five carry-save levels. The first stage
@@ -859,7 +863,7 @@ The path from the last jet centre to the MHT output group is as follows.
      - Logic
    * - Selection
      - 1
-     - HT threshold compare, digit selects from the phi within the slot
+     - HT threshold compare, digit selects from the jet's phi
    * - Product tree
      - 3
      - digit rows and carry-save levels over the ``N_JET_SLOTS`` × 9 rows
