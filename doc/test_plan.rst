@@ -175,6 +175,11 @@ cover the corner cases of the requirements:
        must give one tau and one e/γ candidate
      - ``plateau_cluster``, run by ``make test-top-known`` as a listed known
        issue
+   * - plateaus that close in another order than their seeds arrive, ties
+       at the last kept rank, the tracker's most open plateaus back to back,
+       resets with plateaus open, and plateaus on the first and last strips
+     - ``plateau_tie_order``, ``plateau_dead_time``, ``plateau_resets``,
+       ``plateau_first_last``
    * - saturated towers into jets and sums
      - ``saturation``, ``dead_time``
    * - a lane slipping one word mid-run, both ways and out of the window
@@ -189,7 +194,10 @@ build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6), and runs a short random
 regression, the random fault regression, back-to-back events and the latency
 measurement on each. The smallest build also runs ``window_swap``,
 ``window_swap_cancel``, ``arm_boundary`` and ``window_event_edges``, whose
-edges follow N_ETA and the frame slot. ``make test-top-known`` runs
+edges follow N_ETA and the frame slot. Every corner runs
+``plateau_tie_order``, the N_ETA 16 and N_ETA 64 builds run
+``plateau_first_last`` and the smallest build runs ``plateau_dead_time``.
+``make test-top-known`` runs
 ``plateau_u`` and ``plateau_cluster`` on the default build and on every
 corner build.
 

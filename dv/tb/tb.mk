@@ -58,6 +58,14 @@ TB_SPY_WINDOW_TESTS := spy_window_freeze_edge spy_frame_playback spy_window_refu
 	spy_arm_event_edges play_read_ahead_edges window_spy_back_to_back spy_window_reset_edges
 TB_TESTS += $(TB_SPY_WINDOW_TESTS)
 
+# Plateau ties across closing strips, the tracker's worst case back to back, resets with plateaus open and the eta edges
+TB_SRCS += $(TB_DIR)/tcj_tests_plateau.cpp
+TB_TESTS += plateau_tie_order plateau_dead_time plateau_resets plateau_first_last
+TB_CORNER_CASES += plateau_tie_order:1
+TB_CORNER_CASES_small += plateau_dead_time:1
+TB_CORNER_CASES_eta16 += plateau_first_last:1
+TB_CORNER_CASES_eta64 += plateau_first_last:1
+
 # The N_ETA corners carry the spy tests
 TB_SPY_CORNERS := eta16 eta64
 TB_ETA_CORNERS := $(TB_SPY_CORNERS) small
@@ -91,6 +99,7 @@ TB_TOP_CASES := $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEED
 TB_LONG_CASES := play_dead_time:1 dead_time:1 spy_freeze_flags:1 spy_freeze_bunch:1 play_frame_spy_cases:1 \
 	spy_resets:1 play_live_lanes:1 play_frame_spy:1 tmr_spy_settings:1 spy_random:1
 TB_LONG_CASES += spy_window_freeze_edge:1 spy_frame_playback:1 spy_arm_event_edges:1
+TB_LONG_CASES += plateau_dead_time:1
 TB_TOP_ORDER = $(if $(TB_STOP_AT_FAIL),$(TB_TOP_CASES), \
 	$(filter $(TB_TOP_CASES),$(TB_LONG_CASES)) $(filter-out $(TB_LONG_CASES),$(TB_TOP_CASES)))
 

@@ -1485,6 +1485,12 @@ void test_plateau_u(Bench& b);
 void test_plateau_cluster(Bench& b);
 void test_pileup_rounding(Bench& b);
 
+// Plateau tracker tests
+void test_plateau_tie_order(Bench& b);
+void test_plateau_dead_time(Bench& b);
+void test_plateau_resets(Bench& b);
+void test_plateau_first_last(Bench& b);
+
 // Timing input tests
 void test_timing_reset_edges(Bench& b);
 void test_resync_strobe_edges(Bench& b);
@@ -1565,6 +1571,10 @@ const std::map<std::string, TestFunction>& test_table() {
       {"plateau_u", test_plateau_u},
       {"plateau_cluster", test_plateau_cluster},
       {"pileup_rounding", test_pileup_rounding},
+      {"plateau_tie_order", test_plateau_tie_order},
+      {"plateau_dead_time", test_plateau_dead_time},
+      {"plateau_resets", test_plateau_resets},
+      {"plateau_first_last", test_plateau_first_last},
       {"tmr_upset", test_tmr_upset},
       {"tmr_two_copies", test_tmr_two_copies},
       {"tmr_double_upset", test_tmr_double_upset},
