@@ -351,6 +351,12 @@ miss.
   (e, p), (e, p + 2) and (e + 1, p) to (e + 1, p + 2) give clusterer seeds at
   (e, p) and (e, p + 2), because the 3 × 3 window of (e, p + 2) does not
   reach (e, p).
+- `plateau_first_last` fails (`make test-top`, `make test-corner-eta16` and
+  `make test-corner-eta64`). Two plateaus of equal towers that are joined
+  only through a later strip, such as a V on the first strip or two towers
+  joined by one tower of the last strip, give two jet seeds, and the
+  clusterer gives two seeds to towers at (e, p) and (e, p + 2) joined by
+  (e + 1, p + 1). Each of them must give one seed at its lowest tower index.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
