@@ -124,7 +124,7 @@ module tcj_jet
       .sat(sat),
       .seed_thr(seed_thr),
       .ctl_next(ctl_next),
-      .seed(seed),
+      .peak(seed),
       .window_sat(window_sat)
   );
 

@@ -1,4 +1,4 @@
-// Jet seed test
+// Jet peak test
 
 module tcj_jet_seed
   import tcj_pkg::*;
@@ -12,7 +12,7 @@ module tcj_jet_seed
     // Only some ages of the strip record are read here
     input strip_ctl_t [CTL_DEPTH-1:0] ctl_next,
     // verilator lint_on UNUSEDSIGNAL
-    output logic [N_PHI-1:0] seed,
+    output logic [N_PHI-1:0] peak,
     output logic [N_PHI-1:0] window_sat
 );
 
@@ -35,60 +35,19 @@ module tcj_jet_seed
     end
   end
 
-  // Find equal towers among the first h
-  // Only a tower below phi h can close a ring, and only if no lower tower of the
-  // ring equals it.
-  logic [HALF-1:0] head_tie;
-  logic [HALF-1:0] head_tie_q;
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < HALF; i++) begin
-      logic earlier;
-      earlier = 1'b0;
-      for (int q = 0; q < i; q++) earlier |= (et[q] == et[i]);
-      head_tie[i] <= earlier;
-    end
-    head_tie_q <= head_tie;
-  end
-
   // Gather the slice registers read by neighbours
   logic [N_PHI-1:0] sat_0;
-  et_t [N_PHI-1:0] max_2;
-  et_t [N_PHI-1:0] max_4;
-  et_t [N_PHI-1:0] run_max;
-  et_t [N_PHI-1:0] max_8;
-  logic [N_SLICES-1:0][HALF-1:0] closed;
+  et_t  [N_PHI-1:0] max_2;
+  et_t  [N_PHI-1:0] max_4;
+  et_t  [N_PHI-1:0] run_max;
+  et_t  [N_PHI-1:0] max_8;
 
-  // Close the ring
-  // A tower of the first h closes the ring when every tower equal to it has an
-  // equal tower within h below it in phi.
-  logic [HALF-1:0] closure;
-  logic [HALF-1:0] closed_all;
-  logic [N_PHI-1:0] column_closure;
-
-  always_comb begin
-    closed_all = '1;
-    for (int s = 0; s < N_SLICES; s++) closed_all &= closed[s];
-  end
-
-  always_ff @(posedge clk) begin
-    closure <= closed_all & ~head_tie_q;
-  end
-
-  assign column_closure = N_PHI'(closure);
-
-  // Share the first h towers with every slice
-  logic [HALF-1:0][CET_W-1:0] et_head;
-
-  assign et_head = et[HALF-1:0];
-
-  // Test the seeds per group of columns
+  // Test the peaks per group of columns
   // A slice takes the towers and registers of its neighbours within the window
   // as inputs, so every column index stays outside it.
   for (genvar s = 0; s < N_SLICES; s++) begin : g_slice
     localparam int Base = s * SLICE_COLS;
 
-    logic [HALF-1:0][CET_W-1:0] et_below;
     logic [HALF-1:0] sat_below;
     logic [HALF-1:0] sat_above;
     logic [1:0][CET_W-1:0] max_2_above;
@@ -99,7 +58,6 @@ module tcj_jet_seed
 
     always_comb begin
       for (int j = 0; j < HALF; j++) begin
-        et_below[j] = et[wrap(Base-HALF+j)];
         sat_below[j] = sat_0[wrap(Base-HALF+j)];
         sat_above[j] = sat_0[wrap(Base+SLICE_COLS+j)];
         run_max_below[j] = run_max[wrap(Base-HALF+j)];
@@ -115,9 +73,7 @@ module tcj_jet_seed
         .next_select(next_select),
         .et(et[Base+:SLICE_COLS]),
         .sat(sat[Base+:SLICE_COLS]),
-        .et_below(et_below),
         .et_above(et[wrap(Base+SLICE_COLS)]),
-        .et_head(et_head),
         .sat_below(sat_below),
         .sat_above(sat_above),
         .max_2_above(max_2_above),
@@ -126,14 +82,12 @@ module tcj_jet_seed
         .run_max_below(run_max_below),
         .run_max_above(run_max[wrap(Base+SLICE_COLS)]),
         .max_8_below(max_8_below),
-        .closure(column_closure[Base+:SLICE_COLS]),
         .sat_0(sat_0[Base+:SLICE_COLS]),
         .max_2(max_2[Base+:SLICE_COLS]),
         .max_4(max_4[Base+:SLICE_COLS]),
         .run_max(run_max[Base+:SLICE_COLS]),
         .max_8(max_8[Base+:SLICE_COLS]),
-        .closed(closed[s]),
-        .seed(seed[Base+:SLICE_COLS]),
+        .peak(peak[Base+:SLICE_COLS]),
         .window_sat(window_sat[Base+:SLICE_COLS])
     );
   end

@@ -1,4 +1,4 @@
-// Jet seed test of a group of phi columns
+// Jet peak test of a group of phi columns
 
 module tcj_jet_seed_slice
   import tcj_pkg::*;
@@ -8,9 +8,7 @@ module tcj_jet_seed_slice
     input seed_select_t next_select,
     input logic [SLICE_COLS-1:0][CET_W-1:0] et,
     input logic [SLICE_COLS-1:0] sat,
-    input logic [HALF-1:0][CET_W-1:0] et_below,
     input logic [CET_W-1:0] et_above,
-    input logic [HALF-1:0][CET_W-1:0] et_head,
     input logic [HALF-1:0] sat_below,
     input logic [HALF-1:0] sat_above,
     input logic [1:0][CET_W-1:0] max_2_above,
@@ -25,14 +23,12 @@ module tcj_jet_seed_slice
     // The window of seven reads no run of eight
     input logic [HALF-1:0][CET_W-1:0] max_8_below,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [SLICE_COLS-1:0] closure,
     output logic [SLICE_COLS-1:0] sat_0,
     output logic [SLICE_COLS-1:0][CET_W-1:0] max_2,
     output logic [SLICE_COLS-1:0][CET_W-1:0] max_4,
     output logic [SLICE_COLS-1:0][CET_W-1:0] run_max,
     output logic [SLICE_COLS-1:0][CET_W-1:0] max_8,
-    output logic [HALF-1:0] closed,
-    output logic [SLICE_COLS-1:0] seed,
+    output logic [SLICE_COLS-1:0] peak,
     output logic [SLICE_COLS-1:0] window_sat
 );
 
@@ -57,43 +53,32 @@ module tcj_jet_seed_slice
   );
 
   // Join the columns and their neighbours
-  // Column k of the slice sits at index k + h of the tower and saturation
-  // arrays, k + 3 of the runs of four and k + h of the runs of h and eight.
-  et_t [HALF+SLICE_COLS:0] et_ext;
+  // Column k of the slice sits at index k of the tower array, k + h of the
+  // saturation array, k + 3 of the runs of four and k + h of the runs of h and eight.
+  et_t [SLICE_COLS:0] et_ext;
   logic [2*HALF+SLICE_COLS-1:0] sat_ext;
   et_t [SLICE_COLS+1:0] max_2_ext;
   et_t [SLICE_COLS+6:0] max_4_ext;
   et_t [HALF+SLICE_COLS:0] run_ext;
   et_t [HALF+SLICE_COLS-1:0] max_8_ext;
 
-  assign et_ext = {et_above, et, et_below};
+  assign et_ext = {et_above, et};
   assign sat_ext = {sat_above, sat_0, sat_below};
   assign max_2_ext = {max_2_above, max_2};
   assign max_4_ext = {max_4_above, max_4, max_4_below};
   assign run_ext = {run_max_above, run_max, run_max_below};
   assign max_8_ext = {max_8, max_8_below};
 
-  // Compare pairs and equal neighbours
-  // A closed ring always has its lowest tower below phi h, so every tower is
-  // compared with the first h towers of the ring.
+  // Compare pairs
   et_t [SLICE_COLS-1:0] et_0;
-  logic [SLICE_COLS-1:0] has_left;
-  logic [HALF-1:0][SLICE_COLS-1:0] same_as;
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < SLICE_COLS; k++) begin
-      logic left_tie;
-      left_tie = 1'b0;
-      for (int d = 1; d <= HALF; d++) left_tie |= (et[k] == et_ext[HALF+k-d]);
-      max_2[k]    <= max2(et[k], et_ext[HALF+k+1]);
-      has_left[k] <= left_tie;
-      for (int i = 0; i < HALF; i++) same_as[i][k] <= (et[k] == et_head[i]);
-    end
+    for (int k = 0; k < SLICE_COLS; k++) max_2[k] <= max2(et_ext[k], et_ext[k+1]);
     et_0  <= et;
     sat_0 <= sat;
   end
 
-  // Test the ring closure of these columns
+  // Take the runs of four and the ring saturation
   et_t  [  SLICE_COLS:0] max_2_q;
   et_t  [SLICE_COLS-1:0] et_1;
   logic [SLICE_COLS-1:0] ring_sat_1;
@@ -106,7 +91,6 @@ module tcj_jet_seed_slice
       max_4[k] <= max2(max_2_ext[k], max_2_ext[k+2]);
       ring_sat_1[k] <= any_sat;
     end
-    for (int i = 0; i < HALF; i++) closed[i] <= &(~same_as[i] | has_left);
     max_2_q <= max_2_ext[SLICE_COLS:0];
     et_1 <= et_0;
   end
@@ -168,8 +152,7 @@ module tcj_jet_seed_slice
         9: full_max[k] <= max2(max_8_ext[HALF+k-4], max_8_ext[HALF+k-3]);
         default: full_max[k] <= max2(max_8_ext[HALF+k-5], max_8_ext[HALF+k-2]);
       endcase
-      own_ok[k] <= (et_2[k] >= right_max[k])
-          && (closure[k] ? (et_2[k] >= left_max[k]) : (et_2[k] > left_max[k]))
+      own_ok[k] <= (et_2[k] >= right_max[k]) && (et_2[k] >= left_max[k])
           && (16'(et_2[k]) >= select.thr) && (et_2[k] != '0);
     end
     et_3 <= et_2;
@@ -219,10 +202,10 @@ module tcj_jet_seed_slice
       any_sat = 1'b0;
       for (int j = 0; j < Span; j++) begin
         if (j < HALF) beats &= !select.strip_owned[j] || (et_q[HALF][k] >= strip_max[j][k]);
-        if (j > HALF) beats &= !select.strip_owned[j] || (et_q[HALF][k] > strip_max[j][k]);
+        if (j > HALF) beats &= !select.strip_owned[j] || (et_q[HALF][k] >= strip_max[j][k]);
         any_sat |= select.strip_owned[j] && strip_sat[j][k];
       end
-      seed[k] <= beats;
+      peak[k] <= beats;
       window_sat[k] <= any_sat;
     end
   end
