@@ -109,9 +109,9 @@ module tcj_jet
       .annulus_hi(annulus_hi)
   );
 
-  // Find seeds
+  // Find peaks
   logic [N_BANKS-1:0][15:0] seed_thr;
-  logic [N_PHI-1:0] seed;
+  logic [N_PHI-1:0] peak;
   logic [N_PHI-1:0] window_sat;
 
   always_comb begin
@@ -124,20 +124,19 @@ module tcj_jet
       .sat(sat),
       .seed_thr(seed_thr),
       .ctl_next(ctl_next),
-      .peak(seed),
+      .peak(peak),
       .window_sat(window_sat)
   );
 
-  // Compact slots and subtract pile-up
+  // Compact the groups and subtract pile-up
   logic [N_JET_SLOTS-1:0] slot_valid;
-  logic [N_JET_SLOTS-1:0][1:0] slot_offset;
   logic [N_JET_SLOTS-1:0] slot_sat;
   logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et;
   logic [N_JET_SLOTS-1:0] slot_negative;
 
   tcj_jet_pu u_pu (
       .clk(clk),
-      .seed(seed),
+      .peak(peak),
       .window_sat(window_sat),
       .sum_lo(sum_lo),
       .sum_hi(sum_hi),
@@ -145,7 +144,6 @@ module tcj_jet
       .annulus_hi(annulus_hi),
       .ctl(ctl),
       .slot_valid(slot_valid),
-      .slot_offset(slot_offset),
       .slot_sat(slot_sat),
       .slot_et(slot_et),
       .slot_negative(slot_negative)
@@ -240,20 +238,53 @@ module tcj_jet
       .ram(ram)
   );
 
-  // Calibrate the slots
-  slot_t [N_JET_SLOTS-1:0] slot;
+  // Calibrate the group objects
+  jet_pay_t [N_JET_SLOTS-1:0] pay;
 
   tcj_jet_cal u_cal (
       .clk(clk),
       .slot_valid(slot_valid),
-      .slot_offset(slot_offset),
       .slot_sat(slot_sat),
       .slot_et(slot_et),
       .slot_negative(slot_negative),
       .gain_row(gain_row),
       .gain_bad(gain_bad),
       .ctl(ctl),
-      .slot(slot)
+      .pay(pay)
+  );
+
+  // Keep one seed per plateau
+  // The tracker reads the peak map with the strip record of its own age, and its
+  // lanes line up with the group objects of the strip where each plateau closes.
+  // verilator lint_off UNUSEDSIGNAL
+  // The tracker takes the strip markers and eta of the record
+  strip_ctl_t peak_ctl;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [N_JET_SLOTS-1:0] lane_valid;
+  logic [N_JET_SLOTS-1:0][ETA_BITS-1:0] lane_eta;
+  logic [N_JET_SLOTS-1:0][PHI_BITS-1:0] lane_phi;
+  jet_pay_t [N_JET_SLOTS-1:0] lane_pay;
+
+  assign peak_ctl = ctl[PEAK_AGE];
+
+  tcj_plateau #(
+      .HALF(HALF),
+      .GROUP_COLS(SLICE_COLS),
+      .PAY_W($bits(jet_pay_t)),
+      .DELAY(PLATEAU_DELAY)
+  ) u_plateau (
+      .clk(clk),
+      .clear(clear),
+      .peak_valid(peak_ctl.valid),
+      .peak_first(peak_ctl.first),
+      .peak_last(peak_ctl.last),
+      .peak_eta(peak_ctl.eta),
+      .peak(peak),
+      .pay(pay),
+      .lane_valid(lane_valid),
+      .lane_eta(lane_eta),
+      .lane_phi(lane_phi),
+      .lane_pay(lane_pay)
   );
 
   // Send the centre stream
@@ -280,6 +311,19 @@ module tcj_jet
     cand.centre <= out_ctl.eta;
     cand.tag <= out_ctl.tag;
     cand.bank <= out_ctl.bank;
+  end
+
+  // Drive the slots from the lanes
+  slot_t [N_JET_SLOTS-1:0] slot;
+
+  always_comb begin
+    for (int u = 0; u < N_JET_SLOTS; u++) begin
+      slot[u].valid = lane_valid[u];
+      slot[u].obj.et = lane_pay[u].et;
+      slot[u].obj.eta = OBJ_ETA_W'(lane_eta[u]);
+      slot[u].obj.phi = OBJ_PHI_W'(lane_phi[u]);
+      slot[u].obj.quality = lane_pay[u].quality;
+    end
   end
 
   assign cand.slot = slot;

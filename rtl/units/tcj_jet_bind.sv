@@ -13,7 +13,7 @@ bind tcj_jet tcj_jet_chk u_jet_chk (
     .cand_last(cand.last),
     .cand_centre(cand.centre),
     .cand_slot(cand.slot),
-    .seed(seed),
+    .peak(peak),
     .refill_wr(refill_wr),
     .refill_done(cfg.jet_refill_done)
 );

@@ -6,7 +6,6 @@ module tcj_jet_cal
 (
     input logic clk,
     input logic [N_JET_SLOTS-1:0] slot_valid,
-    input logic [N_JET_SLOTS-1:0][1:0] slot_offset,
     input logic [N_JET_SLOTS-1:0] slot_sat,
     input logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et,
     input logic [N_JET_SLOTS-1:0] slot_negative,
@@ -16,7 +15,7 @@ module tcj_jet_cal
     // Only some ages of the strip record are read here
     input strip_ctl_t [CTL_DEPTH-1:0] ctl,
     // verilator lint_on UNUSEDSIGNAL
-    output slot_t [N_JET_SLOTS-1:0] slot
+    output jet_pay_t [N_JET_SLOTS-1:0] pay
 );
 
   localparam int Rows = GAIN_DIGITS + 1;
@@ -67,7 +66,6 @@ module tcj_jet_cal
   digits_t [N_JET_SLOTS-1:0] digits_1;
   logic [N_JET_SLOTS-1:0][E_W-1:0] et_1;
   logic [N_JET_SLOTS-1:0] valid_1;
-  logic [N_JET_SLOTS-1:0][1:0] offset_1;
   logic [N_JET_SLOTS-1:0] sat_1;
   logic [N_JET_SLOTS-1:0] negative_1;
 
@@ -79,7 +77,6 @@ module tcj_jet_cal
     end
     et_1 <= slot_et;
     valid_1 <= slot_valid;
-    offset_1 <= slot_offset;
     sat_1 <= slot_sat;
     negative_1 <= slot_negative;
   end
@@ -91,7 +88,6 @@ module tcj_jet_cal
   // to its last level, so that level is a half adder but for bit 14.
   logic [N_JET_SLOTS-1:0][1:0][PROD_W-1:0] pair_2;
   logic [N_JET_SLOTS-1:0] valid_2;
-  logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
   logic [N_JET_SLOTS-1:0] negative_2;
 
@@ -130,7 +126,6 @@ module tcj_jet_cal
 
   always_ff @(posedge clk) begin
     valid_2 <= valid_1;
-    offset_2 <= offset_1;
     sat_2 <= sat_1;
     negative_2 <= negative_1;
   end
@@ -144,7 +139,6 @@ module tcj_jet_cal
   logic [N_JET_SLOTS-1:0] top_nonzero_3;
   logic [N_JET_SLOTS-1:0] top_up_nonzero_3;
   logic [N_JET_SLOTS-1:0] valid_3;
-  logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
   logic [N_JET_SLOTS-1:0] negative_3;
 
@@ -185,12 +179,13 @@ module tcj_jet_cal
 
   always_ff @(posedge clk) begin
     valid_3 <= valid_2;
-    offset_3 <= offset_2;
     sat_3 <= sat_2;
     negative_3 <= negative_2;
   end
 
   // Select the middle slice and saturate
+  // The output carries the ET and quality of each group's lowest peak. Its position
+  // is added where the plateau of that peak closes.
   logic [ETA_BITS-1:0] centre_eta;
   logic edge_window;
 
@@ -199,7 +194,7 @@ module tcj_jet_cal
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_out
     logic overflow;
-    obj_t obj;
+    jet_pay_t obj;
 
     assign overflow = middle_carry_3[j][low_carry_3[j]] ? top_up_nonzero_3[j] : top_nonzero_3[j];
 
@@ -214,15 +209,12 @@ module tcj_jet_cal
       end else begin
         obj.et = et_3[j][low_carry_3[j]];
       end
-      obj.eta = OBJ_ETA_W'(centre_eta);
-      obj.phi = OBJ_PHI_W'(4 * j) | OBJ_PHI_W'(offset_3[j]);
-      obj.quality[QUAL_JET_SAT] = sat_3[j];
+      obj.quality[QUAL_JET_SAT]  = sat_3[j];
       obj.quality[QUAL_JET_EDGE] = edge_window;
     end
 
     always_ff @(posedge clk) begin
-      slot[j].valid <= valid_3[j];
-      slot[j].obj   <= valid_3[j] ? obj : '0;
+      pay[j] <= valid_3[j] ? obj : '0;
     end
   end
 

@@ -116,6 +116,16 @@ package tcj_jet_pkg;
   localparam int GAIN_ROW_AGE = HALF + 10;
   localparam int SLOT_OUT_AGE = HALF + 13;
 
+  // Peak map register and the delay from it to the group objects of its strip
+  localparam int PEAK_AGE = HALF + 4;
+  localparam int PLATEAU_DELAY = SLOT_OUT_AGE + 1 - PEAK_AGE;
+
+  // Object fields computed per group, ahead of the plateau tracker
+  typedef struct packed {
+    logic [OBJ_QUAL_W-1:0] quality;
+    logic [OBJ_ET_W-1:0]   et;
+  } jet_pay_t;
+
   // Radix-4 Booth digit of 0, 1 or 2 with a sign
   typedef struct packed {
     logic negative;

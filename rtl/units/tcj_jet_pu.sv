@@ -5,7 +5,7 @@ module tcj_jet_pu
   import tcj_jet_pkg::*;
 (
     input logic clk,
-    input logic [N_PHI-1:0] seed,
+    input logic [N_PHI-1:0] peak,
     input logic [N_PHI-1:0] window_sat,
     input lo_t [N_PHI-1:0] sum_lo,
     input hi_t [N_PHI-1:0] sum_hi,
@@ -16,7 +16,6 @@ module tcj_jet_pu
     input strip_ctl_t [CTL_DEPTH-1:0] ctl,
     // verilator lint_on UNUSEDSIGNAL
     output logic [N_JET_SLOTS-1:0] slot_valid,
-    output logic [N_JET_SLOTS-1:0][1:0] slot_offset,
     output logic [N_JET_SLOTS-1:0] slot_sat,
     output logic [N_JET_SLOTS-1:0][E_W-1:0] slot_et,
     output logic [N_JET_SLOTS-1:0] slot_negative
@@ -76,21 +75,21 @@ module tcj_jet_pu
   localparam digit_table_t DigitTable = digit_table();
   localparam low_table_t LowTable = low_table();
 
-  // Register the seed map
-  logic [N_PHI-1:0] seed_q;
+  // Register the peak map
+  logic [N_PHI-1:0] peak_q;
   logic [N_PHI-1:0] window_sat_q;
 
   always_ff @(posedge clk) begin
-    seed_q <= seed;
+    peak_q <= peak;
     window_sat_q <= window_sat;
   end
 
   // Compact the low slices
-  // Each slot takes its own copy of the digits, cleared where it has no seed, so that no
-  // register drives the partial products of every slot.
+  // A group of four can hold several peaks, and its slot takes the lowest in phi.
+  // Each slot takes its own copy of the digits, cleared where it has no peak, so that
+  // no register drives the partial products of every slot.
   logic [N_JET_SLOTS-1:0][3:0] pick;
   logic [N_JET_SLOTS-1:0] valid_1;
-  logic [N_JET_SLOTS-1:0][1:0] offset_1;
   logic [N_JET_SLOTS-1:0] sat_1;
   lo_t [N_JET_SLOTS-1:0] sum_lo_1;
   lo_t [N_JET_SLOTS-1:0] annulus_lo_1;
@@ -99,29 +98,37 @@ module tcj_jet_pu
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JET_SLOTS; j++) begin
-      logic [1:0] offset;
+      logic [3:0] lowest;
+      logic found;
       logic any_sat;
       lo_t sum_pick;
       lo_t annulus_pick;
-      offset = '0;
+
+      // Keep the lowest peak of the group
+      found = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        lowest[i] = peak_q[4*j+i] && !found;
+        found |= peak_q[4*j+i];
+      end
+
+      // Select its sums
       any_sat = 1'b0;
       sum_pick = '0;
       annulus_pick = '0;
       for (int i = 0; i < 4; i++) begin
-        if (seed_q[4*j+i]) begin
-          offset = 2'(i);
+        if (lowest[i]) begin
           any_sat |= window_sat_q[4*j+i];
           sum_pick |= sum_lo[4*j+i];
           annulus_pick |= annulus_lo[4*j+i];
         end
       end
-      valid_1[j] <= |seed_q[4*j+:4];
-      offset_1[j] <= offset;
+
+      valid_1[j] <= found;
       sat_1[j] <= any_sat;
       sum_lo_1[j] <= sum_pick;
       annulus_lo_1[j] <= annulus_pick;
-      pick[j] <= seed_q[4*j+:4];
-      digits_1[j] <= (|seed_q[4*j+:4]) ? DigitTable[ctl[5+HALF].eta] : '0;
+      pick[j] <= lowest;
+      digits_1[j] <= found ? DigitTable[ctl[5+HALF].eta] : '0;
     end
     low_1 <= LowTable[ctl[5+HALF].eta];
   end
@@ -130,7 +137,6 @@ module tcj_jet_pu
   // A row is kept as its selected and complemented multiple of A and its sign, which
   // also fills the bits below and above it. The next stage is then a carry-save tree alone.
   logic [N_JET_SLOTS-1:0] valid_2;
-  logic [N_JET_SLOTS-1:0][1:0] offset_2;
   logic [N_JET_SLOTS-1:0] sat_2;
   logic [N_JET_SLOTS-1:0][E_W-1:0] sum_2;
   logic [N_JET_SLOTS-1:0][K_DIGITS-1:0][E_W:0] part_2;
@@ -160,9 +166,8 @@ module tcj_jet_pu
       sum_2[j] <= {sum_pick, sum_lo_1[j]};
     end
     valid_2 <= valid_1;
-    offset_2 <= offset_1;
-    sat_2 <= sat_1;
-    low_2 <= low_1;
+    sat_2   <= sat_1;
+    low_2   <= low_1;
   end
 
   // Reduce 1024 S + 255 - A K to two rows
@@ -171,7 +176,6 @@ module tcj_jet_pu
   // carries the ones that this leaves out.
   logic [N_JET_SLOTS-1:0][1:0][Q_W-1:0] pair_3;
   logic [N_JET_SLOTS-1:0] valid_3;
-  logic [N_JET_SLOTS-1:0][1:0] offset_3;
   logic [N_JET_SLOTS-1:0] sat_3;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_product
@@ -203,8 +207,7 @@ module tcj_jet_pu
 
   always_ff @(posedge clk) begin
     valid_3 <= valid_2;
-    offset_3 <= offset_2;
-    sat_3 <= sat_2;
+    sat_3   <= sat_2;
   end
 
   // Add the low slice
@@ -213,7 +216,6 @@ module tcj_jet_pu
   logic [N_JET_SLOTS-1:0] low_carry_4;
   logic [N_JET_SLOTS-1:0][7:0] low_4;
   logic [N_JET_SLOTS-1:0] valid_4;
-  logic [N_JET_SLOTS-1:0][1:0] offset_4;
   logic [N_JET_SLOTS-1:0] sat_4;
 
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_low
@@ -237,8 +239,7 @@ module tcj_jet_pu
 
   always_ff @(posedge clk) begin
     valid_4 <= valid_3;
-    offset_4 <= offset_3;
-    sat_4 <= sat_3;
+    sat_4   <= sat_3;
   end
 
   // Add the middle slice and find the sign
@@ -266,8 +267,7 @@ module tcj_jet_pu
 
   always_ff @(posedge clk) begin
     slot_valid <= valid_4;
-    slot_offset <= offset_4;
-    slot_sat <= sat_4;
+    slot_sat   <= sat_4;
   end
 
 endmodule

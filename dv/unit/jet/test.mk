@@ -30,6 +30,7 @@ JET_SOURCES := \
 	rtl/units/tcj_jet_seed.sv \
 	rtl/units/tcj_jet_pu.sv \
 	rtl/units/tcj_jet_cal.sv \
+	rtl/units/tcj_plateau.sv \
 	rtl/units/tcj_jet.sv \
 	rtl/units/tcj_jet_chk.sv \
 	rtl/units/tcj_jet_bind.sv \
