@@ -16,9 +16,7 @@ module tcj_jet_chk
     input logic cand_last,
     input logic [ETA_BITS-1:0] cand_centre,
     input slot_t [N_JET_SLOTS-1:0] cand_slot,
-    // verilator lint_off UNUSEDSIGNAL
     input logic [N_PHI-1:0] peak,
-    // verilator lint_on UNUSEDSIGNAL
     input logic refill_wr,
     input logic refill_done
 );
@@ -71,17 +69,55 @@ module tcj_jet_chk
       cand_centre
   ) + 1'b1);
 
-  // Check that an empty slot is zero
+  // Check the slots of each centre
+  // A plateau is emitted at or after the strip of its seed, in any slot, and
+  // every slot holds a different seed tower.
   for (genvar j = 0; j < N_JET_SLOTS; j++) begin : g_slot
+    a_slot_eta :
+    assert property (
+      cand_valid && cand_slot[j].valid |-> cand_slot[j].obj.eta <= OBJ_ETA_W'(cand_centre)
+    );
+    a_slot_phi :
+    assert property (cand_valid && cand_slot[j].valid |-> int'(cand_slot[j].obj.phi) < N_PHI);
     a_slot_empty :
     assert property (cand_valid && !cand_slot[j].valid |-> cand_slot[j].obj == '0);
+    a_slot_idle :
+    assert property (!cand_valid |-> !cand_slot[j].valid);
+    for (genvar i = 0; i < j; i++) begin : g_pair
+      a_slot_unique :
+      assert property (
+        cand_valid && cand_slot[i].valid && cand_slot[j].valid
+          |-> {cand_slot[i].obj.eta, cand_slot[i].obj.phi} != {cand_slot[j].obj.eta, cand_slot[j].obj.phi}
+      );
+    end
   end
 
   // Check that the refill done follows its last write
   a_refill_done :
   assert property (refill_done |-> $past(refill_wr));
 
-  // Cover a refill
+  // Cover the most plateaus that can close at one centre
+  // Open plateaus are more than h columns apart, so at most N_PHI / (h + 1) of
+  // them close together, which can be fewer than the lanes in use.
+  localparam int MostClosing = N_PHI / (HALF + 1);
+  logic [N_JET_SLOTS-1:0] slot_valid;
+
+  always_comb begin
+    for (int j = 0; j < N_JET_SLOTS; j++) slot_valid[j] = cand_slot[j].valid;
+  end
+
+  c_all_slots :
+  cover property (cand_valid && $countones(slot_valid) == MostClosing);
+
+  // Cover a group of four with several peaks, and a refill
+  logic [N_JET_SLOTS-1:0] group_shared;
+
+  always_comb begin
+    for (int j = 0; j < N_JET_SLOTS; j++) group_shared[j] = !$onehot0(peak[4*j+:4]);
+  end
+
+  c_group_peaks :
+  cover property (|group_shared);
   c_refill :
   cover property (refill_done);
 
