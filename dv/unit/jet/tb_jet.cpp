@@ -105,31 +105,13 @@ int64_t pileup_k(int ce) {
   return (2048 * n_j + n_a) / (2 * n_a);
 }
 
-// Test the ring closure of value v at cp
-bool closure(const Event& ev, int ce, int cp) {
-  int v = ev.at(ce, cp);
-  int lowest = -1;
-  for (int q = 0; q < kPhi; q++) {
-    if (ev.at(ce, q) != v) continue;
-    if (lowest < 0) lowest = q;
-    bool left = false;
-    for (int d = 1; d <= kHalf; d++) left = left || ev.at(ce, q - d) == v;
-    if (!left) return false;
-  }
-  return lowest == cp;
-}
-
-bool is_seed(const Event& ev, int ce, int cp, int thr) {
+// A peak has no tower of its window above it
+bool is_peak(const Event& ev, int ce, int cp, int thr) {
   int v = ev.at(ce, cp);
   if (v < 1 || v < thr) return false;
-  bool closed = closure(ev, ce, cp);
   for (int e = ce - kHalf; e <= ce + kHalf; e++) {
     for (int d = -kHalf; d <= kHalf; d++) {
-      if (e == ce && d == 0) continue;
-      int u = ev.at(e, cp + d);
-      bool beats = v > u || (v == u && (e > ce || (e == ce && d > 0)));
-      if (!beats && v == u && e == ce && d < 0 && closed) beats = true;
-      if (!beats) return false;
+      if (ev.at(e, cp + d) > v) return false;
     }
   }
   return true;
@@ -170,34 +152,83 @@ Slot jet_of(const Event& ev, int ce, int cp, const Gains& gains, int round_shift
   return slot;
 }
 
-// Equal towers that are pairwise within h in eta and in phi
+// Towers placed as one plateau, all equal and joined by steps of at most h
 struct Plateau {
   int event = 0;
   int value = 0;
   std::vector<int> towers;
 };
 
+// Objects of one centre, in no particular slot order
 struct Centre {
   int event = 0;
   int eta = 0;
   std::vector<Slot> slots;
 };
 
-// Compact one centre's seeds into slots
-bool model_centre(const Event& ev, int ce, int thr, const Gains& gains, std::vector<Slot>& slots) {
-  bool ok = true;
-  slots.assign(kSlots, Slot());
-  for (int cp = 0; cp < kPhi; cp++) {
-    if (!is_seed(ev, ce, cp, thr)) continue;
-    if (slots[cp / 4].valid) {
-      std::printf("MODEL ERROR: two seeds in one group of four, event %s eta %d phi %d\n",
-                  ev.name.c_str(), ce, cp);
-      ok = false;
-    }
-    slots[cp / 4] = jet_of(ev, ce, cp, gains);
-  }
-  return ok;
+bool slot_before(const Slot& a, const Slot& b) {
+  if (a.eta != b.eta) return a.eta < b.eta;
+  return a.phi < b.phi;
 }
+
+int find_root(std::vector<int>& parent, int i) {
+  while (parent[i] != i) {
+    parent[i] = parent[parent[i]];
+    i = parent[i];
+  }
+  return i;
+}
+
+// Group the peaks into plateaus of linked peaks. Each plateau gives the jet of its
+// lowest-index peak, emitted at the centre h strips past its last peak strip, or at
+// the event's last strip.
+std::map<int, std::vector<Slot>> model_event(const Event& ev, int thr, const Gains& gains) {
+  int towers = kEta * kPhi;
+  std::vector<bool> peak(towers, false);
+  for (int i = 0; i < towers; i++) peak[i] = is_peak(ev, i / kPhi, i % kPhi, thr);
+
+  // Join linked peaks
+  std::vector<int> parent(towers);
+  for (int i = 0; i < towers; i++) parent[i] = i;
+  for (int i = 0; i < towers; i++) {
+    if (!peak[i]) continue;
+    int e = i / kPhi;
+    int p = i % kPhi;
+    for (int e2 = e; e2 <= std::min(e + kHalf, kEta - 1); e2++) {
+      for (int d = -kHalf; d <= kHalf; d++) {
+        int j = e2 * kPhi + ((p + d) % kPhi + kPhi) % kPhi;
+        if (j == i || !peak[j]) continue;
+        int a = find_root(parent, i);
+        int b = find_root(parent, j);
+        if (a != b) parent[std::max(a, b)] = std::min(a, b);
+      }
+    }
+  }
+
+  // Take the lowest index and the last strip of every plateau, in index order
+  std::map<int, int> seed_of;
+  std::map<int, int> last_of;
+  for (int i = 0; i < towers; i++) {
+    if (!peak[i]) continue;
+    int root = find_root(parent, i);
+    if (!seed_of.count(root)) seed_of[root] = i;
+    last_of[root] = i / kPhi;
+  }
+
+  std::map<int, std::vector<Slot>> centres;
+  for (const auto& [root, seed] : seed_of) {
+    int centre = std::min(last_of[root] + kHalf, kEta - 1);
+    centres[centre].push_back(jet_of(ev, seed / kPhi, seed % kPhi, gains));
+  }
+  for (auto& [centre, slots] : centres) std::sort(slots.begin(), slots.end(), slot_before);
+  return centres;
+}
+
+// Seed towers and their centres of a directed shape, worked out by hand
+struct Shape {
+  int event = 0;
+  std::vector<std::pair<int, int>> seeds;
+};
 
 // Queue and drive stimulus
 
@@ -235,7 +266,11 @@ class Bench {
   std::map<long, bool> expect_refill_;
   std::map<int, int> seeds_seen_;
   std::map<int, std::vector<int>> seed_towers_;
+  std::map<int, std::vector<int>> seed_centres_;
+  std::vector<std::map<int, std::vector<Slot>>> expect_objects_;
+  int most_slots_ = 0;
   std::vector<Plateau> plateaus_;
+  std::vector<Shape> shapes_;
   int unity_row_ = -1;
   int next_tag_ = 0;
 
@@ -251,9 +286,11 @@ class Bench {
   Event blank(const std::string& name, int bank);
   Event random_event(const std::string& name, int bank, int jets, bool coarse);
   void add_jet(Event& ev, int ce, int cp, int peak);
-  Event plateau_event(const std::string& name, int bank, std::vector<Plateau>& found);
+  Event plateau_event(const std::string& name, int bank, bool walks, std::vector<Plateau>& found);
   bool rounding_jet(Event& ev, int cp, int round_shift);
   void check_plateaus();
+  void expect_shape(int event, std::vector<std::pair<int, int>> seeds);
+  void check_shapes();
   int queue_event(const Event& ev);
   void queue_gap(int cycles);
   void run_schedule(bool refill);
@@ -272,10 +309,13 @@ void Bench::check_outputs() {
   auto found = expect_.find(cycle_);
   if (found == expect_.end()) {
     if (top_->cand_valid) fail("centre output where none was expected");
+    for (int j = 0; j < kSlots; j++) {
+      if (get_bits(top_->cand_slot, j * kSlotBits + 32, 1)) fail("valid slot outside a centre");
+    }
   } else {
     const Centre& centre = found->second;
     const Event& ev = events_[centre.event];
-    char what[160];
+    char what[256];
     if (!top_->cand_valid) {
       std::snprintf(what, sizeof what, "missing centre %d of event %s", centre.eta, ev.name.c_str());
       fail(what);
@@ -285,6 +325,7 @@ void Bench::check_outputs() {
       if (top_->cand_last != (centre.eta == kEta - 1)) fail("last marker");
       if (top_->cand_tag != uint32_t(ev.tag)) fail("tag");
       if (top_->cand_bank != uint32_t(ev.bank)) fail("bank");
+      std::vector<Slot> got_set;
       for (int j = 0; j < kSlots; j++) {
         int lsb = j * kSlotBits;
         Slot got;
@@ -293,20 +334,30 @@ void Bench::check_outputs() {
         got.phi = get_bits(top_->cand_slot, lsb + 22, 7);
         got.quality = get_bits(top_->cand_slot, lsb + 29, 3);
         got.valid = get_bits(top_->cand_slot, lsb + 32, 1);
-        Slot want = centre.slots[j];
-        if (!want.valid) want = Slot();
         if (got.valid) {
+          got_set.push_back(got);
           seeds_seen_[centre.event]++;
           seed_towers_[centre.event].push_back(int(got.eta) * kPhi + int(got.phi));
-        }
-        if (want.valid) checked_seeds_++;
-        if (!(got == want)) {
-          std::snprintf(what, sizeof what,
-                        "event %s centre %d slot %d: got v%d et %u eta %u phi %u q%u, want v%d et %u eta %u phi %u q%u",
-                        ev.name.c_str(), centre.eta, j, got.valid, got.et, got.eta, got.phi, got.quality,
-                        want.valid, want.et, want.eta, want.phi, want.quality);
+          seed_centres_[centre.event].push_back(centre.eta);
+        } else if (!(got == Slot())) {
+          std::snprintf(what, sizeof what, "event %s centre %d slot %d: empty slot with nonzero fields",
+                        ev.name.c_str(), centre.eta, j);
           fail(what);
         }
+      }
+      std::sort(got_set.begin(), got_set.end(), slot_before);
+      checked_seeds_ += long(centre.slots.size());
+      most_slots_ = std::max(most_slots_, int(got_set.size()));
+      size_t count = std::max(got_set.size(), centre.slots.size());
+      for (size_t k = 0; k < count; k++) {
+        Slot got = k < got_set.size() ? got_set[k] : Slot();
+        Slot want = k < centre.slots.size() ? centre.slots[k] : Slot();
+        if (got == want) continue;
+        std::snprintf(what, sizeof what,
+                      "event %s centre %d object %zu: got v%d et %u eta %u phi %u q%u, want v%d et %u eta %u phi %u q%u",
+                      ev.name.c_str(), centre.eta, k, got.valid, got.et, got.eta, got.phi, got.quality, want.valid,
+                      want.et, want.eta, want.phi, want.quality);
+        fail(what);
       }
     }
     checked_centres_++;
@@ -404,15 +455,18 @@ Event Bench::random_event(const std::string& name, int bank, int jets, bool coar
   return ev;
 }
 
-// Place equal-tower plateaus in boxes of (h + 1) x (h + 1), each a random subset of its
-// box, over a background below every plateau. Boxes are h + 1 apart, so no plateau
-// tower sees another plateau.
-Event Bench::plateau_event(const std::string& name, int bank, std::vector<Plateau>& found) {
+// Place equal-tower plateaus over a background below every plateau, with h + 1 free
+// rows and columns between their regions, so no plateau tower sees another plateau.
+// A box plateau is a random subset of an (h + 1) x (h + 1) box. A walk plateau steps
+// at most h in eta and phi at a time inside a (2h + 2) x (2h + 2) region, so it is
+// connected but can be wider than one window and bend back on itself.
+Event Bench::plateau_event(const std::string& name, int bank, bool walks, std::vector<Plateau>& found) {
   Event ev = blank(name, bank);
   for (auto& value : ev.et) {
     if (uniform(0, 99) < 40) value = uniform(0, 300);
   }
-  int stride = 2 * kHalf + 2;
+  int size = walks ? 2 * kHalf + 2 : kHalf + 1;
+  int stride = size + kHalf + 1;
   int eta_offset = uniform(0, stride - 1) - kHalf;
   int phi_offset = uniform(0, kPhi - 1);
   std::vector<int> used;
@@ -424,19 +478,31 @@ Event Bench::plateau_event(const std::string& name, int bank, std::vector<Platea
         plateau.value = uniform(400, 30000);
       } while (std::find(used.begin(), used.end(), plateau.value) != used.end());
       used.push_back(plateau.value);
-      bool full = uniform(0, 3) == 0;
-      std::vector<int> box;
-      for (int e = e0; e <= e0 + kHalf; e++) {
-        for (int d = 0; d <= kHalf; d++) {
-          if (e < 0 || e >= kEta) continue;
-          box.push_back(e * kPhi + (phi_offset + b + d) % kPhi);
+      int low = std::max(e0, 0);
+      int high = std::min(e0 + size - 1, kEta - 1);
+      if (low > high) continue;
+      auto index_of = [&](int e, int d) { return e * kPhi + (phi_offset + b + d) % kPhi; };
+      if (walks) {
+        int e = uniform(low, high);
+        int d = uniform(0, size - 1);
+        int steps = uniform(1, 12);
+        for (int k = 0; k < steps; k++) {
+          int index = index_of(e, d);
+          if (std::find(plateau.towers.begin(), plateau.towers.end(), index) == plateau.towers.end()) {
+            plateau.towers.push_back(index);
+          }
+          e = std::clamp(e + uniform(-kHalf, kHalf), low, high);
+          d = std::clamp(d + uniform(-kHalf, kHalf), 0, size - 1);
         }
+      } else {
+        bool full = uniform(0, 3) == 0;
+        for (int e = low; e <= high; e++) {
+          for (int d = 0; d < size; d++) {
+            if (full || uniform(0, 1) == 0) plateau.towers.push_back(index_of(e, d));
+          }
+        }
+        if (plateau.towers.empty()) plateau.towers.push_back(index_of(uniform(low, high), uniform(0, size - 1)));
       }
-      if (box.empty()) continue;
-      for (int index : box) {
-        if (full || uniform(0, 1) == 0) plateau.towers.push_back(index);
-      }
-      if (plateau.towers.empty()) plateau.towers.push_back(box[uniform(0, int(box.size()) - 1)]);
       for (int index : plateau.towers) ev.et[index] = plateau.value;
       found.push_back(plateau);
     }
@@ -480,32 +546,96 @@ bool Bench::rounding_jet(Event& ev, int cp, int round_shift) {
   return false;
 }
 
-// Every plateau must give exactly one seed, in the reference and in the design
+// Every placed plateau must give exactly one object, at its lowest tower and h strips
+// past its last strip, in the reference and in the design
 void Bench::check_plateaus() {
   int checked = 0;
   for (const Plateau& plateau : plateaus_) {
     const Event& ev = events_[plateau.event];
+    int lowest = *std::min_element(plateau.towers.begin(), plateau.towers.end());
+    int last = *std::max_element(plateau.towers.begin(), plateau.towers.end()) / kPhi;
+    int centre = std::min(last + kHalf, kEta - 1);
+    auto inside = [&](int tower) {
+      return std::find(plateau.towers.begin(), plateau.towers.end(), tower) != plateau.towers.end();
+    };
+
+    // Count the reference objects on the plateau
     int expected = 0;
-    int seen = 0;
-    for (int index : plateau.towers) {
-      if (is_seed(ev, index / kPhi, index % kPhi, thr_[ev.bank])) expected++;
-      for (int tower : seed_towers_[plateau.event]) seen += tower == index ? 1 : 0;
+    bool expected_place = false;
+    for (const auto& [at, slots] : expect_objects_[plateau.event]) {
+      for (const Slot& slot : slots) {
+        int tower = int(slot.eta) * kPhi + int(slot.phi);
+        if (!inside(tower)) continue;
+        expected++;
+        expected_place = tower == lowest && at == centre;
+      }
     }
-    char what[160];
-    if (expected != 1) {
-      std::snprintf(what, sizeof what, "reference gives %d seeds for a plateau of %zu towers at value %d", expected,
-                    plateau.towers.size(), plateau.value);
+
+    // Count the design objects on the plateau
+    int seen = 0;
+    bool seen_place = false;
+    const std::vector<int>& towers = seed_towers_[plateau.event];
+    for (size_t k = 0; k < towers.size(); k++) {
+      if (!inside(towers[k])) continue;
+      seen++;
+      seen_place = towers[k] == lowest && seed_centres_[plateau.event][k] == centre;
+    }
+
+    char what[200];
+    if (expected != 1 || !expected_place) {
+      std::snprintf(what, sizeof what,
+                    "reference gives %d objects for a plateau of %zu towers at value %d, lowest tower %d %s", expected,
+                    plateau.towers.size(), plateau.value, lowest, expected_place ? "in place" : "misplaced");
       fail(what);
     }
-    if (seen != 1) {
-      std::snprintf(what, sizeof what, "design gives %d seeds for a plateau of %zu towers at value %d in event %s",
-                    seen, plateau.towers.size(), plateau.value, ev.name.c_str());
+    if (seen != 1 || !seen_place) {
+      std::snprintf(what, sizeof what,
+                    "design gives %d objects for a plateau of %zu towers at value %d in event %s, lowest tower %d %s",
+                    seen, plateau.towers.size(), plateau.value, ev.name.c_str(), lowest,
+                    seen_place ? "in place" : "misplaced");
       fail(what);
     }
     checked++;
   }
   std::printf("  plateaus: %d checked, errors %ld\n", checked, errors_);
   if (checked < 20) fail("too few plateaus were checked");
+  plateaus_.clear();
+}
+
+void Bench::expect_shape(int event, std::vector<std::pair<int, int>> seeds) {
+  std::sort(seeds.begin(), seeds.end());
+  shapes_.push_back(Shape{event, seeds});
+}
+
+// Compare the seed towers and centres of every directed shape with its hand list
+void Bench::check_shapes() {
+  for (const Shape& shape : shapes_) {
+    const Event& ev = events_[shape.event];
+    std::vector<std::pair<int, int>> reference;
+    for (const auto& [centre, slots] : expect_objects_[shape.event]) {
+      for (const Slot& slot : slots) reference.push_back({int(slot.eta) * kPhi + int(slot.phi), centre});
+    }
+    std::sort(reference.begin(), reference.end());
+    std::vector<std::pair<int, int>> design;
+    const std::vector<int>& towers = seed_towers_[shape.event];
+    for (size_t k = 0; k < towers.size(); k++) design.push_back({towers[k], seed_centres_[shape.event][k]});
+    std::sort(design.begin(), design.end());
+    char what[200];
+    for (const auto* got : {&reference, &design}) {
+      if (*got == shape.seeds) continue;
+      std::snprintf(what, sizeof what, "%s of shape %s: %zu seeds, want %zu", got == &reference ? "reference" : "design",
+                    ev.name.c_str(), got->size(), shape.seeds.size());
+      fail(what);
+      for (const auto& [index, centre] : *got) {
+        std::printf("    got (%d, %d) at centre %d\n", index / kPhi, index % kPhi, centre);
+      }
+      for (const auto& [index, centre] : shape.seeds) {
+        std::printf("    want (%d, %d) at centre %d\n", index / kPhi, index % kPhi, centre);
+      }
+    }
+  }
+  std::printf("  shapes: %zu checked, errors %ld\n", shapes_.size(), errors_);
+  shapes_.clear();
 }
 
 int Bench::queue_event(const Event& source) {
@@ -513,6 +643,7 @@ int Bench::queue_event(const Event& source) {
   ev.tag = next_tag_;
   next_tag_ = (next_tag_ + 1) % 8;
   events_.push_back(ev);
+  expect_objects_.push_back(model_event(ev, thr_[ev.bank], gains_));
   int index = int(events_.size()) - 1;
   for (int e = 0; e < kEta; e++) schedule_.push_back(Cycle{index, e, false});
   return index;
@@ -565,7 +696,8 @@ void Bench::run_schedule(bool refill) {
       Centre centre;
       centre.event = slot.event;
       centre.eta = e;
-      if (!model_centre(ev, e, thr_[ev.bank], gains_, centre.slots)) errors_++;
+      auto objects = expect_objects_[slot.event].find(e);
+      if (objects != expect_objects_[slot.event].end()) centre.slots = objects->second;
       if (!dropped) expect_[sample + kLatency - 1] = centre;
       if (!dropped && gains_.bad[ev.bank][e]) expect_flag_[sample + kLatency - 4] = ev.tag;
       if (refill && e == kEta - 1) expect_refill_[sample + kHalf + 10] = true;
@@ -609,6 +741,13 @@ int Bench::run() {
               unity_row_);
 
   // Queue directed shapes
+  // Each shape lists its seed towers and the centres that carry them, worked out
+  // by hand from the plateau rule, and both the reference and the design must
+  // give exactly that list.
+  constexpr int kValue = 2500;
+  auto put = [](Event& ev, int e, int p, int value) { ev.et[e * kPhi + ((p % kPhi) + kPhi) % kPhi] = value; };
+  auto closes = [](int last) { return std::min(last + kHalf, kEta - 1); };
+  auto tower = [](int e, int p) { return e * kPhi + ((p % kPhi) + kPhi) % kPhi; };
   int straddle = -1;
   {
     Event ev = blank("straddle", 0);
@@ -616,40 +755,162 @@ int Bench::run() {
     add_jet(ev, 3, kPhi - 1, 6000);
     straddle = queue_event(ev);
   }
-  int plateau = -1;
   {
-    Event ev = blank("plateau", 0);
+    Event ev = blank("block across phi zero", 0);
     for (int e = 10; e <= 12; e++)
-      for (int d = -3; d <= 1; d++) ev.et[e * kPhi + (d + kPhi) % kPhi] = 5000;
-    plateau = queue_event(ev);
+      for (int d = -3; d <= 1; d++) put(ev, e, d, 5000);
+    expect_shape(queue_event(ev), {{tower(10, 0), closes(12)}});
   }
-  int strip_ring = -1;
   {
     Event ev = blank("equal strip", 0);
-    for (int p = 0; p < kPhi; p++) ev.et[7 * kPhi + p] = 2500;
-    strip_ring = queue_event(ev);
+    for (int p = 0; p < kPhi; p++) put(ev, 7, p, kValue);
+    expect_shape(queue_event(ev), {{tower(7, 0), closes(7)}});
   }
-  int ring_run = -1;
   {
     Event ev = blank("ring above run", 0);
-    for (int p = 0; p < kPhi; p++) ev.et[7 * kPhi + p] = 2600;
-    for (int p = 10; p <= 12; p++) ev.et[6 * kPhi + p] = 2600;
-    ring_run = queue_event(ev);
+    for (int p = 0; p < kPhi; p++) put(ev, 7, p, 2600);
+    for (int p = 10; p <= 12; p++) put(ev, 6, p, 2600);
+    expect_shape(queue_event(ev), {{tower(6, 10), closes(7)}});
   }
-  int threshold = -1;
+  {
+    Event ev = blank("pair across phi zero", 0);
+    put(ev, 5, kPhi - 1, kValue);
+    put(ev, 5, 0, kValue);
+    expect_shape(queue_event(ev), {{tower(5, 0), closes(5)}});
+  }
   {
     Event ev = blank("threshold", 0);
-    ev.et[5 * kPhi + 10] = thr_[0];
-    ev.et[(kEta / 2) * kPhi + 20] = thr_[0] - 1;
-    ev.et[(kEta - 3) * kPhi + 3] = thr_[0] + 1;
-    threshold = queue_event(ev);
+    put(ev, 5, 10, thr_[0]);
+    put(ev, kEta / 2, 20, thr_[0] - 1);
+    put(ev, kEta - 3, 3, thr_[0] + 1);
+    expect_shape(queue_event(ev), {{tower(5, 10), closes(5)}, {tower(kEta - 3, 3), kEta - 1}});
   }
-  int flat = -1;
   {
     Event ev = blank("equal event", 0);
     for (auto& value : ev.et) value = 777;
-    flat = queue_event(ev);
+    expect_shape(queue_event(ev), {{tower(0, 0), kEta - 1}});
   }
+
+  // Two arms that meet at a bar. The right arm starts a strip earlier, so its seed
+  // wins although the left arm's sector is lower.
+  {
+    Event ev = blank("U", 0);
+    int top = 2;
+    int bar = top + kHalf + 2;
+    int left = kPhi / 4;
+    int right = left + 2 * kHalf + 2;
+    for (int e = top; e <= bar; e++) put(ev, e, left, kValue);
+    for (int e = top - 1; e <= bar; e++) put(ev, e, right, kValue);
+    for (int p = left; p <= right; p++) put(ev, bar, p, kValue);
+    expect_shape(queue_event(ev), {{tower(top - 1, right), closes(bar)}});
+  }
+  {
+    Event ev = blank("U across phi zero", 1);
+    int top = 1;
+    int bar = top + kHalf + 1;
+    for (int e = top; e <= bar; e++) {
+      put(ev, e, -kHalf - 1, kValue);
+      put(ev, e, kHalf + 1, kValue);
+    }
+    for (int p = -kHalf - 1; p <= kHalf + 1; p++) put(ev, bar, p, kValue);
+    expect_shape(queue_event(ev), {{tower(top, kHalf + 1), closes(bar)}});
+  }
+
+  // A bar that splits into two arms of different lengths, so the plateau's home
+  // moves when the lower arm ends
+  {
+    Event ev = blank("inverted U", 0);
+    int top = 1;
+    int left = 2;
+    int right = left + 3 * kHalf;
+    for (int p = left; p <= right; p++) put(ev, top, p, kValue);
+    for (int e = top; e <= top + kHalf + 1; e++) put(ev, e, left, kValue);
+    for (int e = top; e <= top + 2 * kHalf + 1; e++) put(ev, e, right, kValue);
+    expect_shape(queue_event(ev), {{tower(top, left), closes(top + 2 * kHalf + 1)}});
+  }
+
+  // A square outline wider than the window, across phi zero
+  {
+    Event ev = blank("ring", 0);
+    int top = 1;
+    int side = 2 * kHalf + 2;
+    int left = kPhi - kHalf;
+    for (int d = 0; d <= side; d++) {
+      put(ev, top, left + d, kValue);
+      put(ev, top + side, left + d, kValue);
+    }
+    for (int e = top; e <= top + side; e++) {
+      put(ev, e, left, kValue);
+      put(ev, e, left + side, kValue);
+    }
+    expect_shape(queue_event(ev), {{tower(top, 0), closes(top + side)}});
+  }
+
+  // A chain from the first strip to the last, stepping two columns per strip
+  {
+    Event ev = blank("diagonal chain", 1);
+    for (int e = 0; e < kEta; e++) put(ev, e, 5 + 2 * e, kValue);
+    expect_shape(queue_event(ev), {{tower(0, 5), kEta - 1}});
+  }
+
+  // Peaks h strips apart link, h + 1 strips apart do not, in one column and on a diagonal
+  {
+    Event ev = blank("column reach", 0);
+    int top = 1;
+    int near = 2;
+    int far = near + 2 * kHalf + 2;
+    put(ev, top, near, kValue);
+    put(ev, top + kHalf, near, kValue);
+    put(ev, top, far, kValue);
+    put(ev, top + kHalf + 1, far, kValue);
+    expect_shape(queue_event(ev), {{tower(top, near), closes(top + kHalf)},
+                                   {tower(top, far), closes(top)},
+                                   {tower(top + kHalf + 1, far), closes(top + kHalf + 1)}});
+  }
+  {
+    Event ev = blank("diagonal reach", 1);
+    int top = 1;
+    int near = kPhi - 2;
+    int far = near + 2 * kHalf + 2;
+    put(ev, top, near, kValue);
+    put(ev, top + kHalf, near + kHalf, kValue);
+    put(ev, top, far, kValue);
+    put(ev, top + 1, far + kHalf + 1, kValue);
+    expect_shape(queue_event(ev), {{tower(top, near), closes(top + kHalf)},
+                                   {tower(top, far), closes(top)},
+                                   {tower(top + 1, far + kHalf + 1), closes(top + 1)}});
+  }
+
+  // The most plateaus that can close together, h + 1 columns apart in one strip,
+  // in the first, a middle and the last strip
+  {
+    int most = kPhi / (kHalf + 1);
+    int middle = kEta / 2 - 1;
+    Event ev = blank("most plateaus", 0);
+    std::vector<std::pair<int, int>> seeds;
+    for (int row : {0, middle, kEta - 1}) {
+      for (int k = 0; k < most; k++) {
+        put(ev, row, k * (kHalf + 1), kValue + row);
+        seeds.push_back({tower(row, k * (kHalf + 1)), closes(row)});
+      }
+    }
+    expect_shape(queue_event(ev), seeds);
+  }
+
+  // Arms of random length down to one full-ring bar, so every open plateau merges
+  for (int i = 0; i < 3; i++) {
+    Event ev = blank("comb", i % 2);
+    int bar = kHalf + 3;
+    int best = kEta * kPhi;
+    for (int p = 0; p + 2 * kHalf + 2 <= kPhi; p += 2 * kHalf + 2) {
+      int top = uniform(0, bar - 1);
+      for (int e = top; e < bar; e++) put(ev, e, p + i, kValue);
+      best = std::min(best, tower(top, p + i));
+    }
+    for (int p = 0; p < kPhi; p++) put(ev, bar, p, kValue);
+    expect_shape(queue_event(ev), {{best, closes(bar)}});
+  }
+
   {
     Event ev = random_event("saturated", 0, 3, false);
     for (int i = 0; i < 6; i++) {
@@ -700,21 +961,15 @@ int Bench::run() {
   run_schedule(false);
   std::printf("  directed events: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_,
               errors_);
-  if (seeds_seen_[plateau] != 1) fail("plateau across phi zero must give exactly one seed");
-  if (seeds_seen_[strip_ring] != 1) fail("equal strip must give exactly one seed");
-  if (seeds_seen_[flat] != 1) fail("equal event must give exactly one seed");
-  if (seeds_seen_[ring_run] != 2) fail("closed ring above a short run must give two seeds");
-  if (seeds_seen_[threshold] != 2) fail("towers at and above the threshold must seed, one below must not");
+  check_shapes();
   if (seeds_seen_[straddle] < 1) fail("jet across phi zero not found");
-  std::printf("  seeds: plateau %d, equal strip %d, ring above run %d, equal event %d, straddle %d\n",
-              seeds_seen_[plateau], seeds_seen_[strip_ring], seeds_seen_[ring_run], seeds_seen_[flat],
-              seeds_seen_[straddle]);
 
-  // Run plateaus that fit in one window
-  for (int i = 0; i < 6; i++) {
+  // Run plateaus in boxes of one window and walks wider than one
+  for (int i = 0; i < 12; i++) {
     std::vector<Plateau> found;
     int bank = i % 2;
-    Event ev = plateau_event("plateaus", bank, found);
+    bool walks = i >= 4;
+    Event ev = plateau_event(walks ? "plateau walks" : "plateau boxes", bank, walks, found);
     int index = queue_event(ev);
     for (Plateau& plateau : found) {
       plateau.event = index;
@@ -723,6 +978,21 @@ int Bench::run() {
   }
   run_schedule(false);
   check_plateaus();
+
+  // Run sparse equal peaks of two values over a low background, so plateaus of any
+  // shape start, merge and close in every strip
+  for (int i = 0; i < 8; i++) {
+    Event ev = blank("peak soup", i % 2);
+    int density = 1 << (i % 4);
+    for (auto& value : ev.et) {
+      if (uniform(0, 99) < 30) value = uniform(0, 200);
+      if (uniform(0, 99) < density) value = uniform(0, 2) == 0 ? 3000 : 2000;
+    }
+    queue_event(ev);
+    if (uniform(0, 2) == 0) queue_gap(uniform(1, 5));
+  }
+  run_schedule(false);
+  std::printf("  peak soup: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_, errors_);
 
   // Run random events on both banks, with gaps and many ties
   for (int i = 0; i < 24; i++) {
@@ -762,7 +1032,9 @@ int Bench::run() {
   top_->live_bank = 0;
   std::printf("  refill: %ld centres, %ld seeds checked, errors %ld\n", checked_centres_, checked_seeds_, errors_);
 
-  std::printf("  parity posts %ld, refill pulses %ld\n", checked_posts_, checked_refills_);
+  std::printf("  parity posts %ld, refill pulses %ld, most objects at one centre %d\n", checked_posts_,
+              checked_refills_, most_slots_);
+  if (most_slots_ != kPhi / (kHalf + 1)) fail("no centre carried the most plateaus that can close together");
   if (checked_posts_ == 0) fail("no gain parity post was checked");
   if (checked_refills_ != 1) fail("exactly one refill pulse was expected");
   bool pass = errors_ == 0 && checked_seeds_ > 0;
