@@ -148,12 +148,15 @@ module tcj_egc
 
   // Compare each centre tower, one edge before its seed stage, with its
   // right neighbour, with the three towers above it in eta and with the seed
-  // threshold. The centre after this one reads the second set, delayed, as its
-  // lower row, so every pair of towers is compared once.
+  // threshold. Every pair is compared once, for order and for equality, so
+  // that both sides of the pair can take a non-strict test from one compare.
+  // The centre after this one reads the second set, delayed, as its lower row.
   logic [15:0] seed_thr;
   logic [N_PHI-1:0] right_ge;
+  logic [N_PHI-1:0] right_eq;
   logic [N_PHI-1:0][2:0] upper_ge;
-  logic [N_PHI-1:0][2:0] lower_ge;
+  logic [N_PHI-1:0][2:0] upper_eq;
+  logic [N_PHI-1:0][2:0] lower_above;
   logic [N_PHI-1:0] above_thr;
 
   // Select the seed threshold one edge ahead of the compares
@@ -163,23 +166,19 @@ module tcj_egc
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < N_PHI; p++) begin
-      right_ge[p] <= sr_et[Centre-1][p] >= sr_et[Centre-1][(p+1)%N_PHI];
+      right_ge[p]  <= sr_et[Centre-1][p] >= sr_et[Centre-1][(p+1)%N_PHI];
+      right_eq[p]  <= sr_et[Centre-1][p] == sr_et[Centre-1][(p+1)%N_PHI];
       above_thr[p] <= (sr_et[Centre-1][p] != '0) && (16'(sr_et[Centre-1][p]) >= seed_thr);
       for (int d = 0; d < 3; d++) begin
         upper_ge[p][d] <= sr_et[Centre-1][p] >= sr_et[Centre-2][(p+N_PHI+d-1)%N_PHI];
+        upper_eq[p][d] <= sr_et[Centre-1][p] == sr_et[Centre-2][(p+N_PHI+d-1)%N_PHI];
       end
     end
-    lower_ge <= upper_ge;
+    lower_above <= upper_ge & ~upper_eq;
   end
 
-  // Seeds: strictly above the lower row and the left neighbour, at least
-  // the upper row and the right neighbour. A strip of equal towers seeds
-  // at phi 0, where the left tie counts as beaten. Around the ring, every
-  // tower at least its right neighbour means all are equal.
-  logic ring_equal;
-  logic [N_PHI-1:0] seed;
-
-  assign ring_equal = &right_ge;
+  // Find the peaks, at least every tower of their 3 x 3 window
+  logic [N_PHI-1:0] peak;
 
   always_comb begin
     int left;
@@ -187,10 +186,21 @@ module tcj_egc
     for (int p = 0; p < N_PHI; p++) begin
       left = (p + N_PHI - 1) % N_PHI;
       right = (p + 1) % N_PHI;
-      seed[p] = row_live[2] && above_thr[p]
-          && right_ge[p] && (!right_ge[left] || (p == 0 && ring_equal))
+      peak[p] = row_live[2] && above_thr[p]
+          && right_ge[p] && (!right_ge[left] || right_eq[left])
           && (!row_live[3] || &upper_ge[p])
-          && (!row_live[1] || !(lower_ge[left][2] || lower_ge[p][1] || lower_ge[right][0]));
+          && (!row_live[1]
+              || !(lower_above[left][2] || lower_above[p][1] || lower_above[right][0]));
+    end
+  end
+
+  // Give each slot one peak, the even phi when both are peaks
+  logic [Slots-1:0][1:0] slot_peak;
+
+  always_comb begin
+    for (int j = 0; j < Slots; j++) begin
+      slot_peak[j][0] = peak[2*j];
+      slot_peak[j][1] = peak[2*j+1] && !peak[2*j];
     end
   end
 
@@ -206,19 +216,19 @@ module tcj_egc
   end
 
   // Window box sums, shared by every slot
-  logic [Slots-1:0] slot_odd_seed;
+  logic [Slots-1:0] slot_odd_peak;
   logic [Slots-1:0][1:0][EGC_BOX5_W-1:0] box5;
   logic [Slots-1:0][1:0][EGC_BOX7_W-1:0] box7;
 
   always_comb begin
-    for (int j = 0; j < Slots; j++) slot_odd_seed[j] = seed[2*j+1];
+    for (int j = 0; j < Slots; j++) slot_odd_peak[j] = slot_peak[j][1];
   end
 
   tcj_egc_box u_box (
       .clk  (clk),
       .lower(box_lower),
       .upper(box_upper),
-      .odd  (slot_odd_seed),
+      .odd  (slot_odd_peak),
       .box5 (box5),
       .box7 (box7)
   );
@@ -234,9 +244,7 @@ module tcj_egc
   assign tau_iso_base  = cfg.thr[mark_bank[IsoStage-1]].tau_iso_base;
   assign tau_iso_slope = cfg.thr[mark_bank[IsoStage-1]].tau_iso_slope;
 
-  // Slots: seed at phi 2j or 2j+1
-  logic [Slots-1:0] slot_seed;
-  logic [Slots-1:0] slot_odd;
+  // Slots: object of the peak at phi 2j or 2j+1
   logic [Slots-1:0] slot_eg_valid;
   logic [Slots-1:0] slot_em;
   logic [Slots-1:0][OBJ_ET_W-1:0] slot_eg_et;
@@ -269,7 +277,7 @@ module tcj_egc
 
     tcj_egc_slot u_slot (
         .clk          (clk),
-        .seed         (seed[2*j+1:2*j]),
+        .seed         (slot_peak[j]),
         .eg_pass      (sr_eg_pass[Centre+1][2*j+1:2*j]),
         .em           (sr_em[Centre+1][2*j+1:2*j]),
         .et           (win_et),
@@ -282,8 +290,6 @@ module tcj_egc
         .eg_iso_slope (eg_iso_slope),
         .tau_iso_base (tau_iso_base),
         .tau_iso_slope(tau_iso_slope),
-        .out_seed     (slot_seed[j]),
-        .out_odd      (slot_odd[j]),
         .out_eg_valid (slot_eg_valid[j]),
         .out_em       (slot_em[j]),
         .out_eg_et    (slot_eg_et[j]),
@@ -295,44 +301,104 @@ module tcj_egc
     );
   end
 
-  // Objects from the slot results, empty slots zero
-  slot_t [Slots-1:0] eg_obj;
-  slot_t [Slots-1:0] tau_obj;
-  logic [ETA_BITS-1:0] obj_eta;
+  // Pack each slot's objects for the plateau tracker. The e/gamma fields of a
+  // slot that failed the cuts are zeroed here, so the outputs only gate the
+  // seed position.
+  typedef struct packed {
+    logic eg_valid;
+    logic [OBJ_ET_W-1:0] eg_et;
+    logic [OBJ_QUAL_W-1:0] eg_quality;
+    logic [OBJ_ET_W-1:0] tau_et;
+    logic [OBJ_QUAL_W-1:0] tau_quality;
+  } group_t;
 
-  assign obj_eta = mark_eta[Latency-2];
+  localparam int GroupW = $bits(group_t);
+
+  group_t [Slots-1:0] group_obj;
+  group_t [Slots-1:0] group_q;
 
   always_comb begin
     for (int j = 0; j < Slots; j++) begin
-      eg_obj[j]  = '0;
-      tau_obj[j] = '0;
+      group_obj[j] = '0;
       if (slot_eg_valid[j]) begin
-        eg_obj[j].valid = 1'b1;
-        eg_obj[j].obj.et = slot_eg_et[j];
-        eg_obj[j].obj.eta = OBJ_ETA_W'(obj_eta);
-        eg_obj[j].obj.phi = OBJ_PHI_W'(2 * j) | OBJ_PHI_W'(slot_odd[j]);
-        eg_obj[j].obj.quality[QUAL_EG_ISO] = slot_eg_iso[j];
-        eg_obj[j].obj.quality[QUAL_EG_EM] = slot_em[j];
-        eg_obj[j].obj.quality[QUAL_EG_SAT] = slot_eg_sat[j];
+        group_obj[j].eg_valid = 1'b1;
+        group_obj[j].eg_et = slot_eg_et[j];
+        group_obj[j].eg_quality[QUAL_EG_ISO] = slot_eg_iso[j];
+        group_obj[j].eg_quality[QUAL_EG_EM] = slot_em[j];
+        group_obj[j].eg_quality[QUAL_EG_SAT] = slot_eg_sat[j];
       end
-      if (slot_seed[j]) begin
-        tau_obj[j].valid = 1'b1;
-        tau_obj[j].obj.et = slot_tau_et[j];
-        tau_obj[j].obj.eta = OBJ_ETA_W'(obj_eta);
-        tau_obj[j].obj.phi = OBJ_PHI_W'(2 * j) | OBJ_PHI_W'(slot_odd[j]);
-        tau_obj[j].obj.quality[QUAL_EG_ISO] = slot_tau_iso[j];
-        tau_obj[j].obj.quality[QUAL_EG_SAT] = slot_tau_sat[j];
-      end
+      group_obj[j].tau_et = slot_tau_et[j];
+      group_obj[j].tau_quality[QUAL_EG_ISO] = slot_tau_iso[j];
+      group_obj[j].tau_quality[QUAL_EG_SAT] = slot_tau_sat[j];
     end
   end
 
-  // Register the slots at the centre's edge
-  slot_t [Slots-1:0] eg_out;
-  slot_t [Slots-1:0] tau_out;
+  // Register the slot objects at the centre's edge
+  always_ff @(posedge clk) begin
+    group_q <= group_obj;
+  end
+
+  // Register the peaks for the tracker, in step with the markers of entry
+  // PeakStage. The group objects of the same strip reach group_q PlateauDelay
+  // edges later.
+  localparam int PeakStage = Centre + 1;
+  localparam int PlateauDelay = Latency - 1 - PeakStage;
+
+  logic [N_PHI-1:0] peak_q;
 
   always_ff @(posedge clk) begin
-    eg_out  <= eg_obj;
-    tau_out <= tau_obj;
+    peak_q <= peak;
+  end
+
+  // Keep one seed per plateau and emit it where the plateau closes
+  logic [Slots-1:0] lane_valid;
+  logic [Slots-1:0][ETA_BITS-1:0] lane_eta;
+  logic [Slots-1:0][PHI_BITS-1:0] lane_phi;
+  group_t [Slots-1:0] lane_obj;
+
+  tcj_plateau #(
+      .HALF      (1),
+      .GROUP_COLS(2),
+      .PAY_W     (GroupW),
+      .DELAY     (PlateauDelay)
+  ) u_plateau (
+      .clk       (clk),
+      .clear     (clear),
+      .peak_valid(mark_valid[PeakStage]),
+      .peak_first(mark_first[PeakStage]),
+      .peak_last (mark_last[PeakStage]),
+      .peak_eta  (mark_eta[PeakStage]),
+      .peak      (peak_q),
+      .pay       (group_q),
+      .lane_valid(lane_valid),
+      .lane_eta  (lane_eta),
+      .lane_phi  (lane_phi),
+      .lane_pay  (lane_obj)
+  );
+
+  // Drive the slots from the lanes. A lane of no plateau is zero, so only the
+  // e/gamma position needs a gate.
+  slot_t [Slots-1:0] eg_slot;
+  slot_t [Slots-1:0] tau_slot;
+
+  always_comb begin
+    for (int u = 0; u < Slots; u++) begin
+      tau_slot[u] = '0;
+      tau_slot[u].valid = lane_valid[u];
+      tau_slot[u].obj.et = lane_obj[u].tau_et;
+      tau_slot[u].obj.eta = OBJ_ETA_W'(lane_eta[u]);
+      tau_slot[u].obj.phi = OBJ_PHI_W'(lane_phi[u]);
+      tau_slot[u].obj.quality = lane_obj[u].tau_quality;
+
+      eg_slot[u] = '0;
+      eg_slot[u].valid = lane_obj[u].eg_valid;
+      eg_slot[u].obj.et = lane_obj[u].eg_et;
+      eg_slot[u].obj.quality = lane_obj[u].eg_quality;
+      if (lane_obj[u].eg_valid) begin
+        eg_slot[u].obj.eta = OBJ_ETA_W'(lane_eta[u]);
+        eg_slot[u].obj.phi = OBJ_PHI_W'(lane_phi[u]);
+      end
+    end
   end
 
   assign eg.valid   = mark_valid[Latency-1];
@@ -341,7 +407,7 @@ module tcj_egc
   assign eg.centre  = mark_eta[Latency-1];
   assign eg.tag     = mark_tag[Latency-1];
   assign eg.bank    = mark_bank[Latency-1];
-  assign eg.slot    = eg_out;
+  assign eg.slot    = eg_slot;
 
   assign tau.valid  = mark_valid[Latency-1];
   assign tau.first  = mark_first[Latency-1];
@@ -349,6 +415,6 @@ module tcj_egc
   assign tau.centre = mark_eta[Latency-1];
   assign tau.tag    = mark_tag[Latency-1];
   assign tau.bank   = mark_bank[Latency-1];
-  assign tau.slot   = tau_out;
+  assign tau.slot   = tau_slot;
 
 endmodule

@@ -10,7 +10,7 @@ module tcj_egc_box
     input logic [3:0][N_PHI-1:0][CET_W-1:0] lower,
     input logic [N_PHI-1:0][CET_W-1:0] upper,
 
-    // Seed at the odd phi of each slot, unregistered from the seed stage
+    // Slots that took the peak at their odd phi, unregistered from the seed stage
     input logic [N_EG_SLOTS-1:0] odd,
 
     // 5x5 and 5x7 sums around each slot's seed, carry-save, four stages after odd

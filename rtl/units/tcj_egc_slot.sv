@@ -5,8 +5,8 @@ module tcj_egc_slot
 (
     input logic clk,
 
-    // Seed candidates at the even and odd phi of the slot, unregistered from
-    // the seed stage
+    // Peak taken by the slot at its even or odd phi, at most one of the two,
+    // unregistered from the seed stage
     input logic [1:0] seed,
 
     // Cluster rows -1..1 at indices 1..3 and columns slot phi -2..+3 at 1..6, with
@@ -30,8 +30,6 @@ module tcj_egc_slot
     input logic [15:0] tau_iso_base,
     input logic [ 7:0] tau_iso_slope,
 
-    output logic out_seed,
-    output logic out_odd,
     output logic out_eg_valid,
     output logic out_em,
     output logic [OBJ_ET_W-1:0] out_eg_et,
@@ -57,8 +55,7 @@ module tcj_egc_slot
     $error("tcj_egc_slot: the cluster trees must end in two rows after two stages");
   end
 
-  // Register the seed candidates in the slot, so that each copy drives only
-  // its own slot
+  // Register the seed in the slot, so that each copy drives only its own slot
   logic [1:0] seed_q;
 
   always_ff @(posedge clk) begin
@@ -148,23 +145,21 @@ module tcj_egc_slot
   end
 
   // Carry the candidate bits and the saturation flags to the output register
-  localparam int Marks = 4;
+  localparam int Marks = 2;
   localparam int Delay = 5;
 
   logic [Delay:1][Marks-1:0] marks_q;
   logic [Delay:2][1:0] sat_q;
-  logic found_q;
-  logic odd_q;
   logic eg_valid_q;
   logic em_q;
   logic eg_sat_q;
   logic tau_sat_q;
 
-  assign {found_q, odd_q, eg_valid_q, em_q} = marks_q[Delay];
+  assign {eg_valid_q, em_q} = marks_q[Delay];
   assign {eg_sat_q, tau_sat_q} = sat_q[Delay];
 
   always_ff @(posedge clk) begin
-    marks_q[1] <= {|seed_q, seed_q[1], |(seed_q & eg_pass), em[seed_q[1]]};
+    marks_q[1] <= {|(seed_q & eg_pass), em[seed_q[1]]};
     sat_q[2]   <= {eg_sat, tau_sat};
     for (int k = 2; k <= Delay; k++) marks_q[k] <= marks_q[k-1];
     for (int k = 3; k <= Delay; k++) sat_q[k] <= sat_q[k-1];
@@ -327,8 +322,6 @@ module tcj_egc_slot
   assign tau_margin = tau_m_sum + tau_m_carry;
 
   always_ff @(posedge clk) begin
-    out_seed <= found_q;
-    out_odd <= odd_q;
     out_eg_valid <= eg_valid_q;
     out_em <= em_q;
     out_eg_sat <= eg_sat_q;

@@ -15,8 +15,18 @@ package egc_model_pkg;
     int plateaus;
   } event_t;
 
-  typedef slot_t eg_slots_t[N_EG_SLOTS];
-  typedef slot_t tau_slots_t[N_TAU_SLOTS];
+  // One plateau's seed objects, the centre that emits them, and what the
+  // plateau looked like
+  typedef struct {
+    int centre;
+    int peaks;
+    int rows;
+    bit split;
+    bit wraps;
+    bit ring;
+    slot_t eg;
+    slot_t tau;
+  } cand_t;
 
   // Methods stay out of line in the generated model
   class egc_ref;
@@ -30,38 +40,19 @@ package egc_model_pkg;
       return ev.sat[e][(p%N_PHI+N_PHI)%N_PHI];
     endfunction
 
-    // The centre beats a tower that is lower, or equal and following it
-    static function bit beats(input int v, input int u, input int de, input int dp);
-      return v > u || (v == u && (de > 0 || (de == 0 && dp > 0)));
+    static function int wrap(input int p);
+      return (p % N_PHI + N_PHI) % N_PHI;
     endfunction
 
-    // Every tower of value v has another of value v at offset -1
-    static function bit ring_closed(input event_t ev, input int e, input int v);
-      for (int p = 0; p < N_PHI; p++) begin
-        if (value(ev, e, p) == v && value(ev, e, p - 1) != v) return 0;
-      end
-      return 1;
-    endfunction
-
-    static function int lowest_phi(input event_t ev, input int e, input int v);
-      for (int p = 0; p < N_PHI; p++) if (value(ev, e, p) == v) return p;
-      return -1;
-    endfunction
-
-    static function bit is_seed(input event_t ev, input thr_t thr, input int ce, input int cp);
+    // A peak is at least 1 and the seed threshold, and no tower of its 3 x 3
+    // window is above it
+    static function bit is_peak(input event_t ev, input thr_t thr, input int ce, input int cp);
       int v;
-      int u;
-      bit closure;
       v = value(ev, ce, cp);
       if (v < 1 || v < int'(thr.eg_seed_thr)) return 0;
-      closure = ring_closed(ev, ce, v) && lowest_phi(ev, ce, v) == cp;
       for (int de = -1; de <= 1; de++) begin
         for (int dp = -1; dp <= 1; dp++) begin
-          if (de == 0 && dp == 0) continue;
-          u = value(ev, ce + de, cp + dp);
-          if (beats(v, u, de, dp)) continue;
-          if (closure && de == 0 && dp < 0 && u == v) continue;
-          return 0;
+          if (value(ev, ce + de, cp + dp) > v) return 0;
         end
       end
       return 1;
@@ -120,21 +111,76 @@ package egc_model_pkg;
       return s;
     endfunction
 
-    // Slots of one centre
-    static function void centre(input event_t ev, input thr_t thr, input int ce,
-                                output eg_slots_t eg, output tau_slots_t tau);
-      for (int j = 0; j < N_EG_SLOTS; j++) begin
-        eg[j]  = '0;
-        tau[j] = '0;
+    // Count the pieces of one strip of a plateau, linked through phi neighbours
+    static function int pieces(input bit member[N_PHI]);
+      int count;
+      count = 0;
+      for (int p = 0; p < N_PHI; p++) if (member[p] && !member[wrap(p-1)]) count++;
+      if (count == 0 && member[0]) count = 1;
+      return count;
+    endfunction
+
+    // Find every plateau of linked peaks and its seed, the peak of lowest index.
+    // Towers are visited in index order, so the first peak of a plateau is its seed.
+    static function void plateaus(input event_t ev, input thr_t thr, output cand_t found[$]);
+      bit peak[N_ETA][N_PHI];
+      bit seen[N_ETA][N_PHI];
+      bit first_row[N_PHI];
+      int row_peaks[N_ETA];
+      int pending[$];
+      cand_t cand;
+      int e;
+      int p;
+      int last;
+      found.delete();
+      for (int ce = 0; ce < N_ETA; ce++) begin
+        for (int cp = 0; cp < N_PHI; cp++) begin
+          peak[ce][cp] = is_peak(ev, thr, ce, cp);
+          seen[ce][cp] = 0;
+        end
       end
-      for (int cp = 0; cp < N_PHI; cp++) begin
-        if (!is_seed(ev, thr, ce, cp)) continue;
-        if (tau[cp/2].valid) $fatal(1, "model: two seeds in slot %0d", cp / 2);
-        tau[cp/2] = make_object(ev, ce, cp, int'(thr.tau_clus_thr), 1, int'(thr.tau_iso_base),
-                                int'(thr.tau_iso_slope));
-        if (ev.hoe[ce][cp] <= int'(thr.eg_hoe_max) && (ev.em[ce][cp] || !thr.eg_shape_en)) begin
-          eg[cp/2] = make_object(ev, ce, cp, int'(thr.eg_clus_thr), 0, int'(thr.eg_iso_base),
-                                 int'(thr.eg_iso_slope));
+      for (int se = 0; se < N_ETA; se++) begin
+        for (int sp = 0; sp < N_PHI; sp++) begin
+          if (!peak[se][sp] || seen[se][sp]) continue;
+          cand = '{default: 0};
+          for (int k = 0; k < N_PHI; k++) first_row[k] = 0;
+          for (int k = 0; k < N_ETA; k++) row_peaks[k] = 0;
+          last = se;
+          seen[se][sp] = 1;
+          pending.push_back(se * N_PHI + sp);
+          while (pending.size() != 0) begin
+            e = pending[$] / N_PHI;
+            p = pending[$] % N_PHI;
+            void'(pending.pop_back());
+            cand.peaks++;
+            row_peaks[e]++;
+            if (e > last) last = e;
+            if (e == se) first_row[p] = 1;
+            for (int de = -1; de <= 1; de++) begin
+              for (int dp = -1; dp <= 1; dp++) begin
+                if (e + de < 0 || e + de >= N_ETA) continue;
+                if (!peak[e+de][wrap(p+dp)]) continue;
+                if ((p == N_PHI - 1 && dp == 1) || (p == 0 && dp == -1)) cand.wraps = 1;
+                if (seen[e+de][wrap(p+dp)]) continue;
+                seen[e+de][wrap(p+dp)] = 1;
+                pending.push_back((e + de) * N_PHI + wrap(p + dp));
+              end
+            end
+          end
+
+          // Emit at the strip after the last peak, or at the event's last strip
+          cand.centre = (last == N_ETA - 1) ? last : last + 1;
+          cand.rows   = last - se + 1;
+          cand.split  = pieces(first_row) > 1;
+          for (int k = 0; k < N_ETA; k++) if (row_peaks[k] == N_PHI) cand.ring = 1;
+          cand.tau = make_object(ev, se, sp, int'(thr.tau_clus_thr), 1, int'(thr.tau_iso_base),
+                                 int'(thr.tau_iso_slope));
+          cand.eg = '0;
+          if (ev.hoe[se][sp] <= int'(thr.eg_hoe_max) && (ev.em[se][sp] || !thr.eg_shape_en)) begin
+            cand.eg = make_object(ev, se, sp, int'(thr.eg_clus_thr), 0, int'(thr.eg_iso_base),
+                                  int'(thr.eg_iso_slope));
+          end
+          found.push_back(cand);
         end
       end
     endfunction
@@ -207,23 +253,107 @@ package egc_model_pkg;
       end
     endfunction
 
-    // Equal towers across phi zero, whole equal strips and equal neighbours in eta
+    // Equal towers in shapes that test the plateau rule, each shape with its own
+    // value. Shapes may overlap, which the reference follows like any other event.
     function void fill_plateau(ref event_t ev);
       int e0;
+      int p0;
       int value;
-      value = 500 + below(3000);
+      int arm;
+
+      // Open U, two pieces in its first strip joined one strip later
+      repeat (2) begin
+        value = 1600 + below(3000);
+        e0 = below(N_ETA - 1);
+        p0 = below(N_PHI);
+        put(ev, e0, p0, value);
+        put(ev, e0, p0 + 2, value);
+        for (int dp = 0; dp <= 2; dp++) put(ev, e0 + 1, p0 + dp, value);
+      end
+
+      // Equal towers across phi zero, in one strip and on a diagonal
+      value = 1600 + below(3000);
       e0 = below(N_ETA);
-      put(ev, e0, N_PHI - 2, value);
       put(ev, e0, N_PHI - 1, value);
       put(ev, e0, 0, value);
+      value = 1600 + below(3000);
+      e0 = below(N_ETA - 1);
+      put(ev, e0, N_PHI - 1, value);
+      put(ev, e0 + 1, 0, value);
+
+      // V of two diagonals that meet, the right arm one strip ahead, so the
+      // merged plateau keeps the right arm's seed
+      value = 1600 + below(3000);
+      arm = 2 + below(4);
+      e0 = below(N_ETA - arm - 1);
+      p0 = below(N_PHI);
+      for (int k = 0; k <= arm; k++) begin
+        put(ev, e0 + k, p0 + 2 * arm - k, value);
+        if (k > 0) put(ev, e0 + k, p0 + k, value);
+      end
+
+      // Staircase from the first strip to the last
+      value = 1600 + below(3000);
+      p0 = below(N_PHI);
+      if (below(2) == 0) begin
+        for (int e = 0; e < N_ETA; e++) put(ev, e, p0 + e, value);
+      end
+
+      // Plateaus in the first strip and in the last two strips
+      value = 1600 + below(3000);
+      p0 = below(N_PHI);
+      put(ev, 0, p0, value);
+      put(ev, 0, p0 + 1, value);
+      put(ev, 1, p0 + 1, value);
+      value = 1600 + below(3000);
+      p0 = below(N_PHI);
+      put(ev, N_ETA - 1, p0, value);
+      put(ev, N_ETA - 1, p0 + 1, value);
+      value = 1600 + below(3000);
+      p0 = below(N_PHI);
+      put(ev, N_ETA - 2, p0, value);
+      put(ev, N_ETA - 1, p0 + 1, value);
+
+      // Equal towers beside a higher one, which only the far tower survives
+      value = 1600 + below(3000);
+      e0 = below(N_ETA);
+      p0 = below(N_PHI);
+      put(ev, e0, p0, value + 1);
+      put(ev, e0, p0 + 1, value);
+      put(ev, e0, p0 + 2, value);
+
+      // Whole strips of equal towers, one alone and one pair, placed last and
+      // above every other shape, so that each ring stays whole
+      if (below(2) == 0) begin
+        value = 4700 + below(300);
+        e0 = below(N_ETA - 1);
+        for (int p = 0; p < N_PHI; p++) begin
+          ev.et[e0][p]   = value;
+          ev.et[e0+1][p] = value;
+        end
+      end
+      value = 4700 + below(300);
       e0 = below(N_ETA);
       for (int p = 0; p < N_PHI; p++) ev.et[e0][p] = value;
-      e0 = below(N_ETA);
-      put(ev, e0, 5, value + 7);
-      put(ev, e0 + 1, 5, value + 7);
-      put(ev, e0 + 1, 6, value + 7);
-      e0 = below(N_ETA);
-      for (int p = 0; p < N_PHI; p++) ev.et[e0][p] = (p % 3 == 0) ? value : value - 1;
+
+      // Every second tower a peak, the most plateaus one strip can close, above
+      // everything else
+      value = 5200 + below(300);
+      e0 = (below(2) == 0) ? N_ETA - 1 : below(N_ETA);
+      for (int p = 0; p < N_PHI; p++) ev.et[e0][p] = (p % 2 == 0) ? value : value - 1;
+    endfunction
+
+    // Few distinct values at the seed threshold, so that equal peaks form
+    // plateaus of random shape that split, merge and wrap
+    function void fill_noisy(ref event_t ev, input thr_t thr);
+      int base;
+      base = int'(thr.eg_seed_thr) > 1 ? int'(thr.eg_seed_thr) : 1;
+      for (int e = 0; e < N_ETA; e++) begin
+        for (int p = 0; p < N_PHI; p++) begin
+          if (below(100) < 75) ev.et[e][p] = base + below(2);
+          else ev.et[e][p] = below(base);
+        end
+      end
     endfunction
 
     // Place plateaus that fit in one window, as random subsets of 2 x 2 boxes over a
@@ -294,6 +424,7 @@ package egc_model_pkg;
       case (kind)
         "random": fill_random(ev);
         "plateau": fill_plateau(ev);
+        "noisy": fill_noisy(ev, thr);
         "compact": fill_compact(ev);
         "isolation": fill_isolation(ev, thr);
         "saturated": begin

@@ -38,13 +38,13 @@ module tb_egc
     place(kind, gap, ev);
   endfunction
 
-  // Expected centres, due at the strip edge plus the latency
+  // Expected centres, due at the strip edge plus the latency, each with the
+  // plateaus that close there
   typedef struct {
     int index;
     int centre;
     int due;
-    slot_t [N_EG_SLOTS-1:0] eg;
-    slot_t [N_TAU_SLOTS-1:0] tau;
+    cand_t seeds[$];
   } pending_t;
 
   pending_t queue[$];
@@ -55,45 +55,92 @@ module tb_egc
   int plateau_seen[int];
   int plateau_expected[int];
 
+  // Plateau shapes checked
+  int wide_seen = 0;
+  int tall_seen = 0;
+  int split_seen = 0;
+  int wrap_seen = 0;
+  int ring_seen = 0;
+  int first_seen = 0;
+  int last_seen = 0;
+  int busiest = 0;
+
   function automatic void expect_event(input int k);
-    pending_t   entry;
-    eg_slots_t  eg_exp;
-    tau_slots_t tau_exp;
+    pending_t entry;
+    cand_t found[$];
+    egc_ref::plateaus(events[k], thr_now[events[k].bank], found);
     for (int c = 0; c < N_ETA; c++) begin
-      egc_ref::centre(events[k], thr_now[events[k].bank], c, eg_exp, tau_exp);
       entry.index = k;
       entry.centre = c;
       entry.due = start_cycle[k] + c + EGC_LAT;
-      for (int j = 0; j < N_EG_SLOTS; j++) begin
-        entry.eg[j]  = eg_exp[j];
-        entry.tau[j] = tau_exp[j];
-      end
+      entry.seeds.delete();
+      foreach (found[n]) if (found[n].centre == c) entry.seeds.push_back(found[n]);
       queue.push_back(entry);
     end
   endfunction
 
-  function automatic void check_list(input string name, input pending_t entry,
-                                     input slot_t [N_EG_SLOTS-1:0] got,
-                                     input slot_t [N_EG_SLOTS-1:0] want);
-    for (int j = 0; j < N_EG_SLOTS; j++) begin
-      if (got[j] !== want[j]) begin
-        fail($sformatf(
-             "event %0d (%s) centre %0d %s slot %0d: got v%0d et %0d phi %0d q%b, expected v%0d et %0d phi %0d q%b",
-             entry.index,
-             kind_of[entry.index],
-             entry.centre,
-             name,
-             j,
-             got[j].valid,
-             got[j].obj.et,
-             got[j].obj.phi,
-             got[j].obj.quality,
-             want[j].valid,
-             want[j].obj.et,
-             want[j].obj.phi,
-             want[j].obj.quality
-             ));
+  function automatic string describe(input slot_t s);
+    return $sformatf("v%0d et %0d eta %0d phi %0d q%b", s.valid, s.obj.et, s.obj.eta, s.obj.phi,
+                     s.obj.quality);
+  endfunction
+
+  // Compare the slots of one centre with its plateaus as a set, matched by seed tower
+  function automatic void check_centre(input pending_t entry);
+    bit used[N_TAU_SLOTS];
+    int match;
+    string where;
+    where = $sformatf("event %0d (%s) centre %0d", entry.index, kind_of[entry.index], entry.centre);
+    for (int u = 0; u < N_TAU_SLOTS; u++) begin
+      used[u] = 0;
+      if (tau.slot[u].valid !== 1'b1 && (tau.slot[u] !== '0 || eg.slot[u] !== '0)) begin
+        fail($sformatf("%s slot %0d: empty slot not zero, tau %s, e/gamma %s", where, u,
+                       describe(tau.slot[u]), describe(eg.slot[u])));
       end
+    end
+    foreach (entry.seeds[n]) begin
+      match = -1;
+      for (int u = 0; u < N_TAU_SLOTS && match < 0; u++) begin
+        if (!used[u] && tau.slot[u].valid === 1'b1
+            && tau.slot[u].obj.eta === entry.seeds[n].tau.obj.eta
+            && tau.slot[u].obj.phi === entry.seeds[n].tau.obj.phi) begin
+          match = u;
+        end
+      end
+      if (match < 0) begin
+        fail($sformatf("%s: seed missing, expected tau %s", where, describe(entry.seeds[n].tau)));
+        continue;
+      end
+      used[match] = 1;
+      if (tau.slot[match] !== entry.seeds[n].tau) begin
+        fail($sformatf("%s slot %0d: tau %s, expected %s", where, match, describe(tau.slot[match]),
+                       describe(entry.seeds[n].tau)));
+      end
+      if (eg.slot[match] !== entry.seeds[n].eg) begin
+        fail($sformatf("%s slot %0d: e/gamma %s, expected %s", where, match,
+                       describe(eg.slot[match]), describe(entry.seeds[n].eg)));
+      end
+    end
+    for (int u = 0; u < N_TAU_SLOTS; u++) begin
+      if (tau.slot[u].valid === 1'b1 && !used[u]) begin
+        fail($sformatf("%s slot %0d: unexpected seed, tau %s", where, u, describe(tau.slot[u])));
+      end
+    end
+  endfunction
+
+  // Count the plateau shapes that were checked
+  function automatic void count_shapes(input pending_t entry);
+    if (entry.seeds.size() > busiest) busiest = entry.seeds.size();
+    foreach (entry.seeds[n]) begin
+      wide_seen += int'(entry.seeds[n].peaks > 1);
+      tall_seen += int'(entry.seeds[n].rows > 1);
+      split_seen += int'(entry.seeds[n].split);
+      wrap_seen += int'(entry.seeds[n].wraps);
+      ring_seen += int'(entry.seeds[n].ring);
+      first_seen += int'(entry.seeds[n].tau.obj.eta == 0 && entry.seeds[n].peaks > 1);
+      last_seen += int'(entry.centre == N_ETA - 1 && entry.seeds[n].peaks > 1);
+      eg_seen += int'(entry.seeds[n].eg.valid);
+      tau_seen += int'(entry.seeds[n].tau.valid);
+      iso_seen += int'(entry.seeds[n].tau.obj.quality[QUAL_EG_ISO]);
     end
   endfunction
 
@@ -115,25 +162,29 @@ module tb_egc
             || tau.bank !== eg.bank) begin
           fail($sformatf("event %0d centre %0d markers", entry.index, entry.centre));
         end
-        check_list("e/gamma", entry, eg.slot, entry.eg);
-        check_list("tau", entry, tau.slot, entry.tau);
+        check_centre(entry);
+        count_shapes(entry);
 
-        // Count the seeds on each plateau tower, from the design and the reference
-        for (int j = 0; j < N_TAU_SLOTS; j++) begin
-          int id;
-          if (tau.slot[j].valid === 1'b1) begin
-            id = events[entry.index].plateau[entry.centre][int'(tau.slot[j].obj.phi)%N_PHI];
-            if (id != 0) plateau_seen[entry.index*1024+id]++;
-          end
-          if (entry.tau[j].valid) begin
-            id = events[entry.index].plateau[entry.centre][int'(entry.tau[j].obj.phi)];
-            if (id != 0) plateau_expected[entry.index*1024+id]++;
+        // Count the seeds on each compact plateau, from the design and the reference
+        for (int u = 0; u < N_TAU_SLOTS; u++) begin
+          int e;
+          int p;
+          e = int'(tau.slot[u].obj.eta);
+          p = int'(tau.slot[u].obj.phi);
+          if (tau.slot[u].valid === 1'b1 && e < N_ETA && p < N_PHI) begin
+            if (events[entry.index].plateau[e][p] != 0) begin
+              plateau_seen[entry.index*1024+events[entry.index].plateau[e][p]]++;
+            end
           end
         end
-        for (int j = 0; j < N_EG_SLOTS; j++) begin
-          eg_seen += int'(entry.eg[j].valid);
-          tau_seen += int'(entry.tau[j].valid);
-          iso_seen += int'(entry.tau[j].valid && entry.tau[j].obj.quality[0]);
+        foreach (entry.seeds[n]) begin
+          int e;
+          int p;
+          int id;
+          e = int'(entry.seeds[n].tau.obj.eta);
+          p = int'(entry.seeds[n].tau.obj.phi);
+          id = events[entry.index].plateau[e][p];
+          if (id != 0) plateau_expected[entry.index*1024+id]++;
         end
       end
     end else if ((eg.valid !== 1'b0 || tau.valid !== 1'b0) && !in_reset) begin
@@ -170,7 +221,8 @@ module tb_egc
 
     // Back-to-back events, then gaps and resets in mid-traffic
     repeat (24) add_step("random", 0);
-    repeat (8) add_step("plateau", 0);
+    repeat (12) add_step("plateau", 0);
+    repeat (8) add_step("noisy", 0);
     repeat (8) add_step("compact", 0);
     repeat (24) add_step("isolation", 0);
     add_step("saturated", 0);
@@ -183,6 +235,7 @@ module tb_egc
     add_step("soft_reset", 6);
     repeat (3) add_step("random", 1);
     repeat (2) add_step("plateau", 0);
+    add_step("noisy", 0);
     add_step("reset", 9);
     repeat (3) add_step("random", 2);
     add_step("plateau", 0);
@@ -229,6 +282,16 @@ module tb_egc
         fail($sformatf(
              "too few candidates: %0d e/gamma, %0d tau, %0d isolated", eg_seen, tau_seen, iso_seen
              ));
+      end
+      $display("tb_egc: plateaus of several peaks %0d, of several strips %0d, split at first %0d",
+               wide_seen, tall_seen, split_seen);
+      $display("tb_egc: plateaus across phi zero %0d, rings %0d, in the first strip %0d",
+               wrap_seen, ring_seen, first_seen);
+      $display("tb_egc: plateaus closed at the last strip %0d, most in one centre %0d", last_seen,
+               busiest);
+      if (wide_seen < 200 || tall_seen < 100 || split_seen < 20 || wrap_seen < 20 || ring_seen < 10
+          || first_seen < 10 || last_seen < 10 || busiest < N_PHI / 2) begin
+        fail("too few plateaus of some shape");
       end
       if (errors == 0) begin
         $display("tb_egc: PASS, %0d centres, %0d e/gamma and %0d tau candidates, %0d isolated taus",

@@ -13,7 +13,9 @@ EGC_SOURCES := \
 	rtl/units/tcj_egc_box_slice.sv \
 	rtl/units/tcj_egc_box.sv \
 	rtl/units/tcj_egc_slot.sv \
+	rtl/units/tcj_plateau.sv \
 	rtl/units/tcj_egc.sv \
+	rtl/units/tcj_plateau_chk.sv \
 	rtl/units/tcj_egc_chk.sv \
 	dv/unit/common/tb_xorshift_pkg.sv \
 	dv/unit/egc/egc_model_pkg.sv \
