@@ -76,44 +76,48 @@ bool window_saturated(const Grid& grid, int ce, int cp, int half) {
   return false;
 }
 
-// Ring closure: every tower of this value has a tie at an offset in [-h, -1]
-bool ring_closes(const Grid& grid, int n_phi, int eta, uint32_t value, int half) {
-  for (int phi = 0; phi < n_phi; ++phi) {
-    if (grid.et(eta, phi) != value) continue;
-    bool has_tie = false;
-    for (int k = 1; k <= half && !has_tie; ++k) has_tie = grid.et(eta, phi - k) == value;
-    if (!has_tie) return false;
-  }
-  return true;
-}
-
-int lowest_phi_of(const Grid& grid, int n_phi, int eta, uint32_t value) {
-  for (int phi = 0; phi < n_phi; ++phi) {
-    if (grid.et(eta, phi) == value) return phi;
-  }
-  return -1;
-}
-
-bool is_seed(const Grid& grid, int n_phi, int ce, int cp, int half, uint32_t threshold) {
+// Peak test: no tower of the window is above the centre
+bool is_peak(const Grid& grid, int ce, int cp, int half, uint32_t threshold) {
   const uint32_t v = grid.et(ce, cp);
   if (v < 1 || v < threshold) return false;
-
-  const bool closure =
-      lowest_phi_of(grid, n_phi, ce, v) == cp && ring_closes(grid, n_phi, ce, v, half);
-
   for (int de = -half; de <= half; ++de) {
     for (int dp = -half; dp <= half; ++dp) {
-      if (de == 0 && dp == 0) continue;
-      const int e = ce + de;
-      const int p = wrap_phi(cp + dp, n_phi);
-      const int d = wrap_phi(p - cp + n_phi / 2, n_phi) - n_phi / 2;
-      const uint32_t u = grid.et(e, p);
-      bool beats = v > u || (v == u && (e > ce || (e == ce && d > 0)));
-      if (!beats && closure && v == u && e == ce && d < 0) beats = true;
-      if (!beats) return false;
+      if (grid.et(ce + de, cp + dp) > v) return false;
     }
   }
   return true;
+}
+
+// Seed flags by tower index, one seed per plateau of linked peaks
+std::vector<uint8_t> plateau_seeds(const Build& build, const Grid& grid, int half, uint32_t threshold) {
+  const int n_eta = build.n_eta, n_phi = build.n_phi;
+  std::vector<uint8_t> peak(build.n_towers(), 0), seen(build.n_towers(), 0), seed(build.n_towers(), 0);
+  for (int eta = 0; eta < n_eta; ++eta) {
+    for (int phi = 0; phi < n_phi; ++phi) peak[eta * n_phi + phi] = is_peak(grid, eta, phi, half, threshold);
+  }
+
+  // Flood each plateau from its first peak in index order, which is its seed
+  std::vector<int> stack;
+  for (int first = 0; first < build.n_towers(); ++first) {
+    if (!peak[first] || seen[first]) continue;
+    seed[first] = 1;
+    seen[first] = 1;
+    stack.assign(1, first);
+    while (!stack.empty()) {
+      const int index = stack.back();
+      stack.pop_back();
+      const int ce = index / n_phi, cp = index % n_phi;
+      for (int e = std::max(0, ce - half); e <= std::min(n_eta - 1, ce + half); ++e) {
+        for (int dp = -half; dp <= half; ++dp) {
+          const int next = e * n_phi + wrap_phi(cp + dp, n_phi);
+          if (!peak[next] || seen[next]) continue;
+          seen[next] = 1;
+          stack.push_back(next);
+        }
+      }
+    }
+  }
+  return seed;
 }
 
 uint32_t tower_index(const Build& build, int eta, int phi) {
@@ -466,11 +470,12 @@ EventOut run_event(const Build& b, const Bank& bank, const EventIn& in) {
 
   // Find jets
   const int half = (b.jet_win - 1) / 2;
+  const std::vector<uint8_t> jet_seed = plateau_seeds(b, grid, half, thr.jet_seed_thr);
   for (int eta = 0; eta < b.n_eta; ++eta) {
     const bool bad_row = row_flag(bank.jet_row_bad, eta);
     if (bad_row) out.flags |= FLAG_JET_PARITY;
     for (int phi = 0; phi < b.n_phi; ++phi) {
-      if (!is_seed(grid, b.n_phi, eta, phi, half, thr.jet_seed_thr)) continue;
+      if (!jet_seed[tower_index(b, eta, phi)]) continue;
       const int64_t sum = static_cast<int64_t>(window_sum(grid, eta, phi, half, half));
       const int64_t annulus =
           static_cast<int64_t>(window_sum(grid, eta, phi, half + 1, half + 1)) - sum;
@@ -493,9 +498,10 @@ EventOut run_event(const Build& b, const Bank& bank, const EventIn& in) {
   }
 
   // Build e/gamma and tau clusters
+  const std::vector<uint8_t> cluster_seed = plateau_seeds(b, grid, 1, thr.eg_seed_thr);
   for (int eta = 0; eta < b.n_eta; ++eta) {
     for (int phi = 0; phi < b.n_phi; ++phi) {
-      if (!is_seed(grid, b.n_phi, eta, phi, 1, thr.eg_seed_thr)) continue;
+      if (!cluster_seed[tower_index(b, eta, phi)]) continue;
       const Calibrated& seed = grid.at(eta, phi);
 
       // Collect the e/gamma cluster

@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <iterator>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -71,12 +72,6 @@ uint16_t crc_word_bytes(uint16_t crc, uint64_t word, int n_bytes) {
   uint8_t bytes[8];
   for (int i = 0; i < n_bytes; ++i) bytes[i] = static_cast<uint8_t>(word >> (8 * (n_bytes - 1 - i)));
   return crc_bytes(crc, bytes, static_cast<size_t>(n_bytes));
-}
-
-int count_at(const std::vector<tcjm::Object>& list, int eta, int phi) {
-  int n = 0;
-  for (const auto& o : list) n += o.valid && o.eta == eta && o.phi == phi;
-  return n;
 }
 
 const tcjm::Object* find_at(const std::vector<tcjm::Object>& list, int eta, int phi) {
@@ -334,6 +329,32 @@ void test_single_tower() {
   }
 }
 
+using Position = std::pair<int, int>;
+
+std::string position_list(const std::vector<Position>& positions) {
+  std::string text;
+  for (const Position& p : positions) text += " (" + std::to_string(p.first) + "," + std::to_string(p.second) + ")";
+  return positions.empty() ? " none" : text;
+}
+
+// Compare the seeds of a candidate list, in tower index order, with a hand-made list
+void expect_seeds(const std::vector<tcjm::Object>& list, std::vector<Position> expected, const std::string& what) {
+  std::vector<Position> seen;
+  for (const auto& o : list) seen.push_back({o.eta, o.phi});
+  std::sort(expected.begin(), expected.end());
+  if (seen.size() + expected.size() <= 8) {
+    check(seen == expected, what + ": expected" + position_list(expected) + ", got" + position_list(seen));
+    return;
+  }
+
+  // List only the differences of long lists
+  std::vector<Position> missing, extra;
+  std::set_difference(expected.begin(), expected.end(), seen.begin(), seen.end(), std::back_inserter(missing));
+  std::set_difference(seen.begin(), seen.end(), expected.begin(), expected.end(), std::back_inserter(extra));
+  check(missing.empty() && extra.empty(),
+        what + ": missing" + position_list(missing) + ", extra" + position_list(extra));
+}
+
 void test_plateau_across_phi_zero() {
   section("plateau across phi zero");
   const tcjm::Build build;
@@ -342,26 +363,34 @@ void test_plateau_across_phi_zero() {
   for (int phi : {62, 63, 0, 1}) put(in, build, 5, phi, 20);
   const tcjm::EventOut out = tcjm::run_event(build, bank, in);
 
-  expect_eq<size_t>(out.all_jets.size(), 1, "one jet seed");
-  expect_eq<int>(count_at(out.all_jets, 5, 62), 1, "jet seed at phi 62");
-  expect_eq<size_t>(out.all_eg.size(), 1, "one e/gamma seed");
-  expect_eq<int>(count_at(out.all_eg, 5, 62), 1, "e/gamma seed at phi 62");
+  expect_seeds(out.all_jets, {{5, 0}}, "jet seed at the lowest index");
+  expect_seeds(out.all_eg, {{5, 0}}, "e/gamma seed at the lowest index");
+  expect_seeds(out.all_tau, {{5, 0}}, "tau seed at the lowest index");
 
   // Jet: S = 4 x 640, no annulus, E = 10240, bin(40) = 7
-  const tcjm::Object* jet = find_at(out.all_jets, 5, 62);
+  const tcjm::Object* jet = find_at(out.all_jets, 5, 0);
   if (jet) expect_eq<int>(jet->et, 160, "plateau jet ET");
 
-  // e/gamma grows to phi 0 through phi 63, tau isolation sees phi 1
-  const tcjm::Object* eg = find_at(out.all_eg, 5, 62);
+  // Both clusters reach phi 62 through phi 63, so the annuli are empty
+  const tcjm::Object* eg = find_at(out.all_eg, 5, 0);
   if (eg) {
-    expect_eq<int>(eg->et, 120, "plateau e/gamma ET");
+    expect_eq<int>(eg->et, 160, "plateau e/gamma ET");
     expect_eq<int>(eg->quality, 1, "plateau e/gamma isolated");
   }
-  const tcjm::Object* tau = find_at(out.all_tau, 5, 62);
+  const tcjm::Object* tau = find_at(out.all_tau, 5, 0);
   if (tau) {
-    expect_eq<int>(tau->et, 120, "plateau tau ET");
-    expect_eq<int>(tau->quality, 1, "plateau tau isolated, 640 <= 512 + 195");
+    expect_eq<int>(tau->et, 160, "plateau tau ET");
+    expect_eq<int>(tau->quality, 1, "plateau tau isolated");
   }
+
+  section("pair across phi zero");
+  tcjm::EventIn pair = empty_event(build);
+  put(pair, build, 5, 63, 20);
+  put(pair, build, 5, 0, 20);
+  const tcjm::EventOut pair_out = tcjm::run_event(build, bank, pair);
+  expect_seeds(pair_out.all_jets, {{5, 0}}, "jet seed at phi 0");
+  expect_seeds(pair_out.all_eg, {{5, 0}}, "e/gamma seed at phi 0");
+  expect_seeds(pair_out.all_tau, {{5, 0}}, "tau seed at phi 0");
 }
 
 void test_equal_strip() {
@@ -371,11 +400,9 @@ void test_equal_strip() {
   tcjm::EventIn in = empty_event(build);
   for (int phi = 0; phi < build.n_phi; ++phi) put(in, build, 7, phi, 10);
   const tcjm::EventOut out = tcjm::run_event(build, bank, in);
-
-  // The ring closes, so the lowest phi wins once
-  expect_eq<size_t>(out.all_jets.size(), 1, "one jet seed");
-  expect_eq<int>(count_at(out.all_jets, 7, 0), 1, "jet seed at phi 0");
-  expect_eq<size_t>(out.all_eg.size(), 1, "one e/gamma seed");
+  expect_seeds(out.all_jets, {{7, 0}}, "ring jet seed at phi 0");
+  expect_seeds(out.all_eg, {{7, 0}}, "ring e/gamma seed at phi 0");
+  expect_seeds(out.all_tau, {{7, 0}}, "ring tau seed at phi 0");
 
   // S = 2880, A = 640, K = 2074, P = 5185, E = 6335, bin(24) = 6
   const tcjm::Object* jet = find_at(out.all_jets, 7, 0);
@@ -389,25 +416,22 @@ void test_equal_strip() {
   tcjm::EventIn gap = in;
   for (int phi = 30; phi <= 35; ++phi) put(gap, build, 7, phi, 0);
   const tcjm::EventOut gap_out = tcjm::run_event(build, bank, gap);
-  expect_eq<size_t>(gap_out.all_jets.size(), 1, "one jet seed");
-  expect_eq<int>(count_at(gap_out.all_jets, 7, 36), 1, "jet seed after the gap");
+  expect_seeds(gap_out.all_jets, {{7, 0}}, "the run through phi zero seeds once at phi 0");
+  expect_seeds(gap_out.all_tau, {{7, 0}}, "the clusterer seeds once at phi 0");
 
-  section("closure depends on the half-width");
+  section("linking depends on the half-width");
   tcjm::EventIn even = empty_event(build);
   for (int phi = 0; phi < build.n_phi; phi += 2) put(even, build, 7, phi, 10);
   const tcjm::EventOut even_out = tcjm::run_event(build, bank, even);
-  expect_eq<size_t>(even_out.all_jets.size(), 1, "one jet seed on alternate towers");
-  expect_eq<int>(count_at(even_out.all_jets, 7, 0), 1, "jet seed at phi 0");
+  expect_seeds(even_out.all_jets, {{7, 0}}, "alternate towers link for jets");
   expect_eq<size_t>(even_out.all_tau.size(), 32, "every alternate tower seeds a 3x3 cluster");
 
-  // The closed ring cannot see a tie more than h away in the strip below, so both win
-  section("closed ring above a short run");
+  section("ring above a short run");
   tcjm::EventIn ring = in;
   for (int phi = 10; phi <= 12; ++phi) put(ring, build, 6, phi, 10);
   const tcjm::EventOut ring_out = tcjm::run_event(build, bank, ring);
-  expect_eq<size_t>(ring_out.all_jets.size(), 2, "two jet seeds");
-  expect_eq<int>(count_at(ring_out.all_jets, 6, 10), 1, "jet seed at the start of the run");
-  expect_eq<int>(count_at(ring_out.all_jets, 7, 0), 1, "jet seed at the ring's lowest phi");
+  expect_seeds(ring_out.all_jets, {{6, 10}}, "ring and run seed once at the run's first tower");
+  expect_seeds(ring_out.all_tau, {{6, 10}}, "the clusterer links the run to the ring");
 
   section("plateau over two strips");
   tcjm::EventIn block = empty_event(build);
@@ -415,9 +439,194 @@ void test_equal_strip() {
     for (int phi = 0; phi < build.n_phi; ++phi) put(block, build, eta, phi, 10);
   }
   const tcjm::EventOut block_out = tcjm::run_event(build, bank, block);
-  expect_eq<size_t>(block_out.all_jets.size(), 1, "one jet seed");
-  expect_eq<int>(count_at(block_out.all_jets, 12, 0), 1, "jet seed at the lowest index");
-  expect_eq<size_t>(block_out.all_tau.size(), 1, "one 3x3 seed");
+  expect_seeds(block_out.all_jets, {{12, 0}}, "jet seed at the lowest index");
+  expect_seeds(block_out.all_tau, {{12, 0}}, "one 3x3 seed");
+}
+
+// Plateaus wider than one window
+void test_plateau_shapes() {
+  const tcjm::Build build;
+  tcjm::Bank bank = tcjm::unity_bank(build);
+
+  section("U plateau seeds at its first tower");
+  bank.thr.jet_seed_thr = 32;
+  tcjm::EventIn u = empty_event(build);
+  put(u, build, 3, 20, 20);
+  for (int eta = 4; eta <= 8; ++eta) {
+    put(u, build, eta, 20, 20);
+    put(u, build, eta, 28, 20);
+  }
+  for (int phi = 20; phi <= 28; ++phi) put(u, build, 8, phi, 20);
+  const tcjm::EventOut u_out = tcjm::run_event(build, bank, u);
+  expect_seeds(u_out.all_jets, {{3, 20}}, "one jet for the U");
+  expect_seeds(u_out.all_tau, {{3, 20}}, "one tau for the U");
+
+  // S = 3200, A = 3840, K(3) = 2731, so pile-up takes the whole window
+  const tcjm::Object* u_jet = find_at(u_out.all_jets, 3, 20);
+  if (u_jet) {
+    expect_eq<int>(u_jet->et, 0, "U jet ET after pile-up");
+    expect_eq<int>(u_jet->quality, 2, "U jet window crosses eta 0");
+  }
+  bank.thr.jet_seed_thr = tcjm::Thresholds().jet_seed_thr;
+
+  section("clusterer plateau of five towers");
+  tcjm::EventIn five = empty_event(build);
+  for (const Position& p : std::vector<Position>{{16, 40}, {16, 42}, {17, 40}, {17, 41}, {17, 42}})
+    put(five, build, p.first, p.second, 20);
+  const tcjm::EventOut five_out = tcjm::run_event(build, bank, five);
+  expect_seeds(five_out.all_tau, {{16, 40}}, "one tau for the five towers");
+  expect_seeds(five_out.all_eg, {{16, 40}}, "one e/gamma for the five towers");
+  expect_seeds(five_out.all_jets, {{16, 40}}, "one jet for the five towers");
+
+  // Tau grows to (17, 42) through (17, 41), e/gamma stays in its 3x3
+  const tcjm::Object* tau = find_at(five_out.all_tau, 16, 40);
+  if (tau) expect_eq<uint32_t>(tau->word(), object_word(160, 16, 40, 1), "tau E 2560, annulus 640 <= 512 + 260");
+  const tcjm::Object* eg = find_at(five_out.all_eg, 16, 40);
+  if (eg) expect_eq<uint32_t>(eg->word(), object_word(120, 16, 40, 0), "e/gamma E 1920, annulus 1280 > 256 + 195");
+
+  section("spiral");
+  tcjm::EventIn spiral = empty_event(build);
+  auto column = [&](tcjm::EventIn& in, int phi, int low, int high) {
+    for (int eta = low; eta <= high; ++eta) put(in, build, eta, phi, 20);
+  };
+  auto row = [&](tcjm::EventIn& in, int eta, int low, int high) {
+    for (int phi = low; phi <= high; ++phi) put(in, build, eta, phi, 20);
+  };
+  column(spiral, 30, 10, 20);
+  row(spiral, 10, 30, 40);
+  column(spiral, 40, 10, 20);
+  row(spiral, 20, 32, 40);
+  column(spiral, 32, 12, 20);
+  row(spiral, 12, 32, 38);
+  column(spiral, 38, 12, 18);
+  row(spiral, 18, 34, 38);
+  column(spiral, 34, 14, 18);
+  row(spiral, 14, 34, 36);
+  column(spiral, 36, 14, 16);
+  const tcjm::EventOut spiral_out = tcjm::run_event(build, bank, spiral);
+  expect_seeds(spiral_out.all_jets, {{10, 30}}, "one jet for the spiral");
+  expect_seeds(spiral_out.all_tau, {{10, 30}}, "one tau for the spiral, arms two apart");
+
+  // Arms g apart: the jet finder links them at g = 2 and keeps them apart at g = h + 1
+  for (int g : {2, 5}) {
+    section(g == 2 ? "nested U's two apart" : "nested U's h + 1 apart");
+    const int top = 5, centre = 30;
+    tcjm::EventIn nested = empty_event(build);
+    column(nested, centre - g, top, top + g);
+    column(nested, centre + g, top, top + g);
+    row(nested, top + g, centre - g, centre + g);
+    column(nested, centre - 2 * g, top, top + 2 * g);
+    column(nested, centre + 2 * g, top, top + 2 * g);
+    row(nested, top + 2 * g, centre - 2 * g, centre + 2 * g);
+    const tcjm::EventOut nested_out = tcjm::run_event(build, bank, nested);
+    if (g == 2) {
+      expect_seeds(nested_out.all_jets, {{top, centre - 2 * g}}, "one jet for both U's");
+    } else {
+      expect_seeds(nested_out.all_jets, {{top, centre - 2 * g}, {top, centre - g}}, "one jet per U");
+    }
+    expect_seeds(nested_out.all_tau, {{top, centre - 2 * g}, {top, centre - g}}, "one tau per U");
+  }
+
+  // The middle tower has a larger tower in its window, so it is no peak and the last one seeds alone
+  section("equal neighbour that is no peak");
+  tcjm::EventIn cluster_case = empty_event(build);
+  put(cluster_case, build, 20, 9, 30);
+  put(cluster_case, build, 20, 10, 20);
+  put(cluster_case, build, 20, 11, 20);
+  const tcjm::EventOut cluster_out = tcjm::run_event(build, bank, cluster_case);
+  expect_seeds(cluster_out.all_tau, {{20, 9}, {20, 11}}, "taus at the larger tower and the last tower");
+  expect_seeds(cluster_out.all_jets, {{20, 9}}, "one jet, the larger tower covers both");
+
+  const int h = (build.jet_win - 1) / 2;
+  tcjm::EventIn jet_case = empty_event(build);
+  put(jet_case, build, 20, 10 - h, 30);
+  put(jet_case, build, 20, 10, 20);
+  put(jet_case, build, 20, 11, 20);
+  const tcjm::EventOut jet_out = tcjm::run_event(build, bank, jet_case);
+  expect_seeds(jet_out.all_jets, {{20, 10 - h}, {20, 11}}, "jets at the larger tower and the last tower");
+  expect_seeds(jet_out.all_tau, {{20, 10 - h}, {20, 10}}, "taus at the larger tower and the pair's first");
+}
+
+// Seeds by label propagation, apart from the model's flood fill
+std::vector<Position> propagated_seeds(const tcjm::Build& b, const std::vector<uint32_t>& et, int h,
+                                       uint32_t threshold) {
+  const int n = b.n_towers();
+  auto value = [&](int eta, int phi) -> uint32_t {
+    if (eta < 0 || eta >= b.n_eta) return 0;
+    return et[eta * b.n_phi + (phi + b.n_phi) % b.n_phi];
+  };
+
+  // Mark the peaks
+  std::vector<int> label(n, -1);
+  for (int eta = 0; eta < b.n_eta; ++eta) {
+    for (int phi = 0; phi < b.n_phi; ++phi) {
+      const uint32_t v = value(eta, phi);
+      bool peak = v >= 1 && v >= threshold;
+      for (int de = -h; de <= h && peak; ++de)
+        for (int dp = -h; dp <= h && peak; ++dp) peak = value(eta + de, phi + dp) <= v;
+      if (peak) label[eta * b.n_phi + phi] = eta * b.n_phi + phi;
+    }
+  }
+
+  // Spread the lowest label over links until nothing changes
+  for (bool changed = true; changed;) {
+    changed = false;
+    for (int i = 0; i < n; ++i) {
+      if (label[i] < 0) continue;
+      const int eta = i / b.n_phi, phi = i % b.n_phi;
+      for (int de = -h; de <= h; ++de) {
+        if (eta + de < 0 || eta + de >= b.n_eta) continue;
+        for (int dp = -h; dp <= h; ++dp) {
+          const int j = (eta + de) * b.n_phi + (phi + dp + b.n_phi) % b.n_phi;
+          if (label[j] >= 0 && label[j] < label[i]) {
+            label[i] = label[j];
+            changed = true;
+          }
+        }
+      }
+    }
+  }
+  std::vector<Position> seeds;
+  for (int i = 0; i < n; ++i) {
+    if (label[i] == i) seeds.push_back({i / b.n_phi, i % b.n_phi});
+  }
+  return seeds;
+}
+
+void test_plateau_random() {
+  section("plateau rule against label propagation");
+  std::mt19937_64 rng(404);
+  long jets = 0, taus = 0;
+  for (int event = 0; event < 90; ++event) {
+    tcjm::Build b;
+    b.n_eta = event % 3 == 0 ? 16 : (event % 5 == 0 ? 64 : 32);
+    b.n_phi = event % 4 == 0 ? 32 : (event % 7 == 0 ? 128 : 64);
+    b.jet_win = 7 + 2 * (event % 3);
+    tcjm::Bank bank = tcjm::unity_bank(b);
+    bank.thr.jet_seed_thr = static_cast<uint16_t>(event % 2 ? 320 : 0);
+    bank.thr.eg_seed_thr = static_cast<uint16_t>(event % 4 < 2 ? 128 : 0);
+
+    // Draw from two or three levels, so that large plateaus form
+    const int levels = 2 + event % 2;
+    const int density = 20 + 15 * (event % 4);
+    tcjm::EventIn in = empty_event(b);
+    std::vector<uint32_t> et(b.n_towers(), 0);
+    for (int i = 0; i < b.n_towers(); ++i) {
+      if (static_cast<int>(rng() % 100) >= density) continue;
+      const int level = 1 + static_cast<int>(rng() % levels);
+      in.tower[i].et = static_cast<uint16_t>(10 * level);
+      et[i] = 320u * level;
+    }
+    const tcjm::EventOut out = tcjm::run_event(b, bank, in);
+    const std::string tag = "event " + std::to_string(event);
+    const int h = (b.jet_win - 1) / 2;
+    expect_seeds(out.all_jets, propagated_seeds(b, et, h, bank.thr.jet_seed_thr), tag + " jet seeds");
+    expect_seeds(out.all_tau, propagated_seeds(b, et, 1, bank.thr.eg_seed_thr), tag + " tau seeds");
+    jets += static_cast<long>(out.all_jets.size());
+    taus += static_cast<long>(out.all_tau.size());
+  }
+  std::printf("  %ld jet and %ld tau seeds compared\n", jets, taus);
+  check(jets > 0 && taus > 0, "plateau events gave seeds");
 }
 
 void test_saturation_and_faults() {
@@ -661,6 +870,8 @@ int main() {
   test_single_tower();
   test_plateau_across_phi_zero();
   test_equal_strip();
+  test_plateau_shapes();
+  test_plateau_random();
   test_saturation_and_faults();
   test_cluster_growth();
   test_sort_and_random();

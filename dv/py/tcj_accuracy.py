@@ -47,6 +47,28 @@ def window_sum(extended, half, n_eta, n_phi, pad):
     return sum(strips[:, pad + dp:pad + dp + n_phi] for dp in range(-half, half + 1))
 
 
+def plateau_seeds(peak, half):
+    """Lowest-index peak of every set of peaks linked within half in eta and wrapped phi."""
+    n_eta, n_phi = peak.shape
+    seen = np.zeros_like(peak)
+    seed = np.zeros_like(peak)
+    for eta, phi in zip(*np.nonzero(peak)):
+        if seen[eta, phi]:
+            continue
+        seed[eta, phi] = True
+        seen[eta, phi] = True
+        stack = [(eta, phi)]
+        while stack:
+            e, p = stack.pop()
+            for row in range(max(0, e - half), min(n_eta, e + half + 1)):
+                for dp in range(-half, half + 1):
+                    column = (p + dp) % n_phi
+                    if peak[row, column] and not seen[row, column]:
+                        seen[row, column] = True
+                        stack.append((row, column))
+    return seed
+
+
 def jets(event, gev):
     """Seeds and jet ET in GeV, keyed by (eta, phi)."""
     n_eta, n_phi = event.n_eta, event.n_phi
@@ -54,16 +76,13 @@ def jets(event, gev):
     pad = half + 1
     extended = extend(gev, pad)
 
-    # Find seeds with the tie rule, lower index wins
+    # Find peaks, towers with no tower of their window above them
     threshold = max(event.thr["jet_seed_thr"] / 64.0, 1e-12)
-    seed = gev >= threshold
+    peak = gev >= threshold
     for de in range(-half, half + 1):
         for dp in range(-half, half + 1):
-            if de == 0 and dp == 0:
-                continue
-            other = extended[pad + de:pad + de + n_eta, pad + dp:pad + dp + n_phi]
-            later = de > 0 or (de == 0 and dp > 0)
-            seed &= (gev >= other) if later else (gev > other)
+            peak &= gev >= extended[pad + de:pad + de + n_eta, pad + dp:pad + dp + n_phi]
+    seed = plateau_seeds(peak, half)
 
     # Sum the window and the annulus
     inside = extend(np.ones_like(gev), pad)
