@@ -27,9 +27,6 @@ all: lint elab test
 UNIT_TESTS :=
 TOP_TESTS :=
 FORMAL_TARGETS :=
-# Known issues: targets that run in CI but whose failure is listed, not counted
-KNOWN_ISSUES :=
-KNOWN_STEPS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/model/model.mk
 -include dv/tb/tb.mk
@@ -99,7 +96,7 @@ mutants:
 CI_FIRST_STEPS := mutants coverage test-top $(addprefix test-corner-,eta64 phi128 eta16 win11 jet16 win7 jet6 phi32 small) \
 	test-tx test-spy test-jet test-egc
 CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),$(addprefix lint-,$(BUILDS)) $(ELAB_STEPS) $(UNIT_TESTS) \
-	$(TOP_TESTS) $(KNOWN_STEPS) formal)
+	$(TOP_TESTS) formal)
 CI_JOBS ?= $(shell nproc)
 CI_DIR := $(BUILD)/ci
 
@@ -107,16 +104,13 @@ ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@echo "ci: $(words $(CI_STEPS)) steps, $(CI_JOBS) jobs, logs in $(CI_DIR)"
 	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-step-,$(CI_STEPS)) || true
-	@pass=0; fail=0; known=0; \
+	@pass=0; fail=0; \
 	for step in $(CI_STEPS); do \
 	  result=$$(cat $(CI_DIR)/$$step.result 2>/dev/null || echo missing); \
 	  if [ "$$result" = pass ]; then pass=$$((pass + 1)); \
-	  elif [[ " $(KNOWN_ISSUES) " == *" $$step "* ]]; then known=$$((known + 1)); \
-	    echo "ci: $$step failed, listed known issue"; \
 	  else fail=$$((fail + 1)); echo "ci: $$step $$result, last lines:"; \
 	    tail -n 20 $(CI_DIR)/$$step.log 2>/dev/null; fi; \
 	done; \
-	echo "ci: known issues that failed as listed: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
@@ -124,10 +118,9 @@ ci:
 ci-step-accuracy: ci-step-test-top
 
 # Build folders that no other step reads, emptied when their step ends, pass or
-# fail. Logs and case results stay. The default top is kept for the accuracy run,
-# and a corner top is emptied by its known step, which runs after the corner step.
+# fail. Logs and case results stay. The default top is kept for the accuracy run.
 CI_DROP_coverage = $(COV_DIR)/obj $(COV_BINARY)
-$(foreach build,$(TB_CORNERS),$(eval CI_DROP_test-known-$(build) = $(BUILD)/top-$(build)))
+$(foreach build,$(TB_CORNERS),$(eval CI_DROP_test-corner-$(build) = $(BUILD)/top-$(build)))
 CI_DROP_UNITS := cal csr ctl egc jet perm rx sort spy sum tx
 $(foreach unit,$(CI_DROP_UNITS),$(eval CI_DROP_test-$(unit) = $(BUILD)/$(unit)))
 

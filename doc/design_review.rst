@@ -129,11 +129,10 @@ carries its fix. The last column names the test or run that covers it.
        not see the last of its own strip) gives two seeds, because neither
        seed sees the other.
      - medium
-     - None yet. The specification's claim is narrowed to plateaus whose
-       towers all lie within h of each other in both coordinates, and the
-       case is a listed known issue.
-     - ``plateau_u`` and ``plateau_cluster`` on every build
-       (``make test-top-known``, fail as listed)
+     - The seed rule is changed. Peaks within h of each other are linked,
+       and every linked set of peaks seeds once, at its lowest tower index.
+     - ``plateau_u``, ``plateau_cluster``, ``plateau_shapes`` and
+       ``plateau_random`` on every build, and the model self-test
    * - An ARM write that lands just after the named orbit has started waits
        2^32 orbits, and the idle bank stays locked for days.
      - high

@@ -85,7 +85,8 @@ Unit testbenches
    * - ``test-model``
      - reference model
      - all sizes
-     - CRC vectors, CORDIC against double precision, hand-worked events
+     - CRC vectors, CORDIC against double precision, hand-worked events,
+       plateau shapes, seeds of random plateaus against a label propagation
 
 Output framer
 -------------
@@ -167,12 +168,17 @@ cover the corner cases of the requirements:
      - ``plateau_phi_zero``
    * - a plateau that fits in one window without every pair of its towers
        seeing each other (a U), which must give one jet
-     - ``plateau_u``, run by ``make test-top-known`` as a listed known issue
+     - ``plateau_u``
    * - a plateau of five clusterer towers whose first tower does not see the
        tower two phi bins along its own strip, also across phi zero, which
        must give one tau and one e/γ candidate
-     - ``plateau_cluster``, run by ``make test-top-known`` as a listed known
-       issue
+     - ``plateau_cluster``
+   * - plateaus wider than one window (spirals, nested and joined U's, rings,
+       the first and last strips, across phi zero) and an equal neighbour
+       that is no peak, for both seed finders
+     - ``plateau_shapes``
+   * - large irregular plateaus from towers of two or three values
+     - ``plateau_random``
    * - saturated towers into jets and sums
      - ``saturation``, ``dead_time``
    * - a lane slipping one word mid-run, both ways and out of the window
@@ -184,12 +190,10 @@ cover the corner cases of the requirements:
 
 ``make test-corners`` builds each corner of the tested range and the smallest
 build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6), and runs a short random
-regression, the random fault regression, back-to-back events and the latency
-measurement on each. The smallest build also runs ``window_swap``,
-``window_swap_cancel``, ``arm_boundary`` and ``window_event_edges``, whose
-edges follow N_ETA and the frame slot. ``make test-top-known`` runs
-``plateau_u`` and ``plateau_cluster`` on the default build and on every
-corner build.
+regression, the random fault regression, back-to-back events, the latency
+measurement and the four plateau tests on each. The smallest build also runs
+``window_swap``, ``window_swap_cancel``, ``arm_boundary`` and
+``window_event_edges``, whose edges follow N_ETA and the frame slot.
 
 The timing pins are captured in input flops, so each rule acts one edge after
 the pin's edge. Three directed tests place the pins on the edges where that
@@ -714,10 +718,8 @@ and ``test-sum``. A planted fault's run of the top-level suite keeps the
 table's case order, because it stops at its first failing case and the short
 cases fail soonest. When the coverage step or a unit test ends, pass or
 fail, it deletes its own build folder and keeps its logs and case results. A
-corner top is kept for the known-issue step of its build
-(``test-known-<build>``), which runs after the corner step and then deletes
-the top in the same way. The default top is kept, because ``accuracy`` and
-``test-known-default`` run on it. The proofs of ``make formal`` work in
+corner step deletes its top in the same way. The default top is kept, because
+``accuracy`` runs on it. The proofs of ``make formal`` work in
 ``build/formal``, apart from the unit folders that their steps delete.
 
 The last ``.ci/run`` on a fresh clone of this release's code, with an empty

@@ -15,7 +15,8 @@ TB_TESTS += spy_freeze_bunch spy_freeze_flags play_self_test play_live_lanes pla
 	spy_soft_reset_frame spy_registers spy_random
 TB_TESTS += play_frame_spy play_frame_spy_cases tmr_spy_settings tmr_spy_lane_edge spy_window_reset
 TB_RANDOM_SEEDS ?= 2 3
-TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1
+TB_CORNER_CASES ?= random:1:60 random_faults:1:60 back_to_back:1:40 latency:1 plateau_u:1 plateau_cluster:1 \
+	plateau_shapes:1 plateau_random:1:200
 # The spy's buffers and held counts follow N_ETA
 TB_CORNER_SPY_CASES := spy_freeze_bunch:1 spy_freeze_flags:1 play_self_test:1 play_live_lanes:1 play_mid_event:1 \
 	spy_resets:1 spy_soft_reset_frame:1 spy_registers:1 spy_random:1 play_frame_spy:1 play_frame_spy_cases:1 \
@@ -42,6 +43,9 @@ TB_VFLAGS := --cc --exe --build --build-jobs 2 --top-module tcj_top --prefix Vtc
 TB_SRCS += $(TB_DIR)/tcj_tests_jet.cpp $(TB_DIR)/tcj_tests_tmr.cpp $(TB_DIR)/tcj_tests_lock.cpp $(TB_DIR)/tcj_upset.cpp
 TB_HDRS += $(TB_DIR)/tcj_upset.h $(TB_DIR)/tcj_tb_public.vlt
 TB_TESTS += pileup_rounding tmr_upset tmr_two_copies tmr_double_upset tmr_swap_edge
+# One seed per plateau, directed and random, on every build
+TB_PLATEAU_TESTS := plateau_u plateau_cluster plateau_shapes plateau_random
+TB_TESTS += $(TB_PLATEAU_TESTS)
 TB_TESTS += tmr_lock_open tmr_lock_armed tmr_lock_refill tmr_lock_swap_edge tmr_lock_advance tmr_lock_window
 
 # RAM window wait states, refusals and read-after-write across the bank lock and the resets, and writes cut by rst_n
@@ -84,7 +88,7 @@ $(BUILD)/top-%/Vtcj_tb: $(TB_DEPS)
 
 # Default build: every directed test, the random regression, latency and dead time
 TB_TOP_CASES := $(addsuffix :1,$(TB_TESTS)) $(addprefix random:,$(TB_RANDOM_SEEDS)) \
-	$(addprefix random_faults:,$(TB_RANDOM_SEEDS)) play_dead_time:1
+	$(addprefix random_faults:,$(TB_RANDOM_SEEDS)) $(addprefix plateau_random:,$(TB_RANDOM_SEEDS)) play_dead_time:1
 
 # Start the longest cases first, so that none is left running alone at the end. A
 # planted fault's run stops at its first failure, so it keeps the short cases first.
@@ -111,26 +115,3 @@ test-corner-%: $(BUILD)/top-%/Vtcj_tb
 	@echo "=== corner $*"
 	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-$*/logs $(TB_JOBS) $(TB_CORNER_CASES) $(TB_CORNER_CASES_$*)
 	@echo "=== corner $*: PASS"
-
-# Known issues: tests of a listed fault, run on every build in CI steps of their own that are not counted
-TB_KNOWN_TESTS := plateau_u plateau_cluster
-TB_KNOWN_CASES = $(addsuffix :1,$(TB_KNOWN_TESTS))
-TB_KNOWN_BUILDS := default $(TB_CORNERS)
-KNOWN_STEPS += $(addprefix test-known-,$(TB_KNOWN_BUILDS))
-KNOWN_ISSUES += $(addprefix test-known-,$(TB_KNOWN_BUILDS))
-.PHONY: test-top-known
-
-# Run on the tops of test-top and the corner steps. A corner step leaves its top
-# in place for its known step, which deletes it (CI_DROP in the Makefile).
-ci-step-test-known-default: ci-step-test-top
-$(foreach build,$(TB_CORNERS),$(eval ci-step-test-known-$(build): ci-step-test-corner-$(build)))
-
-test-known-%: $(BUILD)/top-%/Vtcj_tb
-	@echo "=== known issues on $*"
-	@bash $(TB_DIR)/run_tests.sh $< $(BUILD)/top-$*/logs-known $(TB_JOBS) $(TB_KNOWN_CASES)
-
-# Go on to the next build after a failure, so that every build reports
-test-top-known:
-	@$(MAKE) --no-print-directory -k $(addprefix test-known-,$(TB_KNOWN_BUILDS)) || \
-	  { echo "known tests failed on at least one build"; exit 1; }
-	@echo "known tests passed on every build"

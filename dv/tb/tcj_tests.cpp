@@ -1483,6 +1483,8 @@ void count_objects(const Bench& b, const Event& e, long& expected, long& seen) {
 // Jet seed and pile-up tests
 void test_plateau_u(Bench& b);
 void test_plateau_cluster(Bench& b);
+void test_plateau_shapes(Bench& b);
+void test_plateau_random(Bench& b);
 void test_pileup_rounding(Bench& b);
 
 // Timing input tests
@@ -1564,6 +1566,8 @@ const std::map<std::string, TestFunction>& test_table() {
       {"accuracy", test_accuracy},
       {"plateau_u", test_plateau_u},
       {"plateau_cluster", test_plateau_cluster},
+      {"plateau_shapes", test_plateau_shapes},
+      {"plateau_random", test_plateau_random},
       {"pileup_rounding", test_pileup_rounding},
       {"tmr_upset", test_tmr_upset},
       {"tmr_two_copies", test_tmr_two_copies},

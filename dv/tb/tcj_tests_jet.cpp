@@ -3,7 +3,9 @@
 #include <algorithm>
 #include <cstdint>
 #include <map>
+#include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tcj_bench.h"
@@ -34,15 +36,42 @@ void start_with_unity(Bench& b) {
   b.note("banks loaded, live bank %d, lanes locked 0x%x", b.live_bank(), b.lane_locked_mask());
 }
 
-// Count the jets a frame carries, whatever their order
-int frame_jets(const Bench& b, const Event& e) {
-  int count = 0;
-  for (int o = 0; o < b.build.n_jet; ++o) {
-    int object = b.build.n_eg + b.build.n_tau + o;
+// Objects a frame carries in one list, whatever their order
+struct FrameObject {
+  int eta = 0, phi = 0, et = 0;
+};
+
+std::vector<FrameObject> frame_objects(const Event& e, int start, int count) {
+  std::vector<FrameObject> objects;
+  for (int object = start; object < start + count; ++object) {
     uint64_t word = e.frame_seen[object / 8][(object % 8) / 2];
-    if ((word >> (32 * (object % 2))) & 0xFFFFFFFFull) ++count;
+    uint32_t bits = static_cast<uint32_t>(word >> (32 * (object % 2)));
+    if (bits) objects.push_back({static_cast<int>((bits >> 16) & 0x3F), static_cast<int>((bits >> 22) & 0x7F),
+                                 static_cast<int>(bits & 0xFFFF)});
   }
-  return count;
+  return objects;
+}
+
+std::vector<FrameObject> frame_jet_list(const Bench& b, const Event& e) {
+  return frame_objects(e, b.build.n_eg + b.build.n_tau, b.build.n_jet);
+}
+
+std::vector<FrameObject> frame_tau_list(const Bench& b, const Event& e) {
+  return frame_objects(e, b.build.n_eg, b.build.n_tau);
+}
+
+std::vector<FrameObject> frame_eg_list(const Bench& b, const Event& e) { return frame_objects(e, 0, b.build.n_eg); }
+
+uint32_t frame_ht(const Bench& b, const Event& e) {
+  return static_cast<uint32_t>((e.frame_seen[b.build.frame_words() - 1][0] >> 24) & 0xFFFFFF);
+}
+
+// HT from the frame's own jets, valid when every jet of the event fits in the list
+bool ht_counts_each_jet_once(const Bench& b, const Event& e) {
+  uint64_t sum = 0;
+  for (const FrameObject& jet : frame_jet_list(b, e))
+    if (jet.et >= e.bank_model.thr.ht_thr) sum += static_cast<uint64_t>(jet.et);
+  return frame_ht(b, e) == std::min<uint64_t>(sum, 0xFFFFFF);
 }
 
 // Plateau shaped as a U
@@ -50,6 +79,36 @@ int frame_jets(const Bench& b, const Event& e) {
 struct Corner {
   int eta, phi;
 };
+
+using Seeds = std::vector<Corner>;
+
+bool operator<(const Corner& a, const Corner& c) { return a.eta != c.eta ? a.eta < c.eta : a.phi < c.phi; }
+bool operator==(const Corner& a, const Corner& c) { return a.eta == c.eta && a.phi == c.phi; }
+
+std::string seed_text(Seeds seeds) {
+  std::sort(seeds.begin(), seeds.end());
+  std::string text;
+  for (const Corner& seed : seeds) text += " (" + std::to_string(seed.eta) + "," + std::to_string(seed.phi) + ")";
+  return seeds.empty() ? " none" : text;
+}
+
+bool same_seeds(Seeds seen, Seeds expected) {
+  std::sort(seen.begin(), seen.end());
+  std::sort(expected.begin(), expected.end());
+  return seen == expected;
+}
+
+Seeds model_positions(const std::vector<tcjm::Object>& objects) {
+  Seeds seeds;
+  for (const tcjm::Object& object : objects) seeds.push_back({object.eta, object.phi});
+  return seeds;
+}
+
+Seeds frame_positions(const std::vector<FrameObject>& objects) {
+  Seeds seeds;
+  for (const FrameObject& object : objects) seeds.push_back({object.eta, object.phi});
+  return seeds;
+}
 
 Towers u_plateau(const Bench& b, const Corner& corner, int et) {
   Towers towers(b.build.n_towers());
@@ -77,25 +136,25 @@ void plateau_u(Bench& b) {
     if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
     ++checked;
     const Corner& corner = corners[e.index % corners.size()];
-    std::string seeds;
-    for (auto& jet : e.expected.all_jets) seeds += " (" + std::to_string(jet.eta) + "," + std::to_string(jet.phi) + ")";
-    int in_design = frame_jets(b, e);
-    b.note("event %ld, U at (%d,%d): model seeds%s, %d jets in the frame", e.index, corner.eta, corner.phi,
-           seeds.c_str(), in_design);
-    if (e.expected.all_jets.size() == 1) ++model_one;
-    if (in_design == 1) ++design_one;
+    const Seeds model = model_positions(e.expected.all_jets);
+    const Seeds frame = frame_positions(frame_jet_list(b, e));
+    b.note("event %ld, U at (%d,%d): model seeds%s, frame jets%s", e.index, corner.eta, corner.phi,
+           seed_text(model).c_str(), seed_text(frame).c_str());
+    if (same_seeds(model, {corner})) ++model_one;
+    if (same_seeds(frame, {corner})) ++design_one;
+    b.check(ht_counts_each_jet_once(b, e), "HT counts the U's jet once");
   };
   b.run_events(8);
   b.drain();
-  b.note("%ld U events checked, model gives one seed in %ld, design one jet in %ld", checked, model_one, design_one);
+  b.note("%ld U events checked, model gives one seed at the corner in %ld, design in %ld", checked, model_one,
+         design_one);
   b.check(checked >= 4, "U plateau events were checked");
-  b.check(model_one == checked, "the model gives one seed for every U plateau");
-  b.check(design_one == checked, "the design sends one jet for every U plateau");
+  b.check(model_one == checked, "the model gives one seed at the corner for every U plateau");
+  b.check(design_one == checked, "the design sends one jet at the corner for every U plateau");
 }
 
 // Plateau of clusterer seeds
 
-// Towers of the plateau as offsets from its first tower, which every other follows
 const Corner kClusterPlateau[] = {{0, 0}, {0, 2}, {1, 0}, {1, 1}, {1, 2}};
 
 Towers cluster_plateau(const Bench& b, const Corner& first, int et) {
@@ -104,46 +163,15 @@ Towers cluster_plateau(const Bench& b, const Corner& first, int et) {
   return towers;
 }
 
-bool on_cluster_plateau(const Bench& b, const Corner& first, int eta, int phi) {
-  for (const Corner& offset : kClusterPlateau)
-    if (eta == first.eta + offset.eta && phi == wrap(b, first.phi + offset.phi)) return true;
-  return false;
-}
-
-// Seeds that lie on the plateau, listed as (eta,phi)
-struct PlateauSeeds {
-  int count = 0;
-  bool all_first = true;
-  std::string text;
-
-  void add(const Bench& b, const Corner& first, int eta, int phi) {
-    if (!on_cluster_plateau(b, first, eta, phi)) return;
-    ++count;
-    all_first = all_first && eta == first.eta && phi == first.phi;
-    text += " (" + std::to_string(eta) + "," + std::to_string(phi) + ")";
-  }
-  bool one_at_first() const { return count == 1 && all_first; }
-  std::string list() const { return count ? text : " none"; }
-};
-
-PlateauSeeds model_seeds(const Bench& b, const Corner& first, const std::vector<tcjm::Object>& objects) {
-  PlateauSeeds seeds;
-  for (const tcjm::Object& object : objects) seeds.add(b, first, object.eta, object.phi);
-  return seeds;
-}
-
-PlateauSeeds frame_seeds(const Bench& b, const Corner& first, const Event& e, int start, int count) {
-  PlateauSeeds seeds;
-  for (int object = start; object < start + count; ++object) {
-    uint64_t word = e.frame_seen[object / 8][(object % 8) / 2];
-    uint32_t bits = static_cast<uint32_t>(word >> (32 * (object % 2)));
-    if (bits) seeds.add(b, first, (bits >> 16) & 0x3F, (bits >> 22) & 0x7F);
-  }
-  return seeds;
+// The seed is the plateau's lowest tower index, which moves past phi zero when the plateau crosses it
+Corner cluster_plateau_seed(const Bench& b, const Corner& first) {
+  Seeds towers;
+  for (const Corner& offset : kClusterPlateau) towers.push_back({first.eta + offset.eta, wrap(b, first.phi + offset.phi)});
+  return *std::min_element(towers.begin(), towers.end());
 }
 
 // The reset cuts (H/E at most 2, shape cut off) pass towers of H/E 0 and EM 0, so
-// every seed of the plateau is an e/γ candidate as well as a tau
+// the plateau's seed is an e/γ candidate as well as a tau
 void plateau_cluster(Bench& b) {
   start_with_unity(b);
 
@@ -158,23 +186,353 @@ void plateau_cluster(Bench& b) {
     if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
     ++checked;
     const Corner& first = firsts[e.index % firsts.size()];
-    PlateauSeeds model_tau = model_seeds(b, first, e.expected.all_tau);
-    PlateauSeeds model_eg = model_seeds(b, first, e.expected.all_eg);
-    PlateauSeeds frame_tau = frame_seeds(b, first, e, b.build.n_eg, b.build.n_tau);
-    PlateauSeeds frame_eg = frame_seeds(b, first, e, 0, b.build.n_eg);
-    b.note("event %ld, plateau from (%d,%d): model tau%s, e/γ%s; frame tau%s, e/γ%s", e.index, first.eta,
-           first.phi, model_tau.list().c_str(), model_eg.list().c_str(), frame_tau.list().c_str(),
-           frame_eg.list().c_str());
-    if (model_tau.one_at_first() && model_eg.one_at_first()) ++model_one;
-    if (frame_tau.one_at_first() && frame_eg.one_at_first()) ++design_one;
+    const Seeds expected = {cluster_plateau_seed(b, first)};
+    const Seeds model_tau = model_positions(e.expected.all_tau), model_eg = model_positions(e.expected.all_eg);
+    const Seeds frame_tau = frame_positions(frame_tau_list(b, e)), frame_eg = frame_positions(frame_eg_list(b, e));
+    b.note("event %ld, plateau from (%d,%d), seed expected at (%d,%d): model tau%s, e/γ%s; frame tau%s, e/γ%s",
+           e.index, first.eta, first.phi, expected[0].eta, expected[0].phi, seed_text(model_tau).c_str(),
+           seed_text(model_eg).c_str(), seed_text(frame_tau).c_str(), seed_text(frame_eg).c_str());
+    if (same_seeds(model_tau, expected) && same_seeds(model_eg, expected)) ++model_one;
+    if (same_seeds(frame_tau, expected) && same_seeds(frame_eg, expected)) ++design_one;
   };
   b.run_events(9);
   b.drain();
-  b.note("%ld plateau events checked, model gives one seed at the first tower in %ld, design in %ld", checked,
+  b.note("%ld plateau events checked, model gives one seed at the lowest index in %ld, design in %ld", checked,
          model_one, design_one);
   b.check(checked >= 6, "cluster plateau events were checked");
-  b.check(model_one == checked, "the model gives one tau and one e/γ seed at the first tower of every plateau");
-  b.check(design_one == checked, "the design sends one tau and one e/γ at the first tower of every plateau");
+  b.check(model_one == checked, "the model gives one tau and one e/γ at the lowest index of every plateau");
+  b.check(design_one == checked, "the design sends one tau and one e/γ at the lowest index of every plateau");
+}
+
+// Directed plateau shapes
+
+struct Shape {
+  std::string name;
+  Towers towers;
+  Seeds jets;      // expected jet seeds
+  Seeds clusters;  // expected tau seeds, each also an e/γ candidate
+};
+
+class ShapeBuilder {
+ public:
+  ShapeBuilder(const Bench& b, std::string name) : b_(b) {
+    shape_.name = std::move(name);
+    shape_.towers.assign(b.build.n_towers(), tcjm::RawTower{});
+  }
+
+  void tower(int eta, int phi, int et = kLevel) { place(shape_.towers, b_, eta, phi, et, 0); }
+
+  void column(int phi, int first, int last) {
+    for (int eta = first; eta <= last; ++eta) tower(eta, phi);
+  }
+
+  void row(int eta, int first, int last) {
+    for (int phi = first; phi <= last; ++phi) tower(eta, phi);
+  }
+
+  Shape seeds(Seeds jets, Seeds clusters) {
+    for (Corner& seed : jets) seed.phi = wrap(b_, seed.phi);
+    for (Corner& seed : clusters) seed.phi = wrap(b_, seed.phi);
+    shape_.jets = std::move(jets);
+    shape_.clusters = std::move(clusters);
+    return shape_;
+  }
+
+  static constexpr int kLevel = 20;
+
+ private:
+  const Bench& b_;
+  Shape shape_;
+};
+
+// Shapes whose pieces lie g apart, for g past the jet half-width and for g = 2
+std::vector<Shape> scaled_shapes(const Bench& b, int g) {
+  const int n_eta = b.build.n_eta, n_phi = b.build.n_phi;
+  const int h = (b.build.jet_win - 1) / 2;
+  const std::string scale = " at gap " + std::to_string(g);
+  auto apart = [g](int half, Seeds split, Seeds merged) { return g > half ? split : merged; };
+  std::vector<Shape> shapes;
+
+  // Spiral, whose inner arm is a plateau of its own until the outer ring reaches it
+  {
+    const int size = 3 * g + 1 <= n_eta ? 3 * g : 2 * g;
+    const int top = (n_eta - size - 1) / 2, left = n_phi / 4;
+    ShapeBuilder s(b, "spiral" + scale);
+    s.column(left, top, top + size);
+    s.row(top, left, left + size);
+    s.column(left + size, top, top + size);
+    s.row(top + size, left + g, left + size);
+    s.column(left + g, top + g, top + size);
+    s.row(top + g, left + g, left + size - g);
+    s.column(left + size - g, top + g, top + size - g);
+    shapes.push_back(s.seeds({{top, left}}, {{top, left}}));
+  }
+
+  // Nested U's
+  {
+    const int top = (n_eta - 2 * g - 1) / 2, centre = n_phi / 2;
+    ShapeBuilder s(b, "nested U's" + scale);
+    s.column(centre - g, top, top + g);
+    s.column(centre + g, top, top + g);
+    s.row(top + g, centre - g, centre + g);
+    s.column(centre - 2 * g, top, top + 2 * g);
+    s.column(centre + 2 * g, top, top + 2 * g);
+    s.row(top + 2 * g, centre - 2 * g, centre + 2 * g);
+    const Seeds split = {{top, centre - 2 * g}, {top, centre - g}}, merged = {{top, centre - 2 * g}};
+    shapes.push_back(s.seeds(apart(h, split, merged), apart(1, split, merged)));
+  }
+
+  // Side-by-side U's joined by one strip below them, the right U starting one strip higher
+  {
+    const int length = 2 * g, top = (n_eta - length - 2) / 2, left = n_phi / 8;
+    ShapeBuilder s(b, "side-by-side U's" + scale);
+    s.column(left, top + 1, top + length);
+    s.column(left + g, top + 1, top + length);
+    s.row(top + length, left, left + g);
+    s.column(left + 2 * g, top, top + length);
+    s.column(left + 3 * g, top + 1, top + length);
+    s.row(top + length, left + 2 * g, left + 3 * g);
+    s.row(top + length + 1, left + g, left + 2 * g);
+    shapes.push_back(s.seeds({{top, left + 2 * g}}, {{top, left + 2 * g}}));
+  }
+
+  // Four arms merged by their last strip
+  {
+    const int length = 2 * g, top = (n_eta - length - 3) / 2, left = n_phi / 8;
+    const int starts[4] = {2, 1, 0, 1};
+    ShapeBuilder s(b, "comb" + scale);
+    for (int arm = 0; arm < 4; ++arm) s.column(left + arm * g, top + starts[arm], top + length);
+    s.row(top + length, left, left + 3 * g);
+    shapes.push_back(s.seeds({{top, left + 2 * g}}, {{top, left + 2 * g}}));
+  }
+
+  // U that closes at the last strip of the event
+  {
+    const int top = n_eta - 1 - 2 * g, left = n_phi / 2;
+    ShapeBuilder s(b, "U merging at the last strip" + scale);
+    s.column(left, top + 1, n_eta - 1);
+    s.column(left + g, top, n_eta - 1);
+    s.row(n_eta - 1, left, left + g);
+    shapes.push_back(s.seeds({{top, left + g}}, {{top, left + g}}));
+  }
+
+  // U across phi zero, whose right arm past phi zero holds the lowest index
+  {
+    const int top = (n_eta - 2 * g - 1) / 2, left = n_phi - 2;
+    ShapeBuilder s(b, "U across phi zero" + scale);
+    s.column(left, top, top + 2 * g);
+    s.column(left + g, top, top + 2 * g);
+    s.row(top + 2 * g, left, left + g);
+    shapes.push_back(s.seeds({{top, left + g}}, {{top, left + g}}));
+  }
+  return shapes;
+}
+
+std::vector<Shape> plateau_shape_list(const Bench& b) {
+  const int n_eta = b.build.n_eta, n_phi = b.build.n_phi;
+  const int h = (b.build.jet_win - 1) / 2;
+  std::vector<Shape> shapes = scaled_shapes(b, h + 1);
+  for (Shape& shape : scaled_shapes(b, 2)) shapes.push_back(shape);
+
+  // Full ring
+  {
+    ShapeBuilder s(b, "full ring");
+    s.row(n_eta / 2, 0, n_phi - 1);
+    shapes.push_back(s.seeds({{n_eta / 2, 0}}, {{n_eta / 2, 0}}));
+  }
+
+  // Plateaus in the first two and the last two strips
+  {
+    ShapeBuilder s(b, "first and last strips");
+    for (int eta : {0, 1, n_eta - 2, n_eta - 1}) s.row(eta, eta < 2 ? 5 : n_phi / 2, (eta < 2 ? 5 : n_phi / 2) + 2);
+    shapes.push_back(s.seeds({{0, 5}, {n_eta - 2, n_phi / 2}}, {{0, 5}, {n_eta - 2, n_phi / 2}}));
+  }
+
+  // Pair across phi zero
+  {
+    ShapeBuilder s(b, "pair across phi zero");
+    s.tower(5, n_phi - 1);
+    s.tower(5, 0);
+    shapes.push_back(s.seeds({{5, 0}}, {{5, 0}}));
+  }
+
+  // Equal neighbour with a larger tower in its own window: it is no peak, and the tower past it seeds
+  {
+    const int eta = n_eta / 2 + 2;
+    ShapeBuilder s(b, "equal neighbour no peak, clusterer");
+    s.tower(eta, 9, 30);
+    s.tower(eta, 10);
+    s.tower(eta, 11);
+    shapes.push_back(s.seeds({{eta, 9}}, {{eta, 9}, {eta, 11}}));
+  }
+  {
+    const int eta = n_eta / 2 + 2;
+    ShapeBuilder s(b, "equal neighbour no peak, jets");
+    s.tower(eta, 10 - h, 30);
+    s.tower(eta, 10);
+    s.tower(eta, 11);
+    shapes.push_back(s.seeds({{eta, 10 - h}, {eta, 11}}, {{eta, 10 - h}, {eta, 10}}));
+  }
+
+  // U of the default build's example, which needs JET_SEED_THR 32 in this test's bank
+  {
+    ShapeBuilder s(b, "U from (3,20)");
+    s.tower(3, 20);
+    s.column(20, 4, 8);
+    s.column(28, 4, 8);
+    s.row(8, 20, 28);
+    shapes.push_back(s.seeds({{3, 20}}, {{3, 20}}));
+  }
+
+  // Five clusterer towers whose first tower does not see the third
+  {
+    const int eta = n_eta / 2, phi = 5 * n_phi / 8;
+    ShapeBuilder s(b, "five towers");
+    for (const Corner& offset : kClusterPlateau) s.tower(eta + offset.eta, phi + offset.phi);
+    shapes.push_back(s.seeds({{eta, phi}}, {{eta, phi}}));
+  }
+  return shapes;
+}
+
+// Compare one list of seeds, model and frame, with the shape's own expectation
+bool check_seed_list(Bench& b, const Event& e, const Shape& shape, const char* list, const Seeds& expected,
+                     const Seeds& model, const Seeds& frame) {
+  bool model_ok = same_seeds(model, expected), frame_ok = same_seeds(frame, expected);
+  if (!model_ok || !frame_ok)
+    b.note("event %ld, %s, %s: expected%s, model%s, frame%s", e.index, shape.name.c_str(), list,
+           seed_text(expected).c_str(), seed_text(model).c_str(), seed_text(frame).c_str());
+  b.check(model_ok, shape.name + ": the model's " + list + " seeds match the shape");
+  b.check(frame_ok, shape.name + ": the frame's " + list + " match the shape");
+  return model_ok && frame_ok;
+}
+
+void plateau_shapes(Bench& b) {
+  b.read_build();
+  const std::vector<Shape> shapes = plateau_shape_list(b);
+  BankImage image = b.unity_image();
+  image.thr[0] = 32;
+  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, false);
+  b.note("loading both banks through the idle bank and an arm, JET_SEED_THR 32");
+  b.load_both_banks(image);
+  b.clear_status();
+
+  std::vector<long> seen(shapes.size(), 0), passed(shapes.size(), 0);
+  ++b.source_epoch;
+  b.source = [&](const Event& e) { return shapes[e.index % shapes.size()].towers; };
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
+    const size_t which = static_cast<size_t>(e.index) % shapes.size();
+    const Shape& shape = shapes[which];
+    ++seen[which];
+    bool ok = check_seed_list(b, e, shape, "jet", shape.jets, model_positions(e.expected.all_jets),
+                              frame_positions(frame_jet_list(b, e)));
+    ok = check_seed_list(b, e, shape, "tau", shape.clusters, model_positions(e.expected.all_tau),
+                         frame_positions(frame_tau_list(b, e))) && ok;
+    ok = check_seed_list(b, e, shape, "e/γ", shape.clusters, model_positions(e.expected.all_eg),
+                         frame_positions(frame_eg_list(b, e))) && ok;
+    bool ht_ok = ht_counts_each_jet_once(b, e);
+    b.check(ht_ok, shape.name + ": HT counts every jet of the frame once");
+    if (ok && ht_ok) ++passed[which];
+  };
+  long total = b.options.events > 0 ? b.options.events : 4 * static_cast<long>(shapes.size());
+  b.run_events(total);
+  b.drain();
+
+  // Report every shape
+  for (size_t i = 0; i < shapes.size(); ++i) {
+    b.note("%-40s %ld events, %ld as expected, jets%s, clusters%s", shapes[i].name.c_str(), seen[i], passed[i],
+           seed_text(shapes[i].jets).c_str(), seed_text(shapes[i].clusters).c_str());
+    b.check(seen[i] > 0, shapes[i].name + " was checked");
+  }
+}
+
+// Random plateaus
+
+// Towers from two or three values: a sparse background and strokes of the top value, which
+// form rings, U's and irregular plateaus
+Towers plateau_event(const Bench& b, std::mt19937_64& rng) {
+  const int n_eta = b.build.n_eta, n_phi = b.build.n_phi;
+  Towers towers(b.build.n_towers());
+  const int base = 4 + static_cast<int>(rng() % 9);
+  const int levels = 2 + static_cast<int>(rng() % 2);
+  const int density = 5 + static_cast<int>(rng() % 40);
+  for (int eta = 0; eta < n_eta; ++eta)
+    for (int phi = 0; phi < n_phi; ++phi)
+      if (static_cast<int>(rng() % 100) < density)
+        place(towers, b, eta, phi, base * (1 + static_cast<int>(rng() % levels)), static_cast<int>(rng() % 4));
+
+  // Draw strokes across the strips and around the ring
+  const int strokes = static_cast<int>(rng() % 12);
+  for (int k = 0; k < strokes; ++k) {
+    int eta = static_cast<int>(rng() % n_eta), phi = static_cast<int>(rng() % n_phi);
+    const bool along_phi = rng() % 2;
+    const int length = along_phi ? 1 + static_cast<int>(rng() % n_phi) : 1 + static_cast<int>(rng() % (n_eta / 2));
+    for (int step = 0; step < length && eta < n_eta; ++step) {
+      place(towers, b, eta, phi, base * levels, 0);
+      if (along_phi) {
+        ++phi;
+      } else {
+        ++eta;
+      }
+    }
+  }
+  return towers;
+}
+
+// Peaks of a window half-width, counted apart from the model to show that multi-peak plateaus occur
+int count_peaks(const Bench& b, const std::vector<uint32_t>& et, int h, uint32_t threshold) {
+  const int n_eta = b.build.n_eta, n_phi = b.build.n_phi;
+  int peaks = 0;
+  for (int eta = 0; eta < n_eta; ++eta)
+    for (int phi = 0; phi < n_phi; ++phi) {
+      const uint32_t v = et[eta * n_phi + phi];
+      bool peak = v >= 1 && v >= threshold;
+      for (int de = -h; de <= h && peak; ++de)
+        for (int dp = -h; dp <= h && peak; ++dp) {
+          if (eta + de < 0 || eta + de >= n_eta) continue;
+          peak = et[(eta + de) * n_phi + wrap(b, phi + dp)] <= v;
+        }
+      peaks += peak;
+    }
+  return peaks;
+}
+
+void plateau_random(Bench& b) {
+  start_with_unity(b);
+  const int h = (b.build.jet_win - 1) / 2;
+  long checked = 0, jet_plateaus = 0, cluster_plateaus = 0, jets = 0, taus = 0;
+  ++b.source_epoch;
+  b.source = [&](const Event&) { return plateau_event(b, b.rng); };
+  b.on_frame = [&](const Event& e) {
+    if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
+    ++checked;
+
+    // Unity gains make every calibrated ET 32 times the raw ET
+    std::vector<uint32_t> et(e.towers.size());
+    for (size_t i = 0; i < et.size(); ++i) et[i] = 32u * (e.towers[i].et & 0x1FF);
+    const auto& thr = e.bank_model.thr;
+    if (count_peaks(b, et, h, thr.jet_seed_thr) > static_cast<int>(e.expected.all_jets.size())) ++jet_plateaus;
+    if (count_peaks(b, et, 1, thr.eg_seed_thr) > static_cast<int>(e.expected.all_tau.size())) ++cluster_plateaus;
+    jets += static_cast<long>(e.expected.all_jets.size());
+    taus += static_cast<long>(e.expected.all_tau.size());
+
+    if (static_cast<int>(e.expected.all_jets.size()) <= b.build.n_jet)
+      b.check(ht_counts_each_jet_once(b, e), "event " + std::to_string(e.index) + ": HT counts every jet once");
+  };
+  long total = b.options.events > 0 ? b.options.events : 1000;
+  for (long done = 0; done < total;) {
+    long chunk = std::min<long>(100, total - done);
+    b.run_events(chunk);
+    done += chunk;
+    b.note("%ld of %ld events, %ld frames checked", done, total, b.frames_checked());
+  }
+  b.drain();
+  b.note("%ld events checked, %ld jet and %ld tau candidates, plateaus of several peaks in %ld events for jets and "
+         "%ld for the clusterer",
+         checked, jets, taus, jet_plateaus, cluster_plateaus);
+  b.check(checked >= total / 2, "plateau events were checked");
+  b.check(jet_plateaus >= checked / 4, "jet plateaus of several peaks occur in a quarter of the events");
+  b.check(cluster_plateaus >= checked / 4, "clusterer plateaus of several peaks occur in a quarter of the events");
 }
 
 // Pile-up rounding
@@ -341,6 +699,8 @@ void pileup_rounding(Bench& b) {
 
 void test_plateau_u(Bench& b) { plateau_u(b); }
 void test_plateau_cluster(Bench& b) { plateau_cluster(b); }
+void test_plateau_shapes(Bench& b) { plateau_shapes(b); }
+void test_plateau_random(Bench& b) { plateau_random(b); }
 void test_pileup_rounding(Bench& b) { pileup_rounding(b); }
 
 }  // namespace tcjtb

@@ -112,8 +112,7 @@ last CI run and the build times are in
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets (`make elab-design`). Then each of the ten builds is read as `make synth` reads it and fails on a path with no flop from an input to an output of any unit or of the top, except the towers through the reorderer's selects (`make elab-ports-<build>`), and on a path with no flop from an input of a unit to the `en`, `we`, `addr`, `wdata` or `wmask` pin of a RAM (`tcj_ram_sp`) inside it (`make elab-macros-<build>`), both in `syn/ports.tcl`. That unit outputs leave from flops is held by the unit budgets of `syn/tcj_top.sdc`, which the unit layouts time |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
-| `make test-top-known` | the top-level tests of listed known issues on the default build and every corner build, which CI runs without counting their failure. `make test-known-<build>` runs one build |
-| `make test-corners` | a short random regression, the random fault regression, back-to-back events and the latency on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. `make test-corner-<build>` runs one build |
+| `make test-corners` | a short random regression, the random fault regression, back-to-back events, the latency and the plateau tests on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. `make test-corner-<build>` runs one build |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
@@ -184,11 +183,10 @@ Other checks:
 ## Known issues
 
 Each line is a feature not built, a missed target or a weakness found by a
-test, a probe or by reasoning. Release 1.0 is not made, because a plateau
-can still give more than one seed (the `plateau_u` and `plateau_cluster`
-lines below), and because a release must pass `make pnr` for every block of
-the layout table with no negative slack at both corners, which four blocks
-miss.
+test, a probe or by reasoning. Release 1.0 is not made, because the seed
+finders do not follow the plateau rule yet (the line below), and because a
+release must pass `make pnr` for every block of the layout table with no
+negative slack at both corners, which four blocks miss.
 
 - `make pnr` does not pass for every block of the smallest build. All 26
   blocks were laid out from this release's `make synth SYNTH_BUILD=small` on
@@ -343,14 +341,12 @@ miss.
 - The block is large: 33.59 mm² of cells and macros in `make synth`. Most of
   it is the jet finder's eta sums and seed test, the clusterer and the
   sorters.
-- `plateau_u` fails (`make test-top-known`). A plateau of equal towers in one
-  window whose towers are not pairwise within h in eta and phi (a U) gives
-  two seeds where the requirement asks for one, because each seed sees only
-  its own window ([examples](doc/interface.rst#windows-and-the-tie-rule)).
-- `plateau_cluster` fails too (`make test-top-known`). Equal towers at
-  (e, p), (e, p + 2) and (e + 1, p) to (e + 1, p + 2) give clusterer seeds at
-  (e, p) and (e, p + 2), because the 3 × 3 window of (e, p + 2) does not
-  reach (e, p).
+- The jet finder and the clusterer do not follow the plateau rule yet: a set
+  of equal peaks linked within h seeds once, at its lowest tower index. The
+  model does, so `plateau_u`, `plateau_cluster`, `plateau_shapes` and
+  `plateau_random` fail in `make test-top` and in every corner step, and so
+  does every other top-level test whose events hold equal peaks within h of
+  each other (generated events often do).
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
