@@ -71,11 +71,13 @@ Unit testbenches
    * - ``test-sum``
      - tcj_sum, tcj_cordic
      - 32 × 64 with W 9, 32 × 128 with W 7, 16 × 32 with W 11
-     - total ET, HT, MET and MHT bit-exact, output edges
+     - total ET, HT, MET and MHT bit-exact, jets of any phi and eta on any
+       slot with every phi on every slot, output edges
    * - ``test-sort``
      - tcj_sort
      - eleven slot and list sizes
-     - every list against a full sort, plateaus, exact list edge
+     - every list against a full sort, candidates of mixed eta and phi in
+       every slot, equal ET across strips and phis, plateaus, exact list edge
    * - ``test-tx``
      - tcj_tx
      - all ten builds
@@ -567,11 +569,12 @@ Formal proofs and planted faults
 
 ``make formal`` proves at small sizes that the reorderer delivers every tower
 of an event exactly once at its processing slot, and that the sorter's list is
-the top N of its candidates. ``make mutants`` applies each planted fault of
+the top N of its candidates. The sorter proof gives every slot its own eta, at
+or below the centre. ``make mutants`` applies each planted fault of
 ``mutants/mutants.tsv`` to a copy of the tree and runs the unit's test against
 it. The table holds rows on the spy's playback sequencer and request decode,
-and on every candidate line of the triplication voter and copy
-(``tcj_tmr``, ``tcj_tmr_copy``), which the csr unit test runs.
+and on every candidate line of the triplication voter and copy (``tcj_tmr``,
+``tcj_tmr_copy``), which the csr unit test runs.
 
 Spy and playback
 ----------------
