@@ -128,7 +128,7 @@ ci-step-accuracy: ci-step-test-top
 # and a corner top is emptied by its known step, which runs after the corner step.
 CI_DROP_coverage = $(COV_DIR)/obj $(COV_BINARY)
 $(foreach build,$(TB_CORNERS),$(eval CI_DROP_test-known-$(build) = $(BUILD)/top-$(build)))
-CI_DROP_UNITS := cal csr ctl egc jet perm rx sort spy sum tx
+CI_DROP_UNITS := cal csr ctl egc jet perm plateau rx sort spy sum tx
 $(foreach unit,$(CI_DROP_UNITS),$(eval CI_DROP_test-$(unit) = $(BUILD)/$(unit)))
 
 ci-step-%:
