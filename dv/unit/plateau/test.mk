@@ -28,8 +28,9 @@ PLATEAU_SOURCES := \
 	$(PLATEAU_TB_DIR)/tb_plateau_top.sv
 
 # Lint runs elsewhere, so the test build keeps only functional warnings. Each
-# run takes about a second, so the model is compiled without optimisation.
-PLATEAU_VERILATOR_FLAGS := --cc --exe --assert -O2 \
+# run takes seconds, so loops stay rolled and the model is compiled without
+# optimisation.
+PLATEAU_VERILATOR_FLAGS := --cc --exe --assert -O2 --unroll-count 4 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	--top-module tb_plateau_top +incdir+rtl
 
