@@ -112,6 +112,7 @@ struct Expect {
   std::vector<Lane> lanes;
   int event = -1;
   int strip = -1;
+  bool outside = false;
 };
 
 // Inputs of one cycle
@@ -138,6 +139,7 @@ struct Event {
 
 // How an event ends on the stream
 struct Send {
+  int from = 0;              // first strip sent, with peak_first only if 0
   int strips = kEta;         // strips sent, from eta 0
   bool last = true;          // the final strip sent carries peak_last
   double bubble_rate = 0.0;  // chance of idle cycles after a strip
@@ -197,6 +199,7 @@ class Bench {
   long seen_lanes_ = 0;
   long lenient_kept_ = 0;
   long lenient_dropped_ = 0;
+  long outside_strips_ = 0;
   long comb_failures_ = 0;
 
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
@@ -217,6 +220,7 @@ class Bench {
   void directed();
   void link_edges();
   void control_phases();
+  void outside_phase();
 
   // Reference
   void reference();
@@ -267,7 +271,7 @@ int Bench::send(const Event& event, const Send& how) {
   int index = int(event_names_.size());
   event_names_.push_back(event.name);
   phases_.back().events++;
-  for (int eta = 0; eta < how.strips; eta++) {
+  for (int eta = how.from; eta < how.strips; eta++) {
     Cycle cycle;
     cycle.valid = true;
     cycle.first = eta == 0;
@@ -731,6 +735,39 @@ void Bench::link_edges() {
   if (used) send(event);
 }
 
+// Strips with no first strip before them, after a clear or a last strip,
+// belong to no event and must give no lanes
+void Bench::outside_phase() {
+  phase("strips outside an event");
+  for (int i = 0; i < 18; i++) {
+    Event event = any_event();
+    int variant = i % 3;
+    if (variant == 0) {
+      int cut = uniform(0, kEta - 2);
+      Send head;
+      head.strips = cut + 1;
+      head.last = false;
+      send(event, head);
+      if (chance(0.5)) idle(uniform(1, kDelay + 1));
+      clear(uniform(1, 2));
+      Send rest;
+      rest.from = cut + 1;
+      rest.bubble_rate = chance(0.3) ? 0.2 : 0.0;
+      send(event, rest);
+    } else {
+      send(event);
+      if (variant == 2) clear(1);
+      Send stray;
+      stray.strips = uniform(1, kEta);
+      stray.from = uniform(1, stray.strips);
+      stray.last = chance(0.5);
+      send(any_event(), stray);
+    }
+    if (chance(0.5)) idle(uniform(1, 3));
+    send(any_event());
+  }
+}
+
 void Bench::control_phases() {
   int neighbours = (2 * kHalf + 1) * (2 * kHalf + 1) - 1;
 
@@ -788,6 +825,8 @@ void Bench::control_phases() {
   }
   send(any_event());
 
+  outside_phase();
+
   phase("short events");
   for (int i = 0; i < 16; i++) {
     Send how;
@@ -834,7 +873,15 @@ void Bench::reference() {
       strip_cycle.clear();
       grid.clear();
     }
-    if (!open || cycle.eta != int(strip_cycle.size())) {
+    if (!open) {
+      Expect& expect = expect_[k + kDelay];
+      expect.event = cycle.event;
+      expect.strip = cycle.eta;
+      expect.outside = true;
+      outside_strips_++;
+      continue;
+    }
+    if (cycle.eta != int(strip_cycle.size())) {
       std::printf("MODEL ERROR: strip %d at cycle %ld is out of order\n", cycle.eta, k);
       model_errors_++;
       continue;
@@ -1001,7 +1048,7 @@ void Bench::report(long k, const std::vector<Lane>& expected, const std::vector<
   if (found != expect_.end() && found->second.event >= 0) {
     int event = found->second.event;
     where = "event " + std::to_string(event) + " (" + event_names_[event] + "), strip " +
-            std::to_string(found->second.strip);
+            std::to_string(found->second.strip) + (found->second.outside ? " outside an event" : "");
   }
   const Phase& in_phase = phases_[cycles_[k].phase];
   std::printf("FAIL case %ld: config %s, seed %u, phase %s, %s, cycle %ld%s\n", failures_, config_name().c_str(),
@@ -1159,7 +1206,8 @@ int Bench::run() {
   simulate();
   top_->final();
 
-  std::printf("  lanes after a clear: %ld strips kept, %ld strips dropped\n", lenient_kept_, lenient_dropped_);
+  std::printf("  lanes after a clear: %ld strips kept, %ld strips dropped; %ld strips outside an event\n",
+              lenient_kept_, lenient_dropped_, outside_strips_);
   bool pass = failures_ == 0 && comb_failures_ == 0 && checked_lanes_ > 0;
   std::printf("%s: tcj_plateau %s, seed %u, %ld strips checked, %ld of %ld plateaus matched, %ld lanes seen, "
               "%ld failing cycles, %ld comb failures\n",
