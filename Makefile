@@ -121,7 +121,7 @@ ci-step-accuracy: ci-step-test-top
 # fail. Logs and case results stay. The default top is kept for the accuracy run.
 CI_DROP_coverage = $(COV_DIR)/obj $(COV_BINARY)
 $(foreach build,$(TB_CORNERS),$(eval CI_DROP_test-corner-$(build) = $(BUILD)/top-$(build)))
-CI_DROP_UNITS := cal csr ctl egc jet perm rx sort spy sum tx
+CI_DROP_UNITS := cal csr ctl egc jet perm plateau rx sort spy sum tx
 $(foreach unit,$(CI_DROP_UNITS),$(eval CI_DROP_test-$(unit) = $(BUILD)/$(unit)))
 
 ci-step-%:
