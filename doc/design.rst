@@ -47,12 +47,12 @@ Units
      - 3
    * - tcj_jet
      - ring sums across phi, eta running sums in two accumulators per phi
-       alternating by event, seed test, annulus pile-up subtraction,
-       calibration
+       alternating by event, peak test, annulus pile-up subtraction,
+       calibration, plateau tracker
      - h + 15
    * - tcj_egc
-     - 3 × 3 seeds, shared window box sums, e/γ and tau clusters with growth,
-       cuts and isolation
+     - 3 × 3 peaks, shared window box sums, e/γ and tau clusters with growth,
+       cuts and isolation, plateau tracker
      - 11
    * - tcj_sum
      - total ET, HT, per-phi column sums and sine and cosine tables, one
@@ -552,26 +552,24 @@ three.
 Jet and cluster arithmetic
 --------------------------
 
-The eta sums and the seed test are each built from identical slices of
+The eta sums and the peak test are each built from identical slices of
 ``SLICE_COLS`` (4) phi columns, the width of one group of jet slots
 (``tcj_jet_eta_slice`` and ``tcj_jet_seed_slice``), so that a layout of the
 smallest build handles one slice and repeats it. A slice has no parameter and
 no port that names its columns. The eta slice takes the towers at h + 1 below
-and above each of its columns as inputs. The seed slice takes the towers of
+and above each of its columns as inputs. The peak slice takes the towers of
 the neighbouring columns that its windows reach, and from its neighbours'
 registers the saturation bits and the maxima of pairs, of four towers, of the
 side runs and, for windows wider than seven, of eight towers. The towers come
 from the strip register of the calibration, so every input of a slice comes
 from a register and no path of one stage runs through two slices.
 
-The ring closure of the seed test is the one result that needs every
-column. Each slice registers the AND of its own columns, and ``tcj_jet_seed``
-ANDs the slices' results in the next stage, together with its own test for
-equal towers among the first h. The closure reaches the own-window test in
-the cycle in which an unsliced test would form it, so the slices change no
-result and no cycle.
+The peak test compares a centre with its window only, so every column's
+result comes from its own slice. A group of four columns can hold several
+peaks, and ``tcj_jet_pu`` takes the lowest of them for the group's object
+with a priority mask in the stage that compacts the groups.
 
-The eta sums and the seed test do not decode the strip records in the cycle
+The eta sums and the peak test do not decode the strip records in the cycle
 that uses them. They decode ``ctl_next``, the value that the record shift
 register takes at the next edge, and register every accumulator select, clear
 and ownership bit in ``tcj_copies``, one kept ``tcj_copy`` per group of
@@ -589,7 +587,7 @@ Yosys would otherwise merge copies that share their input.
 The jet annulus is built from the window ring sums of its two outer strips and
 a running sum of the tower pairs at ±(h + 1) in phi. That running sum covers
 the W window strips and the upper outer strip, and the lower outer strip adds
-its own pair, so no ring sum of W + 2 towers is formed. The seed test takes the
+its own pair, so no ring sum of W + 2 towers is formed. The peak test takes the
 maxima of the runs of h towers on either side of a centre from one array,
 because the left run of one centre is the right run of another.
 
@@ -652,9 +650,9 @@ neighbour, once with each of the three towers above it in eta and once with
 the seed threshold, and the results are registered, so the seed stage only
 combines registered bits. The next centre reads the second set of results,
 delayed one more edge, as its lower row, so no pair of towers is compared
-twice. When every tower of the strip is at least its right neighbour, the
-whole ring is flat, and that gives the phi 0 exception of the tie rule
-without an equality test. The cluster threshold tests and the e/γ cuts of a
+twice. Each pair also has an equality compare beside its ≥ compare, because a
+peak must be at least every neighbour, and the lower row's term is registered
+as above and not equal. The cluster threshold tests and the e/γ cuts of a
 tower are made once, when its strip leaves entry 0, and travel down the
 register with it. A row outside the centre's event is masked where it is
 read.
@@ -715,7 +713,7 @@ reads them.
      - tower compares and seed threshold test of the centre strip
      - rows −2 to 1 of each column, two levels
    * - 0
-     - seed test, row masks on the threshold tests
+     - peak test, row masks on the threshold tests
      - row 2 added, one level
    * - 1
      - cluster members gated by the seed candidates registered in the slot
@@ -738,6 +736,59 @@ reads them.
    * - 7
      - candidate slots registered at the unit's output
      -
+
+Plateau tracker
+---------------
+
+A seed can only be named once its whole plateau is known, and a plateau can
+grow until the last strip of its event. The jet finder and the clusterer
+therefore find peaks, compute the object of the lowest peak of every slot
+group as before, and pass the peaks to one ``tcj_plateau`` each, which
+follows the open plateaus across the strips and sends each plateau's seed in
+the strip where it closes. A plateau closes h strips after its last peak, or
+at the event's last strip, so the last objects of an event leave in the same
+cycle as before and no unit latency changes.
+
+The tracker keeps a count per phi column of the strips that can still link
+to a peak in it. The columns are grouped into S = ⌈N_PHI / (h + 1)⌉ sectors
+of h or h + 1 columns (``sector_start``). Every live column of a sector is
+within h of the others, so it belongs to one plateau, and only neighbouring
+sectors can hold linked columns. Each open plateau has a home, one of its own
+live sectors, and every sector records the home of its plateau. The home
+holds the plateau's seed index and, one strip behind, its object.
+
+For each strip the tracker joins two sectors when they are neighbours with
+columns within h of each other or when they record the same home, and takes
+the transitive closure of that S × S relation by ⌈log2 S⌉ squarings. Plateaus
+that meet keep the seed of the lowest index, found by comparing the seeds of
+their homes pairwise. A class without a live sector is a new plateau, whose
+seed is the first peak of its lowest sector. A plateau moves its home to its
+lowest live sector, and a plateau with no live sector left closes and is sent
+from its winner's home. The union of one strip must be complete before the
+next strip's, so the closure is one stage of AND-OR logic behind one compare
+of the seeds, with no adder.
+
+A new seed is always the lowest peak of its slot group, because a lower peak
+in the same group would be within h of it and would have made the plateau
+start in a lower sector. The finder computes that peak's object in any case,
+so the tracker runs the strip DELAY − 1 edges after the peak register and
+registers its object commands (take a new object, move an object to the new
+home, send a kept object, send a new object at the last strip), which meet the
+finder's objects of the same strip. The lanes are a select of the object
+store, the finder's object registers and the registered commands, and lane u
+carries the plateau whose home is u, so no two plateaus of a strip share a
+lane. S is at most N_PHI / 4 for jets and N_PHI / 2 for the clusterer, the
+slot counts of their sorters.
+
+The tracker follows each event from its first strip to its last. A first
+strip drops whatever an earlier event left open, and after a clear in
+mid-event the strips up to the next first strip are ignored, so no plateau
+is sent without its first strips.
+
+At most ⌊N_PHI / (h + 1)⌋ plateaus are open at once, because peaks of
+different plateaus within h strips lie more than h apart in phi.
+``tcj_plateau_chk`` asserts that bound, one winner and one new home per
+plateau, and that every new seed is the lowest peak of its group.
 
 Calibration and gain rows
 -------------------------

@@ -82,9 +82,8 @@ carries its fix. The last column names the test or run that covers it.
    * - An equal-ET plateau across phi zero gave two seeds, because ties were
        broken by absolute tower index.
      - high
-     - Ties in a strip are broken by the circular phi offset, lower eta wins
-       across strips, and a chain of equal towers that closes the whole ring
-       seeds its lowest phi.
+     - Equal peaks within h of each other are linked, across phi zero too,
+       and every linked set of peaks seeds once, at its lowest tower index.
      - ``plateau_phi_zero`` (top level), jet and e/γ unit tests
    * - Synthesis merges flip-flops with equal inputs. Yosys folds the three
        copies of a triplicated register into one flop and reduces the voter
@@ -133,6 +132,34 @@ carries its fix. The last column names the test or run that covers it.
        and every linked set of peaks seeds once, at its lowest tower index.
      - ``plateau_u``, ``plateau_cluster``, ``plateau_shapes`` and
        ``plateau_random`` on every build, and the model self-test
+   * - A clear in mid-event left the plateau tracker to start plateaus in the
+       rest of the event, and their seeds would be sent without the event's
+       first strips.
+     - high
+     - The tracker follows each event from its first strip to its last and
+       ignores strips that arrive after a clear. The clear also empties its
+       delay line and its registered commands.
+     - ``plateau_resets`` (top level), plateau unit test
+   * - A plateau of lower index that closes after an equal-ET plateau of
+       higher index would be ranked behind it, and dropped at the last kept
+       rank, where a merge breaks ties by arrival.
+     - medium
+     - The per-centre network and the merge into the running list both
+       compare valid, ET, lower eta and lower phi.
+     - ``plateau_tie_order`` (top level), sorter unit test and proof
+   * - Equal towers in a diagonal run, where the middle tower has a larger
+       tower in its window, give two seeds, which a reading of "plateau" as
+       connected equal towers would call one.
+     - low
+     - The specification defines a plateau by links between peaks and gives
+       this case.
+     - model self-test
+   * - With every tower saturated, the zero dead time target now gives one
+       plateau per event, so it no longer loads the plateau tracker.
+     - medium
+     - A second run sends N_PHI / (h + 1) plateaus through every strip of
+       every event, all closing at the last strip, back to back.
+     - ``plateau_dead_time`` (top level)
    * - An ARM write that lands just after the named orbit has started waits
        2^32 orbits, and the idle bank stays locked for days.
      - high

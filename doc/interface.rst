@@ -438,31 +438,34 @@ Towers outside the event's eta range are absent and count as zero. Phi wraps
 around. For a centre c = (ce, cp) and a tower n = (e, p), the phi offset is
 d = ((p − cp + N_PHI/2) mod N_PHI) − N_PHI/2.
 
-A seed finder with half-width h compares the centre c of calibrated ET v with
-every other tower n of ET u in its (2h + 1) × (2h + 1) window. The centre beats
-n when v > u, or v = u and n follows c: e > ce, or e = ce and d > 0. A centre
-with v ≥ 1 and at least the seed threshold is a seed when it beats every other
-tower of its window.
+A seed finder with half-width h first finds peaks. A tower of calibrated ET v
+is a peak when v ≥ 1, v is at least the seed threshold, and no other tower of
+its (2h + 1) × (2h + 1) window is above v. Equal towers do not stop a peak.
 
-One exception closes a ring of equal towers. Where every tower of value v in
-strip ce has another tower of value v at an offset in [−h, −1], the tower of
-value v with the lowest phi in that strip treats its ties at negative offsets
-in its own strip as beaten.
+Two peaks are linked when \|e − e'\| ≤ h and \|d\| ≤ h, so each lies in the
+window of the other. Linked peaks are always equal, because the lower of two
+unequal towers in one window is no peak. A plateau is a set of peaks connected
+by links, and a peak that is linked to none is a plateau of one. Every
+plateau yields exactly one seed, its peak of the lowest tower index: the
+lowest eta and, among the peaks of that eta, the lowest phi from 0 to
+N_PHI − 1. A plateau can reach any size and shape, wrap around phi and span
+the whole event. Everything that a seed produces is computed around the seed
+tower alone.
 
-A plateau is a set of towers of equal value v, with v ≥ 1 and at least the
-seed threshold, where every other tower in the window of any of its towers is
-below v. A plateau yields exactly one seed when every tower of it lies within h
-of every other in both coordinates (\|e − e'\| ≤ h and \|d\| ≤ h for every pair),
-also across phi zero. That seed is the tower that every other tower of the
-plateau follows. For the clusterer (h = 1) these are the plateaus inside a
-2 × 2 block. Any other plateau can give more than one seed, because each seed
-is compared only within its own window, even when the whole plateau fits in
-one window. With W = 9, for example:
+With W = 9, for example:
 
-* equal towers at (0, 0), at phi 0 and phi 8 in rows 1 to 5, and at phi 0 to 8
-  in row 5 give seeds at (0, 0) and (1, 8),
-* a full ring of equal towers at eta 7 and a run of the same value at eta 6,
-  phi 10 to 12 give seeds at (6, 10) and (7, 0).
+* equal peaks at (3, 20), at phi 20 and phi 28 in rows 4 to 8, and at phi 20
+  to 28 in row 8 form one plateau, which seeds at (3, 20),
+* a full ring of equal peaks at eta 7 and a run of the same value at eta 6,
+  phi 10 to 12 form one plateau, which seeds at (6, 10),
+* a full ring of equal peaks alone seeds at phi 0,
+* equal peaks at (5, 63) and (5, 0) with N_PHI = 64 seed at (5, 0).
+
+For the clusterer (h = 1), equal peaks at (16, 40), (16, 42) and (17, 40) to
+(17, 42) form one plateau, which seeds at (16, 40). Note that a plateau links
+peaks, not equal towers. Towers of 8 at (5, 10), (6, 11) and (7, 12) with a
+tower of 9 at (5, 12) give two seeds, at (5, 10) and (7, 12), because (6, 11)
+has the 9 in its window and is no peak.
 
 Jet finder
 ~~~~~~~~~~

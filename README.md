@@ -44,9 +44,11 @@ runs on one 80 MHz clock and targets IHP SG13G2.
   RAM output register adds no latency.
 - Sliding-window jets (7 × 7 to 11 × 11) with ring sums across phi zero,
   running eta sums in two accumulators per phi, annulus pile-up subtraction
-  and a jet calibration LUT. Seeds break ties by position, so a plateau whose
-  towers lie pairwise within h in eta and in phi gives exactly one seed, also
-  across phi zero.
+  and a jet calibration LUT.
+- One seed per plateau in the jet finder and the clusterer. Equal peaks
+  within the window of each other are linked across strips and across phi
+  zero, and every linked set seeds once, at its lowest tower index, in the
+  strip where it closes and with no added latency.
 - e/γ and tau clusters with growth, H/E and shape cuts and annulus isolation.
   The window box sums are formed once per strip for every slot, and each
   annulus is the box less the cluster.
@@ -145,8 +147,11 @@ result of every block are in
 ## Measured results
 
 The figures below were measured on the default build unless a build is
-named, on this release's RTL unless a row says otherwise. Each row names the
-make target that measured it.
+named. Each row names the make target that measured it. The rows of
+`make synth`, `make pnr` and `make netlist-test` were measured on the RTL
+before the plateau tracker, and the jet finder, the clusterer, the sorters
+and the sums have changed since. The other rows were measured on this
+release's RTL.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -164,7 +169,7 @@ make target that measured it.
 | Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.627 ns slow and +5.476 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro's clock to output) and 2.133 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,310 endpoints over 2.344 ns at the slow corner, the worst 5.574 ns (an SRAM macro's clock to output) and 5.126 ns in logic (the csr's ARM check into the read data). The stages were tallied into kinds on an earlier run, where no row is a miss. Against those rows the calibration row select grew to 4.88 ns with the held first row and the ARM check to 5.13 ns with the same logic, and every other unit's worst delay is within 0.08 ns ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 26 blocks laid out from this release's netlist on this release's budgets, with the chip's clock latency at the chip pin ports; 22 pass at both corners, among them `tcj_rx` (setup +0.065 ns slow) and `tcj_jet_eta_rest` (hold +0.012 ns fast); `tcj_cal` (−0.044 ns), `tcj_jet_rest` (−0.230 ns), `tcj_spy` (−0.134 ns) and `tcj_sort_merge_1` (−0.050 ns) route with no DRC violation but miss setup at the slow corner ([Results](doc/implementation.rst#results)) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 26 blocks laid out from the netlist of the RTL before the plateau tracker on this release's budgets, with the chip's clock latency at the chip pin ports; 22 pass at both corners, among them `tcj_rx` (setup +0.065 ns slow) and `tcj_jet_eta_rest` (hold +0.012 ns fast); `tcj_cal` (−0.044 ns), `tcj_jet_rest` (−0.230 ns), `tcj_spy` (−0.134 ns) and `tcj_sort_merge_1` (−0.050 ns) route with no DRC violation but miss setup at the slow corner ([Results](doc/implementation.rst#results)) | `make pnr` |
 
 Other checks:
 
@@ -173,24 +178,26 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs, each slot with its own eta up to the centre | `make formal` |
-| Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, on this release's RTL in the CI run at landing | `make coverage` |
-| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`): M41 again on this release's spy RTL in 16 s, M08 in 804 s on the previous release's RTL, whose `tcj_jet_pkg.sv` this release did not change, and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in the CI run before the plateau tracker | `make coverage` |
+| Planted faults | 39 rows, run in full by the CI run before the plateau tracker: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`): M41 again on this release's spy RTL in 16 s, M08 in 804 s on the previous release's RTL, whose `tcj_jet_pkg.sv` this release did not change, and M05 is waived as equivalent (its run timed out, which is no kill). M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of this release's RTL (402,547 cells once 73,269 buffers are merged) with nothing emptied, in 177 s | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the plateau tracker (402,547 cells once 73,269 buffers are merged) with nothing emptied, in 177 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of this release's RTL (2,057,384 cells besides the SRAM macros): 191 frames checked against the model, no mismatch, in 43 s, after the same case passed on the RTL with the same bench. The 17 large modules were built one at a time in 483 s and the rest with the bench in 303 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist of the RTL before the plateau tracker (2,057,384 cells besides the SRAM macros): 191 frames checked against the model, no mismatch, in 43 s, after the same case passed on the RTL with the same bench. The 17 large modules were built one at a time in 483 s and the rest with the bench in 303 s | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
 Each line is a feature not built, a missed target or a weakness found by a
-test, a probe or by reasoning. Release 1.0 is not made, because the seed
-finders do not follow the plateau rule yet (the line below), and because a
-release must pass `make pnr` for every block of the layout table with no
-negative slack at both corners, which four blocks miss.
+test, a probe or by reasoning. Release 1.0 is not made, because a release
+must pass `make pnr` for every block of the layout table with no negative
+slack at both corners, on its own RTL, which is not yet the case (the first
+line below).
 
-- `make pnr` does not pass for every block of the smallest build. All 26
-  blocks were laid out from this release's `make synth SYNTH_BUILD=small` on
-  this release's budgets, and 22 of them pass
+- `make pnr` does not pass for every block of the smallest build, and the
+  blocks of the jet finder, the clusterer, the sorters and the sums have not
+  been laid out since the plateau tracker was added. All 26 blocks were laid
+  out from `make synth SYNTH_BUILD=small` of the RTL before it, on this
+  release's budgets, and 22 of them pass
   ([Results](doc/implementation.rst#results)).
   - `tcj_cal`, laid out whole with its gain banks along the bottom and top
     edges, routes with no DRC violation and meets hold, but misses setup by
@@ -252,7 +259,7 @@ negative slack at both corners, which four blocks miss.
   write set up with `rst_n` high must still be written when a later edge
   samples `rst_n` low. From unknown values it can therefore make one access
   at the first edge after a one-edge reset, into rows that are undefined
-  after reset. On this release's N_PHI 32 netlist, started from unknown
+  after reset. On the N_PHI 32 netlist before the plateau tracker, started from unknown
   values, every control output stays known after that reset
   (`make netlist-test`, test `icarus_reset_known`). The test does not check
   the register itself. A probe added to a second run of the same netlist
@@ -341,12 +348,12 @@ negative slack at both corners, which four blocks miss.
 - The block is large: 33.59 mm² of cells and macros in `make synth`. Most of
   it is the jet finder's eta sums and seed test, the clusterer and the
   sorters.
-- The jet finder and the clusterer do not follow the plateau rule yet: a set
-  of equal peaks linked within h seeds once, at its lowest tower index. The
-  model does, so `plateau_u`, `plateau_cluster`, `plateau_shapes` and
-  `plateau_random` fail in `make test-top` and in every corner step, and so
-  does every other top-level test whose events hold equal peaks within h of
-  each other (generated events often do).
+- The plateau tracker's union of one strip is one stage of AND-OR logic,
+  ⌈log2 S⌉ squarings of an S × S relation deep (S is 13 for the default
+  jets and 32 for the default clusterer), because the next strip needs it.
+  Its delay and area were not measured by `make synth` on this RTL. At
+  N_PHI 128 the clusterer's relation is 64 × 64, which only the simulations
+  build.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
   52,574 of them, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
