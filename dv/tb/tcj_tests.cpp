@@ -1483,6 +1483,8 @@ void count_objects(const Bench& b, const Event& e, long& expected, long& seen) {
 // Jet seed and pile-up tests
 void test_plateau_u(Bench& b);
 void test_plateau_cluster(Bench& b);
+void test_plateau_shapes(Bench& b);
+void test_plateau_random(Bench& b);
 void test_pileup_rounding(Bench& b);
 
 // Plateau tracker tests
@@ -1570,6 +1572,8 @@ const std::map<std::string, TestFunction>& test_table() {
       {"accuracy", test_accuracy},
       {"plateau_u", test_plateau_u},
       {"plateau_cluster", test_plateau_cluster},
+      {"plateau_shapes", test_plateau_shapes},
+      {"plateau_random", test_plateau_random},
       {"pileup_rounding", test_pileup_rounding},
       {"plateau_tie_order", test_plateau_tie_order},
       {"plateau_dead_time", test_plateau_dead_time},
