@@ -149,8 +149,8 @@ module tcj_plateau
   // live counts the strips that can still link to a column. Every open plateau
   // has one home sector, where its seed and its object are kept.
   logic [N_PHI-1:0][LiveBits-1:0] live;
-  logic [Sectors-1:0][SectorBits-1:0] home;
-  index_t [Sectors-1:0] seed;
+  logic [SectorBits-1:0] home[Sectors];
+  index_t seed[Sectors];
 
   // Mark the columns and sectors in play
   logic [N_PHI-1:0] old_col;
@@ -203,7 +203,7 @@ module tcj_plateau
   end
 
   // Join sectors by links and by a shared home
-  row_t [Sectors-1:0] joined;
+  row_t joined[Sectors];
 
   for (genvar s = 0; s < Sectors; s++) begin : g_join
     localparam int Up = (s + 1) % Sectors;
@@ -220,27 +220,33 @@ module tcj_plateau
   end
 
   // Close the relation by repeated squaring, one doubling of path length each
-  row_t [Squarings:0][Sectors-1:0] square;
-  row_t [Sectors-1:0] reach;
-
-  assign square[0] = joined;
+  row_t reach[Sectors];
 
   for (genvar n = 0; n < Squarings; n++) begin : g_square
+    row_t from[Sectors];
+    row_t to[Sectors];
+
+    if (n == 0) begin : g_first
+      assign from = joined;
+    end else begin : g_later
+      assign from = g_square[n-1].to;
+    end
+
     for (genvar s = 0; s < Sectors; s++) begin : g_row
       always_comb begin
-        square[n+1][s] = square[n][s];
+        to[s] = from[s];
         for (int k = 0; k < Sectors; k++) begin
-          if (square[n][s][k]) square[n+1][s] |= square[n][k];
+          if (from[s][k]) to[s] |= from[k];
         end
       end
     end
   end
 
-  assign reach = square[Squarings];
+  assign reach = g_square[Squarings-1].to;
 
   // Pick the winner of each merged plateau, the home of the lowest seed
   row_t is_home;
-  row_t [Sectors-1:0] lower_seed;
+  row_t lower_seed[Sectors];
   row_t winner;
   row_t has_old;
 
@@ -265,8 +271,8 @@ module tcj_plateau
   end
 
   // Find the first peak of every sector and its object group
-  logic [Sectors-1:0][PHI_BITS-1:0] first_col;
-  logic [Sectors-1:0][SpanBits-1:0] first_group;
+  logic [PHI_BITS-1:0] first_col[Sectors];
+  logic [SpanBits-1:0] first_group[Sectors];
 
   always_comb begin
     for (int s = 0; s < Sectors; s++) begin
@@ -286,10 +292,10 @@ module tcj_plateau
   row_t head;
   row_t closing;
   row_t new_home;
-  row_t [Sectors-1:0] winner_of;
-  logic [Sectors-1:0][SectorBits-1:0] home_next;
-  index_t [Sectors-1:0] seed_next;
-  logic [Sectors-1:0][SectorBits-1:0] source;
+  row_t winner_of[Sectors];
+  logic [SectorBits-1:0] home_next[Sectors];
+  index_t seed_next[Sectors];
+  logic [SectorBits-1:0] source[Sectors];
 
   for (genvar s = 0; s < Sectors; s++) begin : g_place
     localparam row_t Below = row_t'((Sectors'(1) << s) - 1'b1);
@@ -345,9 +351,9 @@ module tcj_plateau
   row_t move;
   row_t send_kept;
   row_t send_new;
-  logic [Sectors-1:0][SectorBits-1:0] move_from;
-  logic [Sectors-1:0][SpanBits-1:0] take_group;
-  index_t [Sectors-1:0] send_seed;
+  logic [SectorBits-1:0] move_from[Sectors];
+  logic [SpanBits-1:0] take_group[Sectors];
+  index_t send_seed[Sectors];
 
   always_ff @(posedge clk) begin
     if (clear || !taken) begin
@@ -372,8 +378,8 @@ module tcj_plateau
   end
 
   // Hold the objects at their homes
-  logic [Sectors-1:0][PAY_W-1:0] store;
-  logic [Sectors-1:0][PAY_W-1:0] fresh;
+  logic [PAY_W-1:0] store[Sectors];
+  logic [PAY_W-1:0] fresh[Sectors];
 
   always_comb begin
     for (int s = 0; s < Sectors; s++) begin
