@@ -139,14 +139,16 @@ carries its fix. The last column names the test or run that covers it.
      - The tracker follows each event from its first strip to its last and
        ignores strips that arrive after a clear. The clear also empties its
        delay line and its registered commands.
-     - plateau unit test (a clear in mid-event and strips outside an event)
+     - plateau unit test (a clear in mid-event and strips outside an event),
+       ``plateau_resets``
    * - A plateau of lower index that closes after an equal-ET plateau of
        higher index would be ranked behind it, and dropped at the last kept
        rank, where a merge breaks ties by arrival.
      - medium
      - The per-centre network and the merge into the running list both
        compare valid, ET, lower eta and lower phi.
-     - sorter unit test (equal ET across strips) and the sorter proof
+     - sorter unit test (equal ET across strips), the sorter proof and
+       ``plateau_tie_order`` on every build
    * - Equal towers in a diagonal run, where the middle tower has a larger
        tower in its window, give two seeds, which a reading of "plateau" as
        connected equal towers would call one.
@@ -157,9 +159,11 @@ carries its fix. The last column names the test or run that covers it.
    * - With every tower saturated, the zero dead time target now gives one
        plateau per event, so it no longer loads the plateau tracker.
      - medium
-     - None yet at the top level. The plateau and jet unit tests fill
-       strips with the most plateaus that can be open and close at once.
-     - plateau unit test, jet unit test
+     - A top-level run of 3,000 events back to back fills every strip with
+       the most plateaus that can be open for each finder, all closing at
+       the last strip.
+     - ``plateau_dead_time`` on the default and the smallest build, plateau
+       unit test, jet unit test
    * - An ARM write that lands just after the named orbit has started waits
        2^32 orbits, and the idle bank stays locked for days.
      - high

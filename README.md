@@ -348,11 +348,6 @@ line below).
 - The block is large: 33.59 mm² of cells and macros in `make synth`. Most of
   it is the jet finder's eta sums and seed test, the clusterer and the
   sorters.
-- No top-level test loads the plateau trackers with the most plateaus they
-  can hold. With every tower saturated, the zero dead time run gives one
-  plateau per event. The plateau and jet unit tests fill strips with
-  N_PHI / (h + 1) open plateaus closing at once, but not back to back at the
-  top level. This weakness was found by the review of the tracker.
 - The plateau tracker's union of one strip is one stage of AND-OR logic,
   ⌈log2 S⌉ squarings of an S × S relation deep (S is 13 for the default
   jets and 32 for the default clusterer), because the next strip needs it.
