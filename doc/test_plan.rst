@@ -734,11 +734,15 @@ corner step deletes its top in the same way. The default top is kept, because
 ``build/formal``, apart from the unit folders that their steps delete.
 
 The last ``.ci/run`` on a fresh clone of this release's code, with an empty
-HOME and 8 cores, passed 57 steps and failed none in about 1,220 s, package
-installation included, with the ten ``test-known-<build>`` steps failing as
-listed. Up to seven layouts ran beside it at lower priority. The commits after
-that run change documents and one comment of the constraints. The longest
-steps, which start first, took these times:
+HOME and 8 cores, ran 58 steps in about 2,910 s, package installation
+included, with two layouts and several other builds beside it. 57 steps
+passed. ``coverage`` failed, because three cover points were missed:
+``c_all_slots`` of the jet checker and ``c_many_open`` of both plateau
+trackers, which need the most plateaus that a strip can hold. The commits
+after that run add ``plateau_tie_order``, ``plateau_dead_time``,
+``plateau_resets`` and ``plateau_first_last`` and change documents. Those
+four tests were run alone on every build that lists them, not by
+``.ci/run``. The longest steps, which start first, took these times:
 
 .. list-table::
    :header-rows: 1
@@ -746,17 +750,17 @@ steps, which start first, took these times:
    * - Step
      - Time (s)
    * - ``coverage``
-     - 971
+     - 2,468
    * - ``test-top``
-     - 930
+     - 2,362
    * - ``test-corner-eta64``
-     - 873
+     - 2,189
    * - ``test-corner-eta16``
-     - 839
+     - 2,135
    * - ``test-corner-phi128``
-     - 717
+     - 1,701
    * - ``mutants``
-     - 640
+     - 939
 
 Build time and disk
 ~~~~~~~~~~~~~~~~~~~
