@@ -351,7 +351,9 @@ line below).
 - The plateau tracker's union of one strip is one stage of AND-OR logic,
   ⌈log2 S⌉ squarings of an S × S relation deep (S is 13 for the default
   jets and 32 for the default clusterer), because the next strip needs it.
-  Its delay and area were not measured by `make synth` on this RTL. At
+  Its delay and area were not measured, because `make synth` was not run
+  to its end on this RTL (one run at the smallest build was killed for lack
+  of memory beside other builds). At
   N_PHI 128 the clusterer's relation is 64 × 64, which only the simulations
   build.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
