@@ -178,7 +178,7 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs, each slot with its own eta up to the centre | `make formal` |
-| Coverage | line 98.3% and branch 97.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 92.4% before them); all 87 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in the CI run before the plateau tracker | `make coverage` |
+| Coverage | line 97.2% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 91.9% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in a run of `make coverage` alone on this release's code after the last CI run | `make coverage` |
 | Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). The proofs were run on earlier RTL: M41 on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 in 804 s on a `tcj_jet_pkg.sv` that has since gained the tracker's ages and was not proved again. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the plateau tracker (402,547 cells once 73,269 buffers are merged) with nothing emptied, in 177 s | `make netlist-test` (test `icarus_reset_known`) |
