@@ -119,7 +119,11 @@ foreach inst $held {
 if {[catch {log_cmd check_placement -verbose} message]} {
   puts "route_hold: placement check failed: $message"
 }
-log_cmd global_route -end_incremental
+# Let the incremental route of the changed nets end with overflow. Without it
+# the spy's run stopped with GRT-0116 where the channels between its macros
+# were already full. The detailed router routes those nets, and the final
+# report's DRC count judges the result.
+log_cmd global_route -end_incremental -allow_congestion
 
 # Collect the nets of new, resized and moved cells
 set nets [dict create]

@@ -57,3 +57,10 @@ export PLACE_DENSITY = 0.45
 # converge.
 export POST_DETAIL_ROUTE_TCL = $(SRC)/syn/pnr/route_hold.tcl
 export TCJ_ROUTE_HOLD_MARGIN = 0.1
+
+# Keep the output port buffers instead of the delay cells of
+# syn/pnr/output_ports.tcl. With the delay cell, 0.97 ns at the slow corner,
+# the output lane.play_word[265] reached its port 4.13 ns after the edge
+# against the 4.0 ns of the unit budget. Hold at the outputs is left to the
+# repair on the routed wires below.
+export POST_GLOBAL_PLACE_TCL =
