@@ -463,9 +463,11 @@ With W = 9, for example:
 
 For the clusterer (h = 1), equal peaks at (16, 40), (16, 42) and (17, 40) to
 (17, 42) form one plateau, which seeds at (16, 40). Note that a plateau links
-peaks, not equal towers. Towers of 8 at (5, 10), (6, 11) and (7, 12) with a
-tower of 9 at (5, 12) give two seeds, at (5, 10) and (7, 12), because (6, 11)
-has the 9 in its window and is no peak.
+peaks, not equal towers. Equal towers at (5, 10), (6, 11) and (7, 12) and a
+higher tower at (5, 12), all above the seed threshold, give three seeds, at
+(5, 10), (5, 12) and (7, 12). The higher tower has (6, 11) in its window, so
+(6, 11) is no peak and links nothing, and (5, 10) and (7, 12) are two rows
+apart.
 
 Jet finder
 ~~~~~~~~~~

@@ -114,7 +114,7 @@ last CI run and the build times are in
 | `make elab` | Yosys `read_slang` on the default build, failing on latches, loops and undriven or multiply driven nets (`make elab-design`). Then each of the ten builds is read as `make synth` reads it and fails on a path with no flop from an input to an output of any unit or of the top, except the towers through the reorderer's selects (`make elab-ports-<build>`), and on a path with no flop from an input of a unit to the `en`, `we`, `addr`, `wdata` or `wmask` pin of a RAM (`tcj_ram_sp`) inside it (`make elab-macros-<build>`), both in `syn/ports.tcl`. That unit outputs leave from flops is held by the unit budgets of `syn/tcj_top.sdc`, which the unit layouts time |
 | `make test` | every unit testbench, the model self-test, the top-level suite, the corner builds and the accuracy run |
 | `make test-top` | the top-level suite on the default build, with the latency, dead-time and playback dead-time targets |
-| `make test-corners` | a short random regression, the random fault regression, back-to-back events, the latency and the plateau tests on each corner build and the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. `make test-corner-<build>` runs one build |
+| `make test-corners` | a short random regression, the random fault regression, back-to-back events, the latency, `plateau_u`, `plateau_cluster`, `plateau_shapes`, `plateau_random` and `plateau_tie_order` on each corner build and the smallest build, `plateau_first_last` on the N_ETA 16 and 64 builds, `plateau_dead_time` on the smallest build, and the spy, playback and triplication tests on the N_ETA 16 and 64 builds. `make test-corner-<build>` runs one build |
 | `make accuracy` | the MET and jet calibration targets against a double-precision NumPy model, and the SciPy jet check |
 | `make formal` | SymbiYosys proofs of the reorderer and the sorter at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the top-level suite on the default build |
@@ -179,7 +179,7 @@ Other checks:
 | Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs, each slot with its own eta up to the centre | `make formal` |
 | Coverage | line 97.2% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 91.9% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in a run of `make coverage` alone on this release's code after the last CI run | `make coverage` |
-| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). The proofs were run on earlier RTL: M41 on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 in 804 s on a `tcj_jet_pkg.sv` that has since gained the tracker's ages and was not proved again. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). M41 was proved on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 on this release's `tcj_jet_pkg.sv` in 279 s. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist of the RTL before the plateau tracker (402,547 cells once 73,269 buffers are merged) with nothing emptied, in 177 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
@@ -226,13 +226,18 @@ line below).
   bound was found by reasoning and a small timing model, not by a layout.
 - The board budgets are taken at the core side of the I/O pads, and no pad
   delay is budgeted. An SG13G2 output pad takes about 2.9 ns at the slow
-  corner into 2 pF, so an output at its unit port by 4.0 ns with 1.5 ns of
-  clock latency would reach the board about 0.9 ns after the 7.5 ns that the
-  board allows.
+  corner into 2 pF, so an output at its unit port by 4.0 ns, with 1.5 ns of
+  clock latency and 1.5 ns of wire to its pad, would reach the board 9.9 ns
+  after the edge at the `clk` pin, 2.4 ns after the 7.5 ns that the board
+  allows.
 - One constraint file serves both corners, so the chip pin inputs take the
   slow corner's 1.5 ns of clock latency for their earliest change at the
   fast corner too, where 0.8 ns would do. The hold repair therefore adds
   about 0.7 ns more delay than needed before the flops that chip pins feed.
+  In the same way the chip pin inputs take the fast corner's 0.4 ns for their
+  latest change at the slow corner, where 1.0 ns would do. They are timed as
+  arriving 6.1 ns after the unit's clock edge instead of 5.5 ns, which leaves
+  0.6 ns less than needed for the path to their first flop.
 - A layout holds for the synthesis it was cut from. A new synthesis of a
   unit whose RTL did not change can differ (the tau sorter by 18 cells), and a
   new cut can keep a different bit of a repeated output under the same port
