@@ -17,9 +17,9 @@ PNR_BLOCKS_default = tcj_spy tcj_lut_banks_1 tcj_rx tcj_perm tcj_ctl tcj_csr tcj
 # sorter as its merge and the rest, and the other large units as their
 # distinct sub-modules and a remainder
 PNR_BLOCKS_small = tcj_ctl tcj_rx tcj_perm tcj_csr tcj_tx tcj_spy tcj_cal \
-  tcj_egc_slot tcj_egc_box_slice tcj_egc_rest \
+  tcj_egc_slot tcj_egc_box_slice tcj_plateau_0 tcj_egc_rest \
   tcj_jet_cal tcj_jet_eta_slice tcj_jet_eta_rest tcj_jet_pu tcj_jet_ring \
-  tcj_jet_seed_slice tcj_jet_seed_rest tcj_jet_rest \
+  tcj_jet_seed_slice tcj_jet_seed_rest tcj_plateau_1 tcj_jet_rest \
   tcj_sort_0 tcj_sort_1_no_merge tcj_sort_merge_1 tcj_sort_2 \
   tcj_cordic tcj_sum_met tcj_sum_mht tcj_sum_rest
 PNR_BLOCKS ?= $(PNR_BLOCKS_$(PNR_BUILD))
