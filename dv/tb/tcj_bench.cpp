@@ -308,6 +308,18 @@ void Bench::run_events(long count) {
   }
 }
 
+// Run in chunks, noting the progress after each
+void Bench::run_events_in_chunks(long total, long chunk, const char* kind,
+                                 const std::function<std::string()>& extra) {
+  for (long done = 0; done < total;) {
+    const long count = std::min(chunk, total - done);
+    run_events(count);
+    done += count;
+    const std::string more = extra ? ", " + extra() : std::string();
+    note("%ld of %ld %s%s", done, total, kind, more.c_str());
+  }
+}
+
 void Bench::run_until_event_started(long index) {
   while (true) {
     const Event* found = event(index);

@@ -159,6 +159,8 @@ class Bench {
   void run(long cycles);
   void run_until_edge(uint64_t edge);
   void run_events(long count);
+  void run_events_in_chunks(long total, long chunk, const char* kind = "events",
+                            const std::function<std::string()>& extra = nullptr);
   void run_until_event_started(long index);
   void drain();
   uint64_t edge() const { return edge_; }

@@ -1398,13 +1398,7 @@ void test_dead_time(Bench& b) {
     if (!frame_on_slot(b, e)) ++off_slot;
     if (e.data_known) count_objects(b, e, objects_expected, objects_seen);
   };
-  long done = 0;
-  while (done < total) {
-    long chunk = std::min<long>(1000, total - done);
-    b.run_events(chunk);
-    done += chunk;
-    b.note("%ld of %ld saturated events", done, total);
-  }
+  b.run_events_in_chunks(total, 1000, "saturated events");
   b.drain();
   long frames = b.frames_checked() - frames_before;
   long mismatches = b.failures() - failures_before;
@@ -1444,13 +1438,7 @@ void test_accuracy(Bench& b) {
   b.on_frame = [&](const Event& e) {
     if (e.data_known && !(e.flags & tcjm::FLAG_LANE)) ++dumped;
   };
-  long done = 0;
-  while (done < total) {
-    long chunk = std::min<long>(100, total - done);
-    b.run_events(chunk);
-    done += chunk;
-    b.note("%ld of %ld accuracy events", done, total);
-  }
+  b.run_events_in_chunks(total, 100, "accuracy events");
   b.drain();
   b.note("%ld events dumped", dumped);
   b.check(dumped > 0, "events were dumped");

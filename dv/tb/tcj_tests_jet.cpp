@@ -520,12 +520,8 @@ void plateau_random(Bench& b) {
       b.check(ht_counts_each_jet_once(b, e), "event " + std::to_string(e.index) + ": HT counts every jet once");
   };
   long total = b.options.events > 0 ? b.options.events : 1000;
-  for (long done = 0; done < total;) {
-    long chunk = std::min<long>(100, total - done);
-    b.run_events(chunk);
-    done += chunk;
-    b.note("%ld of %ld events, %ld frames checked", done, total, b.frames_checked());
-  }
+  b.run_events_in_chunks(total, 100, "events",
+                         [&b] { return std::to_string(b.frames_checked()) + " frames checked"; });
   b.drain();
   b.note("%ld events checked, %ld jet and %ld tau candidates, plateaus of several peaks in %ld events for jets and "
          "%ld for the clusterer",

@@ -560,13 +560,7 @@ void plateau_dead_time(Bench& b) {
     }
     if (checker.check(e)) ++agreed;
   };
-  long done = 0;
-  while (done < total) {
-    long chunk = std::min<long>(500, total - done);
-    b.run_events(chunk);
-    done += chunk;
-    b.note("%ld of %ld stripe events", done, total);
-  }
+  b.run_events_in_chunks(total, 500, "stripe events");
   b.drain();
   const long frames = b.frames_checked() - frames_before;
   const long mismatches = b.failures() - failures_before;
