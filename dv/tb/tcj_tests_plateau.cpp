@@ -7,6 +7,7 @@
 #include <map>
 #include <stdexcept>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tcj_bench.h"
@@ -340,6 +341,40 @@ class CaseCheck {
   std::map<long, Case> cases_;
 };
 
+// Send the towers of each drawn case and keep the case for its frame
+void send_cases(Bench& b, CaseCheck& checker, std::function<Case(const Event&)> draw) {
+  ++b.source_epoch;
+  b.source = [&checker, draw](const Event& e) {
+    Case c = draw(e);
+    Towers towers = c.towers;
+    checker.keep(e.index, std::move(c));
+    return towers;
+  };
+}
+
+// Case events checked and agreeing, by case
+struct CaseTally {
+  explicit CaseTally(size_t cases) : checked(cases, 0), agreed(cases, 0) {}
+  std::vector<long> checked;
+  std::vector<long> agreed;
+};
+
+// Check each frame whose event has a case, and tally it under the event index modulo the number of cases
+void check_case_frames(Bench& b, CaseCheck& checker, CaseTally& tally) {
+  b.on_frame = [&b, &checker, &tally](const Event& e) {
+    const Case* c = checker.find(e.index);
+    if (!c) return;
+    const std::string name = c->name;
+    const long before = checker.checked;
+    const bool good = checker.check(e);
+    if (checker.checked == before) return;
+    const size_t which = static_cast<size_t>(e.index) % tally.checked.size();
+    ++tally.checked[which];
+    if (good) ++tally.agreed[which];
+    b.note("event %ld, %s: %s", e.index, name.c_str(), good ? "agrees with the case" : "differs from the case");
+  };
+}
+
 // Start with unity gains and the reset thresholds in both banks
 Limits start_unity(Bench& b) {
   b.read_build();
@@ -471,28 +506,13 @@ void plateau_tie_order(Bench& b) {
   }
 
   CaseCheck checker(b, limits);
-  ++b.source_epoch;
-  b.source = [&](const Event& e) {
-    Case c = cases[e.index % cases.size()];
-    Towers towers = c.towers;
-    checker.keep(e.index, c);
-    return towers;
-  };
-  std::vector<long> agreed(cases.size(), 0);
-  b.on_frame = [&](const Event& e) {
-    const Case* c = checker.find(e.index);
-    if (!c) return;
-    std::string name = c->name;
-    const long before = checker.checked;
-    bool good = checker.check(e);
-    if (checker.checked == before) return;
-    if (good) ++agreed[e.index % cases.size()];
-    b.note("event %ld, %s: %s", e.index, name.c_str(), good ? "agrees with the case" : "differs from the case");
-  };
+  send_cases(b, checker, [&cases](const Event& e) { return cases[e.index % cases.size()]; });
+  CaseTally tally(cases.size());
+  check_case_frames(b, checker, tally);
   long total = b.options.events > 0 ? b.options.events : 3 * static_cast<long>(cases.size());
   b.run_events(total);
   b.drain();
-  for (size_t i = 0; i < cases.size(); ++i) b.note("%s: %ld events agree", cases[i].name.c_str(), agreed[i]);
+  for (size_t i = 0; i < cases.size(); ++i) b.note("%s: %ld events agree", cases[i].name.c_str(), tally.agreed[i]);
   b.note("%ld events checked, frame agrees in %ld, model in %ld", checker.checked, checker.frame_good,
          checker.model_good);
   b.check(checker.checked >= static_cast<long>(cases.size()), "tie events were checked");
@@ -528,13 +548,7 @@ void plateau_dead_time(Bench& b) {
          jet_plateaus, b.build.n_phi / 2);
 
   CaseCheck checker(b, limits);
-  ++b.source_epoch;
-  b.source = [&](const Event& e) {
-    Case c = stripe_case(b, b.rng, e.index % 2 == 0);
-    Towers towers = c.towers;
-    checker.keep(e.index, c);
-    return towers;
-  };
+  send_cases(b, checker, [&b](const Event& e) { return stripe_case(b, b.rng, e.index % 2 == 0); });
   b.run_events(4);
   b.drain();
 
@@ -583,13 +597,7 @@ void plateau_resets(Bench& b) {
   const int frame_end = b.build.frame_l() + b.build.frame_words() - 1;
 
   CaseCheck checker(b, limits);
-  ++b.source_epoch;
-  b.source = [&](const Event& e) {
-    Case c = stripe_case(b, b.rng, e.index % 2 == 0);
-    Towers towers = c.towers;
-    checker.keep(e.index, c);
-    return towers;
-  };
+  send_cases(b, checker, [&b](const Event& e) { return stripe_case(b, b.rng, e.index % 2 == 0); });
   long agreed = 0;
   b.on_frame = [&](const Event& e) {
     if (checker.check(e)) ++agreed;
@@ -739,34 +747,20 @@ void plateau_first_last(Bench& b) {
   }
 
   CaseCheck checker(b, limits);
-  ++b.source_epoch;
-  b.source = [&](const Event& e) {
+  send_cases(b, checker, [&b, kinds](const Event& e) {
     bool fits = true;
-    Case c = edge_case(b, static_cast<int>(e.index % kinds), 12 + static_cast<int>(b.rng() % 200), &fits);
-    Towers towers = c.towers;
-    checker.keep(e.index, c);
-    return towers;
-  };
-  std::vector<long> agreed(kinds, 0), checked(kinds, 0);
-  b.on_frame = [&](const Event& e) {
-    const Case* c = checker.find(e.index);
-    if (!c) return;
-    std::string name = c->name;
-    const long before = checker.checked;
-    bool good = checker.check(e);
-    if (checker.checked == before) return;
-    ++checked[e.index % kinds];
-    if (good) ++agreed[e.index % kinds];
-    b.note("event %ld, %s: %s", e.index, name.c_str(), good ? "agrees with the case" : "differs from the case");
-  };
+    return edge_case(b, static_cast<int>(e.index % kinds), 12 + static_cast<int>(b.rng() % 200), &fits);
+  });
+  CaseTally tally(kinds);
+  check_case_frames(b, checker, tally);
   long total = b.options.events > 0 ? b.options.events : 3 * kinds;
   b.run_events(total);
   b.drain();
   for (int kind = 0; kind < kinds; ++kind) {
     bool fits = true;
-    b.note("%s: %ld of %ld events agree", edge_case(b, kind, 40, &fits).name.c_str(), agreed[kind],
-           checked[kind]);
-    b.check(checked[kind] >= 2, "events of every kind were checked");
+    b.note("%s: %ld of %ld events agree", edge_case(b, kind, 40, &fits).name.c_str(), tally.agreed[kind],
+           tally.checked[kind]);
+    b.check(tally.checked[kind] >= 2, "events of every kind were checked");
   }
 }
 
