@@ -593,26 +593,57 @@ std::vector<Position> propagated_seeds(const tcjm::Build& b, const std::vector<u
   return seeds;
 }
 
+// Peaks by the window rule alone that fall below the threshold, and those exactly at it
+std::pair<long, long> threshold_peaks(const tcjm::Build& b, const std::vector<uint32_t>& et, int h,
+                                      uint32_t threshold) {
+  long below = 0, at = 0;
+  for (int eta = 0; eta < b.n_eta; ++eta) {
+    for (int phi = 0; phi < b.n_phi; ++phi) {
+      const uint32_t v = et[eta * b.n_phi + phi];
+      bool peak = v >= 1;
+      for (int de = -h; de <= h && peak; ++de) {
+        if (eta + de < 0 || eta + de >= b.n_eta) continue;
+        for (int dp = -h; dp <= h && peak; ++dp) peak = et[(eta + de) * b.n_phi + (phi + dp + b.n_phi) % b.n_phi] <= v;
+      }
+      if (!peak) continue;
+      below += v < threshold;
+      at += v == threshold;
+    }
+  }
+  return {below, at};
+}
+
 void test_plateau_random() {
   section("plateau rule against label propagation");
   std::mt19937_64 rng(404);
   long jets = 0, taus = 0;
+  long jet_below = 0, jet_at = 0, tau_below = 0, tau_at = 0;
+
+  // Set thresholds on, between and just past the tower values of both ranges
+  const uint16_t thresholds[] = {0, 96, 128, 320, 321, 480, 640};
   for (int event = 0; event < 90; ++event) {
     tcjm::Build b;
     b.n_eta = event % 3 == 0 ? 16 : (event % 5 == 0 ? 64 : 32);
     b.n_phi = event % 4 == 0 ? 32 : (event % 7 == 0 ? 128 : 64);
     b.jet_win = 7 + 2 * (event % 3);
     tcjm::Bank bank = tcjm::unity_bank(b);
-    bank.thr.jet_seed_thr = static_cast<uint16_t>(event % 2 ? 320 : 0);
-    bank.thr.eg_seed_thr = static_cast<uint16_t>(event % 4 < 2 ? 128 : 0);
+    bank.thr.jet_seed_thr = thresholds[rng() % std::size(thresholds)];
+    bank.thr.eg_seed_thr = thresholds[rng() % std::size(thresholds)];
 
-    // Draw from two or three levels, so that large plateaus form
+    // Draw from two or three levels, so that large plateaus form, and sprinkle low towers between them
     const int levels = 2 + event % 2;
     const int density = 20 + 15 * (event % 4);
     tcjm::EventIn in = empty_event(b);
     std::vector<uint32_t> et(b.n_towers(), 0);
     for (int i = 0; i < b.n_towers(); ++i) {
-      if (static_cast<int>(rng() % 100) >= density) continue;
+      if (static_cast<int>(rng() % 100) >= density) {
+        if (rng() % 100 < 8) {
+          const int raw = 1 + static_cast<int>(rng() % 5);
+          in.tower[i].et = static_cast<uint16_t>(raw);
+          et[i] = 32u * raw;
+        }
+        continue;
+      }
       const int level = 1 + static_cast<int>(rng() % levels);
       in.tower[i].et = static_cast<uint16_t>(10 * level);
       et[i] = 320u * level;
@@ -624,9 +655,21 @@ void test_plateau_random() {
     expect_seeds(out.all_tau, propagated_seeds(b, et, 1, bank.thr.eg_seed_thr), tag + " tau seeds");
     jets += static_cast<long>(out.all_jets.size());
     taus += static_cast<long>(out.all_tau.size());
+
+    // Count the peaks that the threshold decides
+    const auto jet_count = threshold_peaks(b, et, h, bank.thr.jet_seed_thr);
+    const auto tau_count = threshold_peaks(b, et, 1, bank.thr.eg_seed_thr);
+    jet_below += jet_count.first;
+    jet_at += jet_count.second;
+    tau_below += tau_count.first;
+    tau_at += tau_count.second;
   }
   std::printf("  %ld jet and %ld tau seeds compared\n", jets, taus);
+  std::printf("  window peaks below threshold: %ld jet, %ld tau; exactly at it: %ld jet, %ld tau\n", jet_below,
+              tau_below, jet_at, tau_at);
   check(jets > 0 && taus > 0, "plateau events gave seeds");
+  check(jet_below > 0 && tau_below > 0, "peaks below the seed thresholds occurred");
+  check(jet_at > 0 && tau_at > 0, "peaks exactly at the seed thresholds occurred");
 }
 
 void test_saturation_and_faults() {
