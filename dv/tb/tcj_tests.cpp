@@ -1,11 +1,14 @@
 // Top-level tests
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <map>
 #include <stdexcept>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "tcj_bench.h"
 #include "tcj_evgen.h"
@@ -365,13 +368,67 @@ void test_phi_wrap(Bench& b) {
 
 // Equal-ET plateaus and ties
 
+using Position = std::pair<int, int>;
+
+std::vector<Position> model_positions(const std::vector<tcjm::Object>& list) {
+  std::vector<Position> positions;
+  for (const tcjm::Object& object : list) positions.push_back({object.eta, object.phi});
+  return positions;
+}
+
+// Objects of one frame list in list order, as (eta, phi, ET)
+std::vector<std::array<int, 3>> frame_list(const Event& e, int first, int count) {
+  std::vector<std::array<int, 3>> list;
+  for (int object = first; object < first + count; ++object) {
+    uint64_t word = e.frame_seen[object / 8][(object % 8) / 2];
+    uint32_t bits = static_cast<uint32_t>(word >> (32 * (object % 2)));
+    if (bits)
+      list.push_back({static_cast<int>((bits >> 16) & 0x3F), static_cast<int>((bits >> 22) & 0x7F),
+                      static_cast<int>(bits & 0xFFFF)});
+  }
+  return list;
+}
+
+std::vector<Position> frame_positions(const Event& e, int first, int count) {
+  std::vector<Position> positions;
+  for (const auto& object : frame_list(e, first, count)) positions.push_back({object[0], object[1]});
+  return positions;
+}
+
+std::string position_text(const std::vector<Position>& positions) {
+  std::string text;
+  for (const Position& p : positions) text += " (" + std::to_string(p.first) + "," + std::to_string(p.second) + ")";
+  return positions.empty() ? " none" : text;
+}
+
+// Compare the model's and the frame's seeds of one list with the stimulus's own
+void expect_seeds(Bench& b, const Event& e, const std::string& what, std::vector<Position> expected,
+                  std::vector<Position> model, std::vector<Position> frame) {
+  std::sort(expected.begin(), expected.end());
+  std::sort(model.begin(), model.end());
+  std::sort(frame.begin(), frame.end());
+  if (model != expected || frame != expected)
+    b.note("event %ld, %s: expected%s, model%s, frame%s", e.index, what.c_str(), position_text(expected).c_str(),
+           position_text(model).c_str(), position_text(frame).c_str());
+  b.check(model == expected, "model: " + what);
+  b.check(frame == expected, "frame: " + what);
+}
+
+// Calibrated ET of one raw tower under the event's bank
+uint32_t calibrated(const Event& e, int eta, int raw) {
+  const tcjm::Bank& bank = e.bank_model;
+  uint32_t gain = bank.cal_row_bad[eta] ? 512u : bank.cal_gain[eta][tcjm::et_bin(raw)] & 0x3FFu;
+  return tcjm::calibrate_et(raw, gain);
+}
+
 void test_plateau_phi_zero(Bench& b) {
   standard_start(b, false, true, false);
   const int n_phi = b.build.n_phi;
-  const int h = (b.build.jet_win - 1) / 2;
   const int strip = 10 % b.build.n_eta;
   const int eg_strip = 5 % b.build.n_eta;
-  long checked = 0;
+  const int tie_row = 6 % b.build.n_eta;
+  const int jet_first = b.build.n_eg + b.build.n_tau;
+  long checked = 0, ties = 0, tie_pairs = 0;
   ++b.source_epoch;
   b.source = [&](const Event& e) {
     Towers towers = blank(b);
@@ -386,8 +443,8 @@ void test_plateau_phi_zero(Bench& b) {
         for (int phi = n_phi - 2; phi <= n_phi; ++phi) put(towers, b, eg_strip, phi, 40, 0, 1);
         break;
       default:
-        blob(towers, b, 6 % b.build.n_eta, 10, 200, 2);
-        blob(towers, b, 6 % b.build.n_eta, 10 + n_phi / 2, 200, 2);
+        blob(towers, b, tie_row, 10, 200, 2);
+        blob(towers, b, tie_row, 10 + n_phi / 2, 200, 2);
         blob(towers, b, (b.build.n_eta - 8), 40 % n_phi, 200, 2);
         break;
     }
@@ -396,34 +453,68 @@ void test_plateau_phi_zero(Bench& b) {
   b.on_frame = [&](const Event& e) {
     if (!e.data_known || (e.flags & tcjm::FLAG_LANE)) return;
     ++checked;
-    auto in_rows = [&](const std::vector<tcjm::Object>& list, int low, int high) {
-      int count = 0;
-      for (auto& object : list)
-        if (object.eta >= low && object.eta <= high) ++count;
-      return count;
+    const tcjm::Thresholds& thr = e.bank_model.thr;
+    const std::vector<tcjm::Object>& jets = e.expected.jet;
+
+    // Expect one seed at phi 0 per plateau, the lowest index on a plateau that wraps
+    auto plateau = [&](int row, int raw, int hoe, int em, const std::string& shape) {
+      const uint32_t et = calibrated(e, row, raw);
+      const bool cuts = hoe <= thr.eg_hoe_max && (em == 1 || !thr.eg_shape_en);
+      const std::vector<Position> seed = {{row, 0}}, none;
+      expect_seeds(b, e, shape + ", one jet at phi 0 when the seed passes JET_SEED_THR",
+                   et >= thr.jet_seed_thr ? seed : none, model_positions(e.expected.all_jets),
+                   frame_positions(e, jet_first, b.build.n_jet));
+      expect_seeds(b, e, shape + ", one tau at phi 0 when the seed passes EG_SEED_THR",
+                   et >= thr.eg_seed_thr ? seed : none, model_positions(e.expected.all_tau),
+                   frame_positions(e, b.build.n_eg, b.build.n_tau));
+      expect_seeds(b, e, shape + ", one e/γ at phi 0 when the tau seed passes the e/γ cuts",
+                   et >= thr.eg_seed_thr && cuts ? seed : none, model_positions(e.expected.all_eg),
+                   frame_positions(e, 0, b.build.n_eg));
     };
     switch (e.index % 4) {
       case 0:
+        plateau(strip, 100, 0, 1, "six towers from phi N_PHI - 5");
+        break;
       case 1:
-        b.check(in_rows(e.expected.all_jets, strip - h - 1, strip + h + 1) == 1, "one jet seed on the plateau");
+        plateau(strip, 100, 0, 1, "full ring");
         break;
       case 2:
-        b.check(in_rows(e.expected.all_tau, eg_strip - 1, eg_strip + 1) == 1, "one e/γ seed on the plateau");
+        plateau(eg_strip, 40, 0, 1, "three towers across phi zero");
         break;
       default: {
-        const auto& jets = e.expected.jet;
         for (size_t i = 1; i < jets.size(); ++i)
-          if (jets[i].valid && jets[i - 1].et == jets[i].et)
+          if (jets[i].valid && jets[i - 1].et == jets[i].et) {
+            ++ties;
             b.check(jets[i - 1].eta * n_phi + jets[i - 1].phi < jets[i].eta * n_phi + jets[i].phi,
                     "equal jets sorted by lower tower index");
+          }
+
+        // Find the twin blobs side by side in both lists, the lower phi first
+        std::vector<std::array<int, 3>> model_list;
+        for (const tcjm::Object& jet : jets)
+          if (jet.valid) model_list.push_back({jet.eta, jet.phi, jet.et});
+        auto twins_in_order = [&](const std::vector<std::array<int, 3>>& list) {
+          for (size_t i = 1; i < list.size(); ++i)
+            if (list[i - 1][0] == tie_row && list[i - 1][1] == 10 && list[i][0] == tie_row &&
+                list[i][1] == 10 + n_phi / 2 && list[i - 1][2] == list[i][2])
+              return true;
+          return false;
+        };
+        const bool model_twins = twins_in_order(model_list);
+        const bool frame_twins = twins_in_order(frame_list(e, jet_first, b.build.n_jet));
+        if (model_twins && frame_twins) ++tie_pairs;
+        b.check(model_twins, "model: equal twin jets listed at phi 10 then phi 10 + N_PHI/2");
+        b.check(frame_twins, "frame: equal twin jets listed at phi 10 then phi 10 + N_PHI/2");
         break;
       }
     }
   };
   b.run_events(32);
   b.drain();
-  b.note("%ld plateau and tie events checked", checked);
+  b.note("%ld plateau and tie events checked, %ld equal-ET jet pairs compared, %ld twin pairs in order", checked,
+         ties, tie_pairs);
   b.check(checked >= 16, "plateau events were checked");
+  b.check(ties > 0, "equal jets were compared for their order");
 }
 
 // Saturated towers into jets and sums
