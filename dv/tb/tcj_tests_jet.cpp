@@ -374,7 +374,7 @@ std::vector<Shape> plateau_shape_list(const Bench& b) {
     shapes.push_back(s.seeds({{eta, 10 - h}, {eta, 11}}, {{eta, 10 - h}, {eta, 10}}));
   }
 
-  // U of the default build's example, which needs JET_SEED_THR 32 in this test's bank
+  // U of the default build's example
   {
     ShapeBuilder s(b, "U from (3,20)");
     s.tower(3, 20);
@@ -407,14 +407,8 @@ bool check_seed_list(Bench& b, const Event& e, const Shape& shape, const char* l
 }
 
 void plateau_shapes(Bench& b) {
-  b.read_build();
+  start_with_unity(b);
   const std::vector<Shape> shapes = plateau_shape_list(b);
-  BankImage image = b.unity_image();
-  image.thr[0] = 32;
-  b.start_traffic(std::max(72, 2 * b.build.n_eta + 40), 0, false);
-  b.note("loading both banks through the idle bank and an arm, JET_SEED_THR 32");
-  b.load_both_banks(image);
-  b.clear_status();
 
   std::vector<long> seen(shapes.size(), 0), passed(shapes.size(), 0);
   ++b.source_epoch;
