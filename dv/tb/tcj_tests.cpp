@@ -427,6 +427,7 @@ void test_plateau_phi_zero(Bench& b) {
   const int strip = 10 % b.build.n_eta;
   const int eg_strip = 5 % b.build.n_eta;
   const int tie_row = 6 % b.build.n_eta;
+  const int other_row = (tie_row + b.build.n_eta / 2) % b.build.n_eta;
   const int jet_first = b.build.n_eg + b.build.n_tau;
   long checked = 0, ties = 0, tie_pairs = 0;
   ++b.source_epoch;
@@ -443,9 +444,11 @@ void test_plateau_phi_zero(Bench& b) {
         for (int phi = n_phi - 2; phi <= n_phi; ++phi) put(towers, b, eg_strip, phi, 40, 0, 1);
         break;
       default:
+        // Place the third jet half the event away from the twins, because at N_ETA 16 a closer row
+        // reaches the window or annulus of one twin and breaks their tie
         blob(towers, b, tie_row, 10, 200, 2);
         blob(towers, b, tie_row, 10 + n_phi / 2, 200, 2);
-        blob(towers, b, (b.build.n_eta - 8), 40 % n_phi, 200, 2);
+        blob(towers, b, other_row, 40 % n_phi, 200, 2);
         break;
     }
     return towers;
