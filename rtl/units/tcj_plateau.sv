@@ -379,6 +379,8 @@ module tcj_plateau
 
   // Hold the objects at their homes
   logic [PAY_W-1:0] store[Sectors];
+  logic [PAY_W-1:0] store_next[Sectors];
+  logic [PAY_W-1:0] kept_pay[Sectors];
   logic [PAY_W-1:0] fresh[Sectors];
 
   always_comb begin
@@ -392,13 +394,29 @@ module tcj_plateau
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int s = 0; s < Sectors; s++) begin
       if (take[s]) begin
-        store[s] <= fresh[s];
+        store_next[s] = fresh[s];
       end else if (move[s]) begin
-        store[s] <= store[move_from[s]];
+        store_next[s] = store[move_from[s]];
+      end else begin
+        store_next[s] = store[s];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    store <= store_next;
+  end
+
+  // Latch the object of a closing plateau as its home takes it, so that kept
+  // objects leave the tracker from flops. The unit's outputs follow the lanes
+  // through one more gate, and a home select in front left too little of the
+  // output budget to share with a cut at the tracker.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Sectors; s++) begin
+      kept_pay[s] <= (!clear && taken && winner[s] && closing[s]) ? store_next[s] : '0;
     end
   end
 
@@ -413,10 +431,9 @@ module tcj_plateau
       if (lane_valid[s]) begin
         {lane_eta[s], lane_phi[s]} = send_seed[s];
       end
-      if (send_kept[s]) begin
-        lane_pay[s] = store[s];
-      end else if (send_new[s]) begin
-        lane_pay[s] = fresh[s];
+      lane_pay[s] = kept_pay[s];
+      if (send_new[s]) begin
+        lane_pay[s] |= fresh[s];
       end
     end
   end
