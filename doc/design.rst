@@ -774,10 +774,11 @@ start in a lower sector. The finder computes that peak's object in any case,
 so the tracker runs the strip DELAY − 1 edges after the peak register and
 registers its object commands (take a new object, move an object to the new
 home, send a kept object, send a new object at the last strip), which meet the
-finder's objects of the same strip. The lanes are a select of the object
-store, the finder's object registers and the registered commands, and lane u
-carries the plateau whose home is u, so no two plateaus of a strip share a
-lane. S is at most N_PHI / 4 for jets and N_PHI / 2 for the clusterer, the
+finder's objects of the same strip. A kept object is latched from its home
+in the cycle the commands are registered, so it reaches its lane from a flop.
+A new object at the last strip comes from the finder's object registers
+through the select of its group. Lane u carries the plateau whose home is u,
+so no two plateaus of a strip share a lane. S is at most N_PHI / 4 for jets and N_PHI / 2 for the clusterer, the
 slot counts of their sorters.
 
 The tracker follows each event from its first strip to its last. A first
