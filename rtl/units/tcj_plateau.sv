@@ -51,7 +51,7 @@ module tcj_plateau
       int first_group;
       int last_group;
       first_group = sector_start(s) / GROUP_COLS;
-      last_group = (sector_start(s + 1) - 1) / GROUP_COLS;
+      last_group  = (sector_start(s + 1) - 1) / GROUP_COLS;
       if (last_group - first_group + 1 > span) span = last_group - first_group + 1;
     end
     return span;
@@ -75,10 +75,17 @@ module tcj_plateau
   endfunction
 
   if (HALF < 1 || DELAY < 1 || N_PHI % GROUP_COLS != 0 || Sectors < 3 || Sectors > Groups) begin : g_size_check
-    $error("tcj_plateau: needs HALF >= 1, DELAY >= 1, GROUP_COLS dividing N_PHI and 3 to N_PHI/GROUP_COLS sectors");
+    $error(
+        "tcj_plateau: needs HALF >= 1, DELAY >= 1, GROUP_COLS dividing N_PHI and 3 to N_PHI/GROUP_COLS sectors"
+    );
   end
   if (min_width() < HALF || max_width() > HALF + 1) begin : g_sector_check
-    $error("tcj_plateau: sectors of %0d to %0d columns for a half-width of %0d", min_width(), max_width(), HALF);
+    $error(
+        "tcj_plateau: sectors of %0d to %0d columns for a half-width of %0d",
+        min_width(),
+        max_width(),
+        HALF
+    );
   end
 
   // Delay the peak stream to meet its objects
@@ -191,8 +198,8 @@ module tcj_plateau
     for (int s = 0; s < Sectors; s++) begin
       int last_col;
       int next_col;
-      last_col = sector_start(s) + sector_width(s) - 1;
-      next_col = sector_start((s + 1) % Sectors);
+      last_col   = sector_start(s) + sector_width(s) - 1;
+      next_col   = sector_start((s + 1) % Sectors);
       link_up[s] = 1'b0;
       for (int i = 0; i < sector_width(s); i++) begin
         for (int j = 0; j < sector_width((s + 1) % Sectors); j++) begin
@@ -213,36 +220,30 @@ module tcj_plateau
       for (int t = 0; t < Sectors; t++) begin
         joined[s][t] = active[s] && active[t] && old[s] && old[t] && (home[s] == home[t]);
       end
-      joined[s][s]    = active[s];
-      joined[s][Up]   |= link_up[s];
+      joined[s][s] = active[s];
+      joined[s][Up] |= link_up[s];
       joined[s][Down] |= link_up[Down];
     end
   end
 
   // Close the relation by repeated squaring, one doubling of path length each
+  // Each squaring is a module of its own, so that synthesis maps it once.
+  wire [Squarings:0][Sectors-1:0][Sectors-1:0] closure;
   row_t reach[Sectors];
 
-  for (genvar n = 0; n < Squarings; n++) begin : g_square
-    row_t from[Sectors];
-    row_t to[Sectors];
-
-    if (n == 0) begin : g_first
-      assign from = joined;
-    end else begin : g_later
-      assign from = g_square[n-1].to;
-    end
-
-    for (genvar s = 0; s < Sectors; s++) begin : g_row
-      always_comb begin
-        to[s] = from[s];
-        for (int k = 0; k < Sectors; k++) begin
-          if (from[s][k]) to[s] |= from[k];
-        end
-      end
-    end
+  for (genvar s = 0; s < Sectors; s++) begin : g_reach
+    assign closure[0][s] = joined[s];
+    assign reach[s] = closure[Squarings][s];
   end
 
-  assign reach = g_square[Squarings-1].to;
+  for (genvar n = 0; n < Squarings; n++) begin : g_square
+    tcj_plateau_square #(
+        .SECTORS(Sectors)
+    ) u_square (
+        .from(closure[n]),
+        .to  (closure[n+1])
+    );
+  end
 
   // Pick the winner of each merged plateau, the home of the lowest seed
   row_t is_home;
@@ -271,7 +272,7 @@ module tcj_plateau
   end
 
   // Find the first peak of every sector and its object group
-  logic [PHI_BITS-1:0] first_col[Sectors];
+  logic [PHI_BITS-1:0] first_col  [Sectors];
   logic [SpanBits-1:0] first_group[Sectors];
 
   always_comb begin
@@ -280,8 +281,9 @@ module tcj_plateau
       first_group[s] = '0;
       for (int k = sector_width(s) - 1; k >= 0; k--) begin
         if (track_peak[sector_start(s)+k]) begin
-          first_col[s]   = PHI_BITS'(sector_start(s) + k);
-          first_group[s] = SpanBits'((sector_start(s) + k) / GROUP_COLS - sector_start(s) / GROUP_COLS);
+          first_col[s] = PHI_BITS'(sector_start(s) + k);
+          first_group[s] =
+              SpanBits'((sector_start(s) + k) / GROUP_COLS - sector_start(s) / GROUP_COLS);
         end
       end
     end
@@ -370,7 +372,7 @@ module tcj_plateau
   end
 
   always_ff @(posedge clk) begin
-    move_from <= source;
+    move_from  <= source;
     take_group <= first_group;
     for (int s = 0; s < Sectors; s++) begin
       send_seed[s] <= has_old[s] ? seed[s] : {track_eta, first_col[s]};
@@ -423,9 +425,9 @@ module tcj_plateau
   // Send the closed plateaus
   always_comb begin
     lane_valid = '0;
-    lane_eta = '0;
-    lane_phi = '0;
-    lane_pay = '0;
+    lane_eta   = '0;
+    lane_phi   = '0;
+    lane_pay   = '0;
     for (int s = 0; s < Sectors; s++) begin
       lane_valid[s] = send_kept[s] || send_new[s];
       if (lane_valid[s]) begin

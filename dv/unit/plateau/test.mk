@@ -24,6 +24,7 @@ PLATEAU_JOBS ?= 7
 PLATEAU_SOURCES := \
 	rtl/tcj_pkg.sv \
 	rtl/units/tcj_plateau.sv \
+	rtl/units/tcj_plateau_square.sv \
 	rtl/units/tcj_plateau_chk.sv \
 	$(PLATEAU_TB_DIR)/tb_plateau_top.sv
 
