@@ -64,3 +64,8 @@ export TCJ_ROUTE_HOLD_MARGIN = 0.1
 # against the 4.0 ns of the unit budget. Hold at the outputs is left to the
 # repair on the routed wires below.
 export POST_GLOBAL_PLACE_TCL =
+
+# Leave the repairs after global routing to the repair on the routed wires.
+# Their 67 hold buffers overflowed the channels between the macros, and the
+# flow's incremental route after them stops at any overflow (GRT-0232).
+export SKIP_INCREMENTAL_REPAIR = 1
