@@ -228,22 +228,29 @@ module tcj_plateau
 
   // Close the relation by repeated squaring, one doubling of path length each
   // Each squaring is a module of its own, so that synthesis maps it once.
-  wire [Squarings:0][Sectors-1:0][Sectors-1:0] closure;
   row_t reach[Sectors];
 
-  for (genvar s = 0; s < Sectors; s++) begin : g_reach
-    assign closure[0][s] = joined[s];
-    assign reach[s] = closure[Squarings][s];
+  for (genvar n = 0; n < Squarings; n++) begin : g_square
+    row_t to[Sectors];
+
+    if (n == 0) begin : g_first
+      tcj_plateau_square #(
+          .SECTORS(Sectors)
+      ) u_square (
+          .from(joined),
+          .to  (to)
+      );
+    end else begin : g_later
+      tcj_plateau_square #(
+          .SECTORS(Sectors)
+      ) u_square (
+          .from(g_square[n-1].to),
+          .to  (to)
+      );
+    end
   end
 
-  for (genvar n = 0; n < Squarings; n++) begin : g_square
-    tcj_plateau_square #(
-        .SECTORS(Sectors)
-    ) u_square (
-        .from(closure[n]),
-        .to  (closure[n+1])
-    );
-  end
+  assign reach = g_square[Squarings-1].to;
 
   // Pick the winner of each merged plateau, the home of the lowest seed
   row_t is_home;

@@ -3,8 +3,8 @@
 module tcj_plateau_square #(
     parameter int SECTORS = 3
 ) (
-    input  logic [SECTORS-1:0][SECTORS-1:0] from,
-    output logic [SECTORS-1:0][SECTORS-1:0] to
+    input  logic [SECTORS-1:0] from[SECTORS],
+    output logic [SECTORS-1:0] to  [SECTORS]
 );
 
   // Extend each row by the rows it reaches
