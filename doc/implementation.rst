@@ -5,7 +5,7 @@ Tisdale-CJT is synthesized whole and laid out in blocks. ``make synth`` maps a
 shipped build to IHP SG13G2 cells and SRAM macros with the stock OpenROAD flow
 and times it at 80 MHz at the slow and fast corners. The default build holds
 over two million cells, so ``make pnr`` lays out the smallest build of the
-tested range (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6) in 26 blocks. Both run
+tested range (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6) in 28 blocks. Both run
 outside CI and need OpenROAD-flow-scripts with the ihp-sg13g2 platform (its
 flow folder in ``FLOW_HOME``) and the IHP SG13G2 PDK (in ``PDK_ROOT``). Paths
 below assume the default ``BUILD=build``.
@@ -249,7 +249,7 @@ smallest build, you synthesize it first::
 
 ``PNR_BUILD`` names the build (``default`` unless given), laid out in
 ``build/pnr/`` or ``build/pnr-<build>/``. ``PNR_BLOCKS`` names the blocks, by
-default the build's list in ``syn/pnr.mk`` (``PNR_BLOCKS_small`` holds the 26
+default the build's list in ``syn/pnr.mk`` (``PNR_BLOCKS_small`` holds the 28
 blocks of the results table). ``PNR_ALONE`` names the blocks synthesized
 alone, and ``PNR_NETLIST`` another netlist to cut from. ``PNR_JOBS`` blocks
 run at once with ``PNR_CORES`` threads each (2 and 2). A block's flow log is
@@ -311,12 +311,14 @@ that repeats an input, a constant or an earlier output, because the unit fans
 one net out to many sub-modules and the block needs one pin for it. Every
 dropped or moved bit is listed in ``<block>.aliases`` beside the netlist
 (``syn/pnr/repeated_ports.py``), so that its paths are budgeted at the pin that
-stands for it. The port bits of the remainders fell from 12,413 to 6,908
-(``tcj_egc_rest``), 4,749 to 1,764 (``tcj_jet_eta_rest``), 3,077 to 831
-(``tcj_jet_seed_rest``), 5,136 to 774 (``tcj_jet_rest``) and 1,578 to 195
+stands for it. The port bits of the remainders fell from 13,829 to 7,540
+(``tcj_egc_rest``), 4,749 to 1,764 (``tcj_jet_eta_rest``), 3,021 to 322
+(``tcj_jet_seed_rest``), 5,248 to 775 (``tcj_jet_rest``) and 1,578 to 195
 (``tcj_sum_rest``). The e/γ box holds no cells beside its slices, so it has no
-remainder block, and the jet gain banks (``tcj_lut_banks_0``, 3,666 cells)
-stay in ``tcj_jet_rest``.
+remainder block, and the jet gain banks (``tcj_lut_banks_0``, 3,686 cells)
+stay in ``tcj_jet_rest``. The plateau trackers are blocks of their own, the
+clusterer's as ``tcj_plateau_0`` and the jet finder's as ``tcj_plateau_1``,
+each with its squaring modules.
 
 The limit of 60,000 cells keeps ``tcj_cal`` and the tau sorter (``tcj_sort_0``)
 whole. Cut apart, the calibration gain banks brought 770 ports (640 of them
@@ -365,7 +367,7 @@ files of their own are below.
    ``tcj_spy``, "port buffers instead of output delay cells, no repair after global routing", "with a delay cell the output ``lane.play_word[265]`` reached its port 0.134 ns after its budget, and the 67 hold buffers of the repair after global routing overflowed the channels between the macros (GRT-0232)"
    ``tcj_jet_rest``, "the six gain bank macros in a column that sets the die, 100 µm side channels, pins on four edges on two layers each way", "with core to spare around the column, cells and pins gathered away from the channels"
    ``tcj_spy`` and ``tcj_jet_rest``, "a timing repair on the routed wires (``syn/pnr/route_hold.tcl``), hold margin 0.1 ns, whose incremental global route may end with overflow", "flop-to-macro paths lost up to 0.4 ns of hold slack once routed, a spy window read net reached 0.57 pF, and the spy's rerouted nets stopped the incremental route with GRT-0116 in the full macro channels"
-   ``tcj_egc_rest``, "a die of 1520.64 × 922.32 µm, side pins on Metal3 only, the repair on routed wires with a hold margin of 0.1 ns", "6,908 port bits for 28,243 cells. At 15% utilization for its earlier 12,413 bits the die was 1.6 mm square and detailed routing never ended. After global routing the fast corner's clock was estimated at 0.84 ns at the leaves, where the routed tree takes 0.43 ns, so its outputs toward the box slices, with minimum delays up to 1.0 ns, lost about 0.4 ns of hold slack once routed"
+   ``tcj_egc_rest``, "a die of 1520.64 × 922.32 µm, side pins on Metal3 only, the repair on routed wires with a hold margin of 0.1 ns", "7,540 port bits for 28,231 cells, where about 8,500 fit. At 15% utilization for an earlier 12,413 bits the die was 1.6 mm square and detailed routing never ended. After global routing the fast corner's clock was estimated at 0.84 ns at the leaves, where the routed tree takes 0.43 ns, so its outputs toward the box slices, with minimum delays up to 1.0 ns, lost about 0.4 ns of hold slack once routed"
    ``tcj_sort_0``, "25% utilization, cells padded as in ``tcj_sort_2``", "cut at its network, the network's outputs ran straight into registers of the remainder and missed setup in three runs"
    ``tcj_sort_1_no_merge``, "30% utilization, padded, horizontal pins on Metal3 only", "most of its cells are the sorting network, whose levels exchange slots across the block"
    ``tcj_cal``, "bank 0's four macros in a row along the bottom edge and bank 1's along the top, each column above the same column of the other bank, pin edges facing the core, a die of 3228.48 × 952.56 µm, side pins on Metal3 and Metal5, setup repaired to 0.1 ns before routing, the repair on routed wires with a hold margin of 0.1 ns", "cut apart, the banks' 640 ``rd_gain`` bits overflowed the side channels. In one central column of facing pairs the banks' nets could leave the channels only at their mouths, which overflowed on 1.6 mm and 1.9 mm dies, and two halves with back-to-back rows between them overflowed vertically over those rows. A die 1.18 mm tall ended the clock tree 0.59 ns short of setup, against 0.38 ns at 0.95 mm"

@@ -1,10 +1,10 @@
 # e/gamma remainder layout
 
 # Size the die for the pins and the cells at about 40% utilization. The cut
-# leaves 28,243 cells and, once the inputs that nothing reads and the output
-# bits that repeat another port are dropped, 6,908 port bits (1,558 in, 5,350
-# out), where 12,413 had held the die at 15% utilization, about 1.6 mm square,
-# and detailed routing did not finish in any of three runs. The die is wider
+# leaves 28,231 cells and, once the inputs that nothing reads and the output
+# bits that repeat another port are dropped, 7,540 port bits, where 12,413
+# had held the die at 15% utilization, about 1.6 mm square, and detailed
+# routing did not finish in any of three runs. The die is wider
 # than tall, because the top and bottom edges take pins on two layers and the
 # sides on one, and about 8,500 pins fit at two-track spacing.
 export CORE_UTILIZATION =
