@@ -8,11 +8,17 @@
 # With one column the nets between channels overflowed the side channels.
 # Global routing ended with 2 overflows on Metal4 when these channels were
 # 160 um and 60 um wide. Only they carry Metal2 and Metal4 past the macros,
-# so the die was widened by 80 um and all of it went to them.
+# so the die was widened by 80 um and all of it went to them. At the smallest
+# build a later netlist overflowed again with 180 um and 90 um, so the die
+# there is 120 um wider still.
 export MACRO_PLACEMENT_TCL = $(SRC)/syn/pnr/tcj_spy_macros.tcl
 export TCJ_MACRO_CHANNEL = 110.4
 export TCJ_MACRO_GAP = 8
+ifeq ($(TCJ_BUILD),small)
+export TCJ_MACRO_SPINE = 220
+else
 export TCJ_MACRO_SPINE = 180
+endif
 export TCJ_MACRO_HALO = 4
 
 # Shrink the automatic placer's halo, which it checks around the fixed macros
@@ -24,8 +30,8 @@ export MACRO_PLACE_HALO = 2 2
 # the default build 16 of 256 words and 4 of 64 words.
 export CORE_UTILIZATION =
 ifeq ($(TCJ_BUILD),small)
-export DIE_AREA = 0 0 1969.44 1134.00
-export CORE_AREA = 20.16 22.68 1949.28 1111.32
+export DIE_AREA = 0 0 2089.44 1134.00
+export CORE_AREA = 20.16 22.68 2069.28 1111.32
 else
 export DIE_AREA = 0 0 1969.44 1742.58
 export CORE_AREA = 20.16 22.68 1949.28 1719.90
@@ -33,8 +39,13 @@ endif
 
 # Keep the pins on the left and right edges and where the top and bottom
 # edges face the channel between the columns
+ifeq ($(TCJ_BUILD),small)
+export PLACE_PINS_ARGS = -exclude top:0-945 -exclude top:1145-2090 \
+  -exclude bottom:0-945 -exclude bottom:1145-2090
+else
 export PLACE_PINS_ARGS = -exclude top:0-905 -exclude top:1065-1970 \
   -exclude bottom:0-905 -exclude bottom:1065-1970
+endif
 
 # Spread the cells to 45% density. At 50% and 55% the global placement before
 # the pins are placed diverged on the two columns.
