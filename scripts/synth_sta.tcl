@@ -47,7 +47,14 @@ set period [get_property [get_clocks clk] period]
 # and the fanout limit only guides this estimate. Plain repair_design left most
 # fanout violations of the unplaced netlist in place (1,112 buffers for 15,997
 # nets), so the pre-placement buffering is used.
+#
+# Remove the synthesis buffers first, as the layout flow does at floorplan
+# (REMOVE_ABC_BUFFERS). ABC drives a wide fanout through a ladder of single
+# buffers, each driving the next and one load, and in the clusterer's plateau
+# tracker such ladders made up a third of its longest path.
 if {[info exists ::env(STA_REPAIR)] && $::env(STA_REPAIR) eq "1"} {
+  puts "synth_sta: removing the synthesis buffers"
+  remove_buffers
   puts "synth_sta: buffering high-fanout nets with repair_design -pre_placement"
   set_max_fanout 32 [current_design]
   repair_design -pre_placement
