@@ -28,9 +28,11 @@ file list is newer than its netlist.
 The front end gives every instance a module of its own, so ``syn/keep.tcl``
 merges the modules that elaborated alike and ABC maps each distinct unit and
 sub-unit once. ``scripts/synth_sta.tcl`` times the netlist in OpenROAD after
+it has removed ABC's buffers, as the layout flow does at floorplan, and
 ``repair_design -pre_placement`` has buffered every net to a fanout of 32 with
-no wire load, because one gate driving two thousand flops would otherwise
-show as a path of a hundred nanoseconds. The report gives cells, area, flops
+no wire load. One gate driving two thousand flops would otherwise show as a
+path of a hundred nanoseconds, and ABC drives a wide fanout through a ladder
+of single buffers that added 4 ns to the plateau tracker's longest path. The report gives cells, area, flops
 and macros per unit and per distinct module (one instance, its own sub-modules
 included), the worst slack at both corners with the 20 worst paths (path
 reports in ``build/synth/sta/``), the register-to-register endpoints slower
