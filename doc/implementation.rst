@@ -54,30 +54,37 @@ Unit              Default                      Smallest
 ----------------- ---------------------------- --------------------------
 \                 Cells     Flops   Area (mm²) Cells   Flops   Area (mm²)
 ================= ========= ======= ========== ======= ======= ==========
-tcj_cal           175,972   9,354   2.98       64,155  5,083   1.24
-tcj_csr           18,024    2,266   0.26       16,360  1,965   0.23
-tcj_ctl           5,639     858     0.08       5,547   853     0.08
-tcj_egc           504,224   52,574  6.72       234,077 26,339  3.11
-tcj_jet           588,322   84,813  9.78       249,449 38,768  4.24
+tcj_cal           174,917   9,354   2.96       64,652  5,083   1.26
+tcj_csr           18,172    2,266   0.26       16,359  1,965   0.23
+tcj_ctl           5,737     858     0.08       5,618   853     0.08
+tcj_egc           1,246,530 56,271  16.50      312,335 28,142  4.01
+tcj_jet           615,675   85,718  10.09      256,366 39,375  4.29
 tcj_perm          17,133    13,521  0.70       5,246   3,425   0.19
-tcj_rx            37,981    5,778   0.59       18,583  2,903   0.29
-tcj_sort_1 (e/γ)  207,255   12,028  3.44       77,150  5,481   1.03
-tcj_sort_2 (jets) 112,255   5,493   1.62       22,484  1,883   0.30
-tcj_sort_0 (taus) 142,368   10,972  2.44       48,904  4,425   0.68
-tcj_spy           27,800    3,940   2.11       21,744  3,261   1.44
-tcj_sum           208,400   11,703  2.69       79,158  7,630   1.02
-tcj_tx            12,011    1,600   0.19       10,628  1,505   0.17
-total             2,057,384 214,900 33.59      853,485 103,521 14.02
+tcj_rx            38,281    5,778   0.59       19,055  2,903   0.29
+tcj_sort_1 (e/γ)  232,939   14,003  3.84       83,231  6,121   1.11
+tcj_sort_2 (jets) 119,856   6,293   1.74       23,003  2,075   0.30
+tcj_sort_0 (taus) 167,346   12,807  2.82       52,391  4,953   0.72
+tcj_spy           27,735    3,940   2.11       21,653  3,261   1.44
+tcj_sum           238,809   12,351  3.07       84,380  7,909   1.09
+tcj_tx            12,045    1,600   0.19       10,728  1,505   0.17
+total             2,915,175 224,760 44.94      955,017 107,570 15.19
 ================= ========= ======= ========== ======= ======= ==========
 
-The default build took 30 minutes of synthesis and about 27 minutes of
-timing, and the smallest build 8 minutes, on a machine shared with layouts.
-Setup is met by +2.627 ns slow and +5.476 ns fast in the default build and by
-+2.740 ns and +5.497 ns at the smallest, each on the path from the ``pstrb``
+The plateau trackers are most of the growth since the release before them.
+The clusterer's (``tcj_plateau_0`` in the default build's report) holds
+744,226 cells and 9.79 mm² at S = 32, five squarings of 95,771 cells each
+among them, and 78,652 cells at the smallest build (S = 16). The jet finder's
+holds 39,476 cells at S = 13. The sorters grew by the eta they now carry and
+the sums by the MHT table of any phi on any slot.
+
+The default build took 26 minutes of synthesis and 33 minutes of timing, and
+the smallest build 11 and 12 minutes, on a machine shared with layouts.
+Setup is met by +3.392 ns slow and +5.756 ns fast in the default build and by
++3.356 ns and +5.781 ns at the smallest, each on the path from the ``pstrb``
 pin into the csr's answer register. The worst register-to-register path of the
-default build takes 5.574 ns slow (a spy input buffer macro's clock to output)
-and 2.133 ns fast. Hold before the clock tree is −0.571 ns and −0.204 ns
-(−0.587 ns and −0.215 ns at the smallest build) at the SRAM macros' data pins,
+default build takes 8.503 ns slow (the clusterer's plateau tracker, below) and
+3.533 ns fast. Hold before the clock tree is −0.571 ns and −0.204 ns
+(−0.588 ns and −0.215 ns at the smallest build) at the SRAM macros' data pins,
 which the layout flow repairs after clock tree synthesis. All 21 triplicated
 registers keep three copies read by their voter, in 13 distinct modules of the
 default build and 12 of the smallest.
@@ -86,35 +93,37 @@ Stage rule
 ~~~~~~~~~~
 
 Every adder stage may hold at most a 16-bit add and a compare. The reference
-stage takes 2.344 ns at the slow corner with the buffering above (2.181 ns with
-``repair_design`` alone). A longer stage is within the rule when it holds at
-most one carry-propagate add of up to 16 bits, or one carry-save level, and
-one compare, with the selects and masks around them. The table folds the
-slower endpoints of the default build into kinds of stage, and only the worst
-path was read gate by gate. It was tallied on an earlier run (40,254 endpoints)
-before the last changes to the spy, the csr and the eta-sum slice, and no row
-is a miss. In the run above (40,310 endpoints) two rows grew and show their
-new worst delays: the calibration row select, which now also chooses the held
-first row (4.54 ns before), and the ARM check, with the same logic (4.91 ns
-before). Every other unit's worst stage is within 0.08 ns of its rows, and the
-e/γ clusterer and the reorderer have no endpoint over the reference stage.
+stage takes 2.344 ns at the slow corner with the buffering above. A longer
+stage is within the rule when it holds at most one carry-propagate add of up
+to 16 bits, or one carry-save level, and one compare, with the selects and
+masks around them. The table folds the 15,583 endpoints of the default build
+over the reference stage into kinds of stage by their start and end registers
+in ``build/synth/report.txt``. Only the plateau tracker's worst path was read
+gate by gate.
+
+The plateau tracker holds no add, so it is no adder stage, but it is 3.6 times
+as long as the reference stage. It joins the sectors of a strip, closes the
+S × S relation by ⌈log2 S⌉ squarings of AND-OR logic, picks the winner of
+each class and selects its seed and object. Each strip's union must be
+complete before the next strip arrives a cycle later, so the stage cannot be
+cut. Its delay grows with log2 S, and the N_PHI 128 build (S = 64 for the
+clusterer) was not synthesized.
 
 .. csv-table::
    :header: "Stages", "Endpoints", "Worst (ns)", "Logic in the stage", "Longer because"
 
-   "RAM macro to its output register (gains, spy buffers)", "2,084", 5.57, none, the macro's clock to output
-   ``tcj_csr`` ARM check into the APB answer, 34, 5.13, "byte merge, 32-bit subtract as two 16-bit halves, zero compare, answer select", "the answer is decided at the setup edge, so the check shares the stage with the read select"
-   Calibration gain rows into the product rows, "1,920", 4.88, "source and gain selects, Booth digit select, one carry-save level", three selects before the carry-save level
-   "Sums (MET and MHT slices, MHT digits, threshold copies)", "6,276", 3.98, "a 16-bit add and its carry select, or a digit select and a carry-save level", the select after the add and the threshold copies' fanout
-   Towers from rx through the reorderer into ``tcj_cal``, "2,054", 3.92, "exchange select, then the 5 · E or 7 · E add or the ET bin compares", the reorderer's wiring between the units
-   Frame builder, 354, 3.54, word selects, the frame word's fanout
-   Spy request decode and capture, 315, 3.46, "request decode, or the capture and playback port select", a select after the decode
-   "Calibration output, soft reset into the banks", 927, 3.44, 15-bit add with the parity and enable selects, the selects after the add
-   "Counters and status (csr, ctl)", "2,062", 3.40, "a 16-bit counter half and carry, or the orbit compare", the select after the compare
-   Unit outputs into a sorter, "1,800", 3.29, "AND on valid, compare, exchange", the select after the compare
-   "Jet stages (pile-up, calibration digits, seeds)", "3,040", 3.13, "a 16-bit add or a carry-save level, or two compares per level", the select in front
-   Sorter levels and merge, "18,899", 3.04, compare and exchange, the select after the compare
-   rx lanes, 489, 2.73, "clear and word select, or the CRC",
+   "Plateau tracker union (clusterer, jet finder)", "3,105", 8.50, "sector links, five squarings at S = 32 (four at S = 13), the winner of each class, the seed and object select", "the next strip needs the union one cycle later"
+   "RAM macro to its output register (gains, spy buffers)", "3,108", 5.57, none, the macro's clock to output
+   ``tcj_csr`` ARM check into the APB answer, 36, 4.61, "byte merge, 32-bit subtract as two 16-bit halves, zero compare, answer select", "the answer is decided at the setup edge, so the check shares the stage with the read select"
+   "Counters and status (csr, ctl)", "1,928", 3.76, "a 16-bit counter half and carry, or the orbit compare", the select after the compare
+   Calibration gain rows into the product rows, "1,920", 3.54, "source and gain selects, Booth digit select, one carry-save level", three selects before the carry-save level
+   Frame builder, 309, 3.29, word selects, the frame word's fanout
+   Spy request decode and capture, 29, 3.08, request decode, a select after the decode
+   "Tracker lanes into the sorter networks and the MHT digits", "3,146", 3.04, "the lane select, then AND on valid, compare and exchange, or a digit select", the lane select before the compare
+   "Sums (MET and MHT adds)", 184, 2.87, "a 16-bit add and its carry select", the select after the add
+   "Towers from rx through the reorderer into ``tcj_cal``, the calibration output", 582, 2.85, "exchange select, then the 5 · E or 7 · E add or the ET bin compares", the reorderer's wiring between the units
+   Jet calibration digits, 929, 2.64, "a digit select and a carry-save level", the select in front
+   rx lanes, 307, 2.63, "soft reset copy, clear and word select, or the CRC",
 
 Constraints
 -----------
