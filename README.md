@@ -147,11 +147,8 @@ result of every block are in
 ## Measured results
 
 The figures below were measured on the default build unless a build is
-named. Each row names the make target that measured it. The rows of
-`make synth`, `make pnr` and `make netlist-test` were measured on the RTL
-before the plateau tracker, and the jet finder, the clusterer, the sorters
-and the sums have changed since. The other rows were measured on this
-release's RTL.
+named, on this release's RTL. Each row names the make target that measured
+it.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -164,10 +161,10 @@ release's RTL.
 | Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.68% of 11,316 jets | `make accuracy` |
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
-| Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same pre-placement buffering as the design (2.181 ns with `repair_design` alone) | `make synth` (reference stage) |
-| Synthesis of the full default build | completes within two hours of wall time | completes in 30 minutes on a machine shared with layouts; 2,057,384 cells, 214,900 flops, 33.59 mm² with the SRAM macros | `make synth` |
-| Timing of the default build at 80 MHz, high-fanout nets buffered | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +2.627 ns slow and +5.476 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro's clock to output) and 2.133 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
-| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 40,310 endpoints over 2.344 ns at the slow corner, the worst 5.574 ns (an SRAM macro's clock to output) and 5.126 ns in logic (the csr's ARM check into the read data). The stages were tallied into kinds on an earlier run, where no row is a miss. Against those rows the calibration row select grew to 4.88 ns with the held first row and the ARM check to 5.13 ns with the same logic, and every other unit's worst delay is within 0.08 ns ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
+| Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same buffering as the design | `make synth` (reference stage) |
+| Synthesis of the full default build | completes within two hours of wall time | completes in 26 minutes, and its timing in 33 minutes, on a machine shared with layouts; 2,915,175 cells, 224,760 flops, 44.94 mm² with the SRAM macros, of which the clusterer's plateau tracker holds 744,226 cells and 9.79 mm² | `make synth` |
+| Timing of the default build at 80 MHz, synthesis buffers replaced by fanout buffering | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +3.392 ns slow and +5.756 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 8.503 ns slow (the clusterer's plateau tracker) and 3.533 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
+| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 15,583 endpoints over 2.344 ns at the slow corner, tallied into kinds of stage, none of which holds more than one add and one compare. The plateau tracker's union holds no add but takes 8.503 ns (clusterer) and 6.241 ns (jet finder), 3.6 and 2.7 times the reference stage (a known issue). The worst of the rest are 5.574 ns (an SRAM macro's clock to output) and 4.613 ns in logic (the csr's ARM check into the read data) ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 26 blocks laid out from the netlist of the RTL before the plateau tracker on this release's budgets, with the chip's clock latency at the chip pin ports; 22 pass at both corners, among them `tcj_rx` (setup +0.065 ns slow) and `tcj_jet_eta_rest` (hold +0.012 ns fast); `tcj_cal` (−0.044 ns), `tcj_jet_rest` (−0.230 ns), `tcj_spy` (−0.134 ns) and `tcj_sort_merge_1` (−0.050 ns) route with no DRC violation but miss setup at the slow corner ([Results](doc/implementation.rst#results)) | `make pnr` |
 
@@ -350,19 +347,24 @@ line below).
 - Hold before the clock tree is negative at the SRAM macros' data pins
   (a hold time of 0.99 ns), which the layout flow repairs after clock tree
   synthesis. It is not a sign-off figure.
-- The block is large: 33.59 mm² of cells and macros in `make synth`. Most of
-  it is the jet finder's eta sums and seed test, the clusterer and the
-  sorters.
-- The plateau tracker's union of one strip is one stage of AND-OR logic,
-  ⌈log2 S⌉ squarings of an S × S relation deep (S is 13 for the default
-  jets and 32 for the default clusterer), because the next strip needs it.
-  Its delay and area were not measured, because `make synth` was not run
-  to its end on this RTL (one run at the smallest build was killed for lack
-  of memory beside other builds). At
-  N_PHI 128 the clusterer's relation is 64 × 64, which only the simulations
-  build.
+- The block is large: 44.94 mm² of cells and macros in `make synth`. Most of
+  it is the clusterer with its plateau tracker, the jet finder's eta sums
+  and seed test, and the sorters.
+- The plateau trackers are large and slow. Their union of one strip is one
+  stage of ⌈log2 S⌉ AND-OR squarings of an S × S relation, because the next
+  strip needs it a cycle later. At the default build the clusterer's (S =
+  32) holds 744,226 cells and 9.79 mm², a fifth of the block, and takes
+  8.503 ns at the slow corner, 3.6 times the reference stage, and the jet
+  finder's (S = 13) takes 6.241 ns (`make synth`). Both hold no add, so they
+  are no adder stages, but the clusterer's leaves 4 ns of the 12.5 ns period
+  for wires and clock skew. Its squarings grow as S³ log S, so at N_PHI 128
+  (S = 64) its squarings would be about ten times as large and one deeper.
+  That build was not synthesized, and only the simulations build it. The
+  relation is symmetric, which a squaring does not use, and its classes do
+  not cross on the ring of sectors, which a smaller union could use. Neither
+  was tried.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
-  52,574 of them, against 46,962 before its seed compares, cluster member
+  56,271 of them, 4,145 in its plateau tracker, against 46,962 before its seed compares, cluster member
   bits and column pair sums were registered.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
