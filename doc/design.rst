@@ -766,7 +766,10 @@ seed is the first peak of its lowest sector. A plateau moves its home to its
 lowest live sector, and a plateau with no live sector left closes and is sent
 from its winner's home. The union of one strip must be complete before the
 next strip's, so the closure is one stage of AND-OR logic behind one compare
-of the seeds, with no adder.
+of the seeds, with no adder. Each squaring is a module of its own
+(``tcj_plateau_square``). The stage takes 8.50 ns at the slow corner in the
+clusterer of the default build (S = 32), and the tracker there holds 744,226
+cells (`Stage rule <implementation.rst#stage-rule>`__).
 
 A new seed is always the lowest peak of its slot group, because a lower peak
 in the same group would be within h of it and would have made the plateau

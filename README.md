@@ -364,8 +364,8 @@ line below).
   not cross on the ring of sectors, which a smaller union could use. Neither
   was tried.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
-  56,271 of them, 4,145 in its plateau tracker, against 46,962 before its seed compares, cluster member
-  bits and column pair sums were registered.
+  56,271 of them, 4,145 in its plateau tracker, against 46,962 before its
+  seed compares, cluster member bits and column pair sums were registered.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
   and `test-tx`, which builds its testbench for all ten builds).
