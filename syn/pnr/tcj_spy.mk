@@ -80,3 +80,8 @@ export POST_GLOBAL_PLACE_TCL =
 # Their 67 hold buffers overflowed the channels between the macros, and the
 # flow's incremental route after them stops at any overflow (GRT-0232).
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# Repair setup to 0.1 ns before routing. Without the margin the frame spy's
+# row address reached its macro 0.003 ns late once routed, after the routed
+# repair's buffering stopped on ODB-1200 and only sizing was left.
+export SETUP_SLACK_MARGIN = 0.1
