@@ -734,17 +734,10 @@ corner step deletes its top in the same way. The default top is kept, because
 ``build/formal``, apart from the unit folders that their steps delete.
 
 The last ``.ci/run`` on a fresh clone of this release's code, with an empty
-HOME and 8 cores, ran 58 steps in about 2,910 s, package installation
-included, with two layouts and several other builds beside it. 57 steps
-passed. ``coverage`` failed, because three cover points were missed:
-``c_all_slots`` of the jet checker and ``c_many_open`` of both plateau
-trackers, which need the most plateaus that a strip can hold. The commits
-after that run add ``plateau_tie_order``, ``plateau_dead_time``,
-``plateau_resets`` and ``plateau_first_last`` and change documents. Those
-four tests were run alone on every build that lists them, not by
-``.ci/run``. ``make coverage`` was then run alone on this release's code and
-passed, with all 96 cover points hit. The longest steps of the CI run, which
-start first, took these times:
+HOME and 8 cores, ran 58 steps in about 3,240 s, package installation
+included, with five layouts beside it, and all 58 passed. The commits after
+that run change only layout settings and documents. The longest steps of the
+run, which start first, took these times:
 
 .. list-table::
    :header-rows: 1
@@ -752,17 +745,17 @@ start first, took these times:
    * - Step
      - Time (s)
    * - ``coverage``
-     - 2,468
+     - 2,665
    * - ``test-top``
-     - 2,362
+     - 2,600
    * - ``test-corner-eta64``
-     - 2,189
+     - 2,415
    * - ``test-corner-eta16``
-     - 2,135
+     - 2,293
    * - ``test-corner-phi128``
-     - 1,701
+     - 1,878
    * - ``mutants``
-     - 939
+     - 1,403
 
 Build time and disk
 ~~~~~~~~~~~~~~~~~~~

@@ -156,9 +156,9 @@ it.
 | Latency with every lane one cycle early | same | 63 cycles | `make test-top` (test `latency`) |
 | Latency on the corner builds, nominal and early lanes | at most D_MIN + 48 | N_ETA 16: 54 and 55 (limit 56); N_ETA 64: 78 and 79 (limit 80); N_PHI 32 and 128: 62 and 63; JET_WIN 7: 61 and 62; JET_WIN 11: 63 and 64; N_JET 6 and 16: 62 and 63 (limit 64); smallest build (N_ETA 16, N_PHI 32, JET_WIN 7, N_JET 6): 53 and 54 (limit 56) | `make test-corners` |
 | Zero dead time | 10,000 consecutive events with every tower saturated, no candidate dropped, every frame at E_k + L | 10,000 events, every frame on its slot, 250,075 of 250,075 objects delivered, no mismatch | `make test-top` (test `dead_time`) |
-| Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 151,250 of 151,250 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
-| Missing ET accuracy | within 1 GeV and 0.03 rad for 99.5% of events above 20 GeV | 100% of 1,981 events (worst 0.497 GeV, 0.0130 rad) | `make accuracy` (2,000 generated events) |
-| Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.68% of 11,316 jets | `make accuracy` |
+| Zero dead time with playback | 10,000 played saturated events, every frame on its slot and equal to the model | 10,000 events, every frame on its slot, 153,750 of 153,750 objects delivered, no mismatch | `make test-top` (test `play_dead_time`) |
+| Missing ET accuracy | within 1 GeV and 0.03 rad for 99.5% of events above 20 GeV | 100% of 1,971 events (worst 0.443 GeV, 0.0105 rad) | `make accuracy` (2,000 generated events) |
+| Calibrated jet ET accuracy | within 1.5% for 99% of jets above 20 GeV | 99.65% of 11,302 jets | `make accuracy` |
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same buffering as the design | `make synth` (reference stage) |
@@ -175,8 +175,8 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs, each slot with its own eta up to the centre | `make formal` |
-| Coverage | line 97.2% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 91.9% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in a run of `make coverage` alone on this release's code after the last CI run | `make coverage` |
-| Planted faults | 39 rows, run in full on this RTL by the last CI run: 36 killed by their tests, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). M41 was proved on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 on this release's `tcj_jet_pkg.sv` in 279 s. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Coverage | line 97.2% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 91.9% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in the last CI run | `make coverage` |
+| Planted faults | 42 rows, run in full on this RTL by the last CI run: 39 killed by their tests, among them three in the plateau tracker, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). M41 was proved on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 on this release's `tcj_jet_pkg.sv` in 279 s. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (612,680 cells with the SRAM macros, 91,219 of them buffers, which the test merges) with nothing emptied, in 259 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
