@@ -394,74 +394,69 @@ Results
 The table gives the ``make pnr`` run of each block of the smallest build, which
 together cover every module, with one run for identical instances. Every block
 was cut from this release's ``make synth SYNTH_BUILD=small`` and laid out on
-this release's budgets, with the chip's clock latency at the ports to chip pins
-(`Unit budgets`_). The cut blocks used the fragments that ``make pnr-budget``
-made over every block ("cut, final"). No block kept a routed database from an
-earlier release, so ``make pnr-retime`` was not run.
+the fragments that ``make pnr-budget`` made over every block ("cut, final"),
+with the chip's clock latency at the ports to chip pins (`Unit budgets`_). No
+block kept a routed database from an earlier release, so ``make pnr-retime``
+was not run.
 
-All 26 blocks were laid out and 22 of them pass. ``tcj_spy``, ``tcj_cal``,
-``tcj_jet_rest`` and ``tcj_sort_merge_1`` miss setup at the slow corner.
+Of the 28 blocks, 24 pass. ``tcj_cal``, ``tcj_egc_rest`` and ``tcj_plateau_1``
+route with no DRC violation but miss, and ``tcj_plateau_0`` stopped.
 
 .. csv-table::
    :header: "Block", "Holds", "Netlist", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
 
-   ``tcj_ctl``, "the unit", this release, "unit", "6,803", "95,229", 46%, 1.280 / 3.107, 0.360 / 0.142, 0, passes
-   ``tcj_rx``, "the unit", this release, "unit", "28,093", "411,925", 57%, 0.065 / 2.211, 0.356 / 0.182, 0, passes
-   ``tcj_perm``, "the unit", this release, "unit", "9,957", "236,413", 51%, 1.600 / 2.715, 0.286 / 0.113, 0, passes
-   ``tcj_csr``, "the unit", this release, "unit", "19,738", "262,404", 46%, 0.283 / 2.701, 0.393 / 0.188, 0, passes
-   ``tcj_tx``, "the unit", this release, "unit", "14,728", "217,048", 50%, 1.521 / 3.171, 0.346 / 0.182, 0, passes
-   ``tcj_spy``, "the unit, 12 macros", this release, "unit", "34,136", "1,575,070", 75%, −0.134 / 2.031, 0.077 / 0.088, 0, misses
-   ``tcj_cal``, "the unit, 8 macros", this release, "unit", "67,403", "1,222,370", 42%, −0.044 / 2.143, 0.195 / 0.101, 0, misses
-   ``tcj_egc_slot``, "one of 16 cluster slots", this release, "cut, final", "10,540", "129,423", 45%, 1.334 / 1.528, 0.367 / 0.155, 0, passes
-   ``tcj_egc_box_slice``, "one of 4 box-sum slices", this release, "cut, final", "18,476", "243,233", 47%, 1.109 / 1.601, 0.326 / 0.063, 0, passes
-   ``tcj_egc_rest``, "the rest of ``tcj_egc``", this release, "cut, final", "46,049", "668,701", 52%, 1.256 / 2.712, 0.398 / 0.079, 0, passes
-   ``tcj_jet_cal``, "jet calibration", this release, "cut, final", "22,235", "274,110", 43%, 0.799 / 1.504, 0.401 / 0.070, 0, passes
-   ``tcj_jet_eta_slice``, "one of 8 eta-sum slices", this release, "cut, final", "18,679", "279,510", 48%, 0.898 / 1.787, 0.316 / 0.170, 0, passes
-   ``tcj_jet_eta_rest``, "the rest of ``tcj_jet_eta``", this release, "cut, final", "101", "909", 1%, 0.075 / 0.618, 0.237 / 0.012, 0, passes
-   ``tcj_jet_pu``, "pile-up subtraction", this release, "cut, final", "29,030", "400,864", 49%, 0.866 / 1.376, 0.260 / 0.165, 0, passes
-   ``tcj_jet_ring``, "ring sums", this release, "cut, final", "33,031", "468,734", 35%, 1.634 / 2.632, 0.441 / 0.180, 0, passes
-   ``tcj_jet_seed_slice``, "one of 8 seed-test slices", this release, "cut, final", "9,124", "141,266", 52%, 1.021 / 1.486, 0.275 / 0.146, 0, passes
-   ``tcj_jet_seed_rest``, "the rest of ``tcj_jet_seed``", this release, "cut, final", "296", "3,275", 13%, 0.360 / 0.634, 0.233 / 0.015, 0, passes
-   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", this release, "cut, final", "6,812", "398,037", 66%, −0.230 / 1.925, 0.145 / 0.073, 0, misses
-   ``tcj_sort_0``, "the tau sorter", this release, "unit", "54,721", "696,363", 26%, 0.590 / 2.666, 0.323 / 0.131, 0, passes
-   ``tcj_sort_1_no_merge``, "the e/γ sorter less its merge", this release, "cut, final", "43,329", "638,729", 34%, 0.741 / 1.363, 0.364 / 0.158, 0, passes
-   ``tcj_sort_merge_1``, "the e/γ merge", this release, "cut, final", "41,892", "385,763", 21%, −0.050 / 2.352, 0.552 / 0.047, 0, misses
-   ``tcj_sort_2``, "the jet sorter", this release, "unit", "24,889", "305,178", 26%, 1.582 / 2.958, 0.380 / 0.162, 0, passes
-   ``tcj_cordic``, "the CORDIC", this release, "cut, final", "8,652", "124,134", 48%, 1.714 / 3.483, 0.315 / 0.088, 0, passes
-   ``tcj_sum_met``, "MET sums", this release, "cut, final", "32,320", "436,441", 41%, 1.381 / 2.595, 0.437 / 0.184, 0, passes
-   ``tcj_sum_mht``, "MHT sums", this release, "cut, final", "37,117", "466,223", 39%, 1.246 / 2.482, 0.449 / 0.187, 0, passes
-   ``tcj_sum_rest``, "the rest of ``tcj_sum``", this release, "cut, final", "816", "12,387", 29%, 0.219 / 1.055, 0.331 / 0.091, 0, passes
+   ``tcj_ctl``, "the unit", this release, "unit", "6,883", "95,563", 47%, 1.817 / 3.106, 0.465 / 0.129, 0, passes
+   ``tcj_rx``, "the unit", this release, "unit", "28,803", "418,464", 58%, 0.013 / 2.147, 0.443 / 0.134, 0, passes
+   ``tcj_perm``, "the unit", this release, "unit", "9,959", "236,170", 51%, 1.554 / 2.698, 0.261 / 0.111, 0, passes
+   ``tcj_csr``, "the unit", this release, "unit", "19,803", "262,596", 46%, 0.222 / 2.720, 0.430 / 0.194, 0, passes
+   ``tcj_tx``, "the unit", this release, "unit", "14,873", "217,933", 50%, 1.897 / 3.234, 0.358 / 0.183, 0, passes
+   ``tcj_spy``, "the unit, 12 macros", this release, "unit", "33,734", "1,563,200", 70%, 0.445 / 2.566, 0.094 / 0.081, 0, passes
+   ``tcj_cal``, "the unit, 8 macros", this release, "unit", "67,735", "1,232,270", 43%, −0.077 / 2.125, 0.261 / 0.108, 0, misses
+   ``tcj_egc_slot``, "one of 16 cluster slots", this release, "cut, final", "10,451", "127,946", 45%, 1.193 / 1.398, 0.316 / 0.122, 0, passes
+   ``tcj_egc_box_slice``, "one of 4 box-sum slices", this release, "cut, final", "18,819", "249,046", 48%, 0.531 / 1.521, 0.436 / 0.124, 0, passes
+   ``tcj_plateau_0``, "the clusterer's plateau tracker", this release, "cut, final", "78,652 before placement", , , "−0.266 after global routing", "0.118 after global routing", 0 after routing, stopped
+   ``tcj_egc_rest``, "the rest of ``tcj_egc``", this release, "cut, final", "45,737", "661,472", 51%, −0.046 / 0.752, 0.411 / 0.076, 0, misses
+   ``tcj_jet_cal``, "jet calibration", this release, "cut, final", "21,672", "263,104", 43%, 0.386 / 1.316, 0.413 / 0.187, 0, passes
+   ``tcj_jet_eta_slice``, "one of 8 eta-sum slices", this release, "cut, final", "18,699", "278,519", 48%, 0.916 / 1.758, 0.301 / 0.175, 0, passes
+   ``tcj_jet_eta_rest``, "the rest of ``tcj_jet_eta``", this release, "cut, final", "100", "909", 1%, 0.094 / 0.628, 0.233 / 0.016, 0, passes
+   ``tcj_jet_pu``, "pile-up subtraction", this release, "cut, final", "28,577", "394,712", 49%, 0.757 / 1.323, 0.332 / 0.158, 0, passes
+   ``tcj_jet_ring``, "ring sums", this release, "cut, final", "33,313", "474,731", 35%, 1.649 / 2.659, 0.334 / 0.150, 0, passes
+   ``tcj_jet_seed_slice``, "one of 8 seed-test slices", this release, "cut, final", "8,521", "132,611", 52%, 1.054 / 1.566, 0.277 / 0.167, 0, passes
+   ``tcj_jet_seed_rest``, "the rest of ``tcj_jet_seed``", this release, "cut, final", "151", "1,241", 5%, 0.332 / 0.608, 0.231 / 0.018, 0, passes
+   ``tcj_plateau_1``, "the jet finder's plateau tracker", this release, "cut, final", "13,119", "160,632", 46%, −0.147 / 0.118, 0.327 / −0.045, 0, misses
+   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", this release, "cut, final", "6,933", "399,443", 66%, 0.041 / 1.507, 0.195 / 0.063, 0, passes
+   ``tcj_sort_0``, "the tau sorter", this release, "unit", "59,136", "749,269", 26%, 0.677 / 2.689, 0.300 / 0.137, 0, passes
+   ``tcj_sort_1_no_merge``, "the e/γ sorter less its merge", this release, "cut, final", "47,771", "690,288", 31%, 0.949 / 1.466, 0.419 / 0.171, 0, passes
+   ``tcj_sort_merge_1``, "the e/γ merge", this release, "cut, final", "41,659", "378,843", 21%, 0.855 / 3.881, 0.540 / 0.100, 0, passes
+   ``tcj_sort_2``, "the jet sorter", this release, "unit", "25,846", "315,932", 26%, 1.475 / 2.914, 0.443 / 0.164, 0, passes
+   ``tcj_cordic``, "the CORDIC", this release, "cut, final", "8,626", "123,835", 48%, 1.693 / 3.473, 0.314 / 0.091, 0, passes
+   ``tcj_sum_met``, "MET sums", this release, "cut, final", "32,134", "436,610", 41%, 0.135 / 2.632, 0.372 / 0.159, 0, passes
+   ``tcj_sum_mht``, "MHT sums", this release, "cut, final", "42,876", "533,493", 39%, 0.770 / 2.432, 0.409 / 0.177, 0, passes
+   ``tcj_sum_rest``, "the rest of ``tcj_sum``", this release, "cut, final", "815", "12,380", 29%, 0.222 / 1.057, 0.329 / 0.088, 0, passes
 
-``tcj_egc_rest`` and ``tcj_cordic`` pass with the hold repair on the routed
-wires. In ``tcj_egc_rest`` it added 49 delay buffers on outputs toward the box
-slices and routed 98 nets again, for 0.079 ns of hold slack at the fast corner.
-``tcj_cordic`` had ended 0.001 ns short of hold at the fast corner on its
-output ``out_mag[14]``, whose minimum delay is −0.94 ns, and now repairs hold
-on the routed wires too (``syn/pnr/tcj_cordic.mk``), with 15 buffers.
+``tcj_plateau_0`` finished detailed routing with no violation after 1 h 59 min,
+and the second routing pass after the antenna repair was killed by the kernel
+for lack of memory while the CI run and four other layouts ran beside it. The
+row gives its timing after global routing. It was not laid out again.
 
-``tcj_cal`` misses on the path from its input ``raw.tower[2]``, which arrives
-9.0 ns after the edge, to ``in_bin[9]``. Its ports lie on the side edges up to
-1.6 mm from their logic. Setup slack was −0.533 ns on the routed wires, where
-the repair, which only sizes cells, brought its estimate to 0.000 ns. A lower
-die and input pins beside their flops were not tried.
+``tcj_cal`` misses by 0.077 ns at the slow corner, against 0.044 ns on the
+netlist of the release before. It keeps the floorplan of its earlier attempts
+and was not tried again.
 
-``tcj_jet_rest`` misses on the gain banks' window answer, from
-``apb_pend_bank[2]`` to ``ram.rdata[3]``. Single-drive gates drive wires of
-about 0.16 pF around the macro column, with slews above 3 ns. The path was
-−2.687 ns on the routed wires, and sizing brought it to −0.230 ns. A second
-run with 0.3 ns of setup margin before routing and buffering in the routed
-repair ended at −0.267 ns on the same path, so those settings were dropped.
-The row gives the first run.
+``tcj_egc_rest`` misses setup by 0.046 ns at the slow corner. It holds 7,540
+port bits now that the tracker is a block of its own, and it was laid out once.
 
-``tcj_spy`` misses at its output ``lane.play_word[265]``, which reaches the
-port 4.13 ns after the edge against the 4.0 ns of the unit budget, behind a
-clock tree of 1.44 ns and an output delay cell of 0.97 ns. It was laid out once
-on these budgets.
+``tcj_plateau_1`` misses setup by 0.147 ns at the slow corner on the path from
+its input ``pay`` through the lane select to ``lane_pay``, which crosses the
+block against its share of the unit path, and hold by 0.045 ns at the fast
+corner from the kept-object register to ``lane_pay``. The second run repaired
+timing on the routed wires (``syn/pnr/tcj_plateau_1.mk``) and ended with the
+same setup slack.
 
-``tcj_sort_merge_1`` misses on a path that crosses it from its input
-``add[268]`` to its output ``merged[4]``, 0.050 ns longer than the share of
-the unit path that ``make pnr-budget`` gives it. It was laid out once on these
-budgets.
+``tcj_spy`` passes with its port buffers, no repair after global routing, a
+die 120 µm wider and setup repaired to 0.1 ns before routing. Its run before
+the last one, without that margin, ended 0.003 ns short, after the buffering
+of the repair on routed wires stopped on ODB-1200.
 
 ``tcj_ctl`` also passes at the default build (``make pnr PNR_BLOCKS=tcj_ctl
 PNR_ALONE=tcj_ctl``), synthesized alone from the RTL before the timing pins

@@ -166,7 +166,7 @@ it.
 | Timing of the default build at 80 MHz, synthesis buffers replaced by fanout buffering | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +3.392 ns slow and +5.756 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 8.503 ns slow (the clusterer's plateau tracker) and 3.533 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 15,583 endpoints over 2.344 ns at the slow corner, tallied into kinds of stage, none of which holds more than one add and one compare. The plateau tracker's union holds no add but takes 8.503 ns (clusterer) and 6.241 ns (jet finder), 3.6 and 2.7 times the reference stage (a known issue). The worst of the rest are 5.574 ns (an SRAM macro's clock to output) and 4.613 ns in logic (the csr's ARM check into the read data) ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 26 blocks laid out from the netlist of the RTL before the plateau tracker on this release's budgets, with the chip's clock latency at the chip pin ports; 22 pass at both corners, among them `tcj_rx` (setup +0.065 ns slow) and `tcj_jet_eta_rest` (hold +0.012 ns fast); `tcj_cal` (−0.044 ns), `tcj_jet_rest` (−0.230 ns), `tcj_spy` (−0.134 ns) and `tcj_sort_merge_1` (−0.050 ns) route with no DRC violation but miss setup at the slow corner ([Results](doc/implementation.rst#results)) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 28 blocks laid out from this release's `make synth SYNTH_BUILD=small` on its budgets, with the chip's clock latency at the chip pin ports; 24 pass at both corners, among them `tcj_spy` (setup +0.445 ns slow) and `tcj_rx` (+0.013 ns slow); `tcj_cal` (−0.077 ns) and `tcj_egc_rest` (−0.046 ns) route with no DRC violation but miss setup at the slow corner, `tcj_plateau_1` misses setup by 0.147 ns slow and hold by 0.045 ns fast, and `tcj_plateau_0` stopped in its last routing pass (−0.266 ns after global routing) ([Results](doc/implementation.rst#results)) | `make pnr` |
 
 Other checks:
 
@@ -190,30 +190,29 @@ must pass `make pnr` for every block of the layout table with no negative
 slack at both corners, on its own RTL, which is not yet the case (the first
 line below).
 
-- `make pnr` does not pass for every block of the smallest build, and the
-  blocks of the jet finder, the clusterer, the sorters and the sums have not
-  been laid out since the plateau tracker was added. All 26 blocks were laid
-  out from `make synth SYNTH_BUILD=small` of the RTL before it, on this
-  release's budgets, and 22 of them pass
+- `make pnr` does not pass for every block of the smallest build. All 28
+  blocks were laid out from this release's `make synth SYNTH_BUILD=small`
+  on its budgets, and 24 of them pass
   ([Results](doc/implementation.rst#results)).
-  - `tcj_cal`, laid out whole with its gain banks along the bottom and top
-    edges, routes with no DRC violation and meets hold, but misses setup by
-    0.044 ns at the slow corner, on the path from its input `raw.tower[2]`
-    to its ET-bin flop, because its ports lie on the side edges up to 1.6 mm
-    from their logic. A lower die and input pins beside their flops were not
-    tried.
-  - `tcj_jet_rest` misses setup by 0.230 ns at the slow corner on the gain
-    banks' window answer (`apb_pend_bank` to `ram.rdata`), where single-drive
-    gates drive the wires around the macro column. A second run with setup
-    margin before routing and buffering on the routed wires ended 0.267 ns
-    short on the same path.
-  - `tcj_spy` misses setup by 0.134 ns at the slow corner at its output
-    `lane.play_word[265]`, which reaches the port after the 4.0 ns of the
-    unit budget. It was laid out once on this release's budgets.
-  - `tcj_sort_merge_1` misses setup by 0.050 ns at the slow corner on a path
-    that crosses it from `add[268]` to `merged[4]`, against the share of the
-    unit path that its budgets give it. It was laid out once on these
-    budgets.
+  - `tcj_plateau_0`, the clusterer's plateau tracker (78,652 cells), ended
+    detailed routing with no violation after 2 hours, and its routing pass
+    after the antenna repair was killed for lack of memory beside the CI
+    run. After global routing it missed setup by 0.266 ns at the slow
+    corner. It was not laid out again.
+  - `tcj_cal` misses setup by 0.077 ns at the slow corner (0.044 ns on the
+    netlist of the release before), with its ports on the side edges up to
+    1.6 mm from their logic. Two floorplans were tried, the second on a
+    lower die. Input pins beside their flops were not.
+  - `tcj_egc_rest` misses setup by 0.046 ns at the slow corner. It was laid
+    out once with the tracker cut out.
+  - `tcj_plateau_1`, the jet finder's tracker, misses setup by 0.147 ns at
+    the slow corner on its feed-through from `pay` to `lane_pay`, and hold by
+    0.045 ns at the fast corner, in two runs. The feed-through crosses the
+    block against a share of the unit path, so it needs a larger budget or
+    a flop, not layout settings.
+  - The repair on routed wires (`syn/pnr/route_hold.tcl`) can stop its
+    buffering on ODB-1200, as it did in one spy run, and then only sizes
+    cells.
 - The chip's clock tree from `clk` to the units is budgeted at 1.0 to 1.5 ns
   at the slow corner and 0.4 to 0.8 ns at the fast corner, reaching every
   unit at once. No run lays out or times it. A trunk on Metal5 reaches about
