@@ -384,6 +384,7 @@ files of their own are below.
    ``tcj_cal``, "bank 0's four macros in a row along the bottom edge and bank 1's along the top, each column above the same column of the other bank, pin edges facing the core, a die of 3228.48 × 952.56 µm, side pins on Metal3 and Metal5, setup repaired to 0.1 ns before routing, the repair on routed wires with a hold margin of 0.1 ns", "cut apart, the banks' 640 ``rd_gain`` bits overflowed the side channels. In one central column of facing pairs the banks' nets could leave the channels only at their mouths, which overflowed on 1.6 mm and 1.9 mm dies, and two halves with back-to-back rows between them overflowed vertically over those rows. A die 1.18 mm tall ended the clock tree 0.59 ns short of setup, against 0.38 ns at 0.95 mm"
    ``tcj_jet_eta_rest``, a die of 300 µm for the pins, "1,764 port bits around 106 cells"
    ``tcj_jet_seed_rest``, a die of 200 µm for the pins, 322 port bits around 83 cells
+   ``tcj_plateau_1``, "the repair on routed wires with a hold margin of 0.1 ns", "its first layout ended 0.058 ns short of hold at the fast corner on the kept objects to ``lane_pay``. It still misses (Results below)"
    ``tcj_sum_rest``, "20% utilization, pins on two layers each way, hold margin 0.1 ns", "195 port bits around 811 cells, and a hold buffer on each of its 388 inputs passed the repair's limit of 20% added cells"
    ``tcj_perm``, hold margin 0.1 ns, "its 13,000 shift-register links keep only 0.10 to 0.15 ns of hold slack at the fast corner"
    ``tcj_sort_2`` and ``tcj_sort_merge_1``, "25% utilization, cells padded by two sites in global and one in detailed placement", "a merge is a crossbar whose wires cross the block, and at 40% the router left 5,851 violations after two passes"
