@@ -25,7 +25,7 @@ rtl/units/tcj_lut_banks.sv
 rtl/units/tcj_cal.sv
 rtl/units/tcj_csa.sv
 rtl/units/tcj_plateau.sv
-rtl/units/tcj_plateau_square.sv
+rtl/units/tcj_plateau_product.sv
 rtl/units/tcj_jet_ring.sv
 rtl/units/tcj_jet_eta_slice.sv
 rtl/units/tcj_jet_eta.sv

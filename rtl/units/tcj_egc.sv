@@ -315,7 +315,6 @@ module tcj_egc
   localparam int GroupW = $bits(group_t);
 
   group_t [Slots-1:0] group_obj;
-  group_t [Slots-1:0] group_q;
 
   always_comb begin
     for (int j = 0; j < Slots; j++) begin
@@ -333,14 +332,9 @@ module tcj_egc
     end
   end
 
-  // Register the slot objects at the centre's edge
-  always_ff @(posedge clk) begin
-    group_q <= group_obj;
-  end
-
   // Register the peaks for the tracker, in step with the markers of entry
-  // PeakStage. The group objects of the same strip reach group_q PlateauDelay
-  // edges later.
+  // PeakStage. The tracker registers the group objects of the same strip
+  // PlateauDelay - 1 edges later and sends its lanes one edge after that.
   localparam int PeakStage = Centre + 1;
   localparam int PlateauDelay = Latency - 1 - PeakStage;
 
@@ -369,7 +363,7 @@ module tcj_egc
       .peak_last (mark_last[PeakStage]),
       .peak_eta  (mark_eta[PeakStage]),
       .peak      (peak_q),
-      .pay       (group_q),
+      .pay       (group_obj),
       .lane_valid(lane_valid),
       .lane_eta  (lane_eta),
       .lane_phi  (lane_phi),

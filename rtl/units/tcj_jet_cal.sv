@@ -185,7 +185,8 @@ module tcj_jet_cal
 
   // Select the middle slice and saturate
   // The output carries the ET and quality of each group's lowest peak. Its position
-  // is added where the plateau of that peak closes.
+  // is added where the plateau of that peak closes. The objects leave without a
+  // register, because the plateau tracker registers them on its way to the lanes.
   logic [ETA_BITS-1:0] centre_eta;
   logic edge_window;
 
@@ -213,9 +214,7 @@ module tcj_jet_cal
       obj.quality[QUAL_JET_EDGE] = edge_window;
     end
 
-    always_ff @(posedge clk) begin
-      pay[j] <= valid_3[j] ? obj : '0;
-    end
+    assign pay[j] = valid_3[j] ? obj : '0;
   end
 
 endmodule

@@ -10,19 +10,25 @@ module tcj_plateau_chk
 ) (
     input logic clk,
     input logic clear,
-    input logic track_valid,
-    input logic track_last,
-    input logic [N_PHI-1:0] track_peak,
+
+    // Strip record
+    input logic strip_valid,
+    input logic [N_PHI-1:0] strip_peak,
+    input logic [SECTORS-1:0] link_up,
+    input logic [PHI_BITS-1:0] first_col[SECTORS],
+
+    // Seeds and homes of the strip
+    input logic place_valid,
+    input logic place_last,
     input logic [SECTORS-1:0] active,
     input logic [SECTORS-1:0] is_home,
     input logic [SECTORS-1:0] has_old,
     input logic [SECTORS-1:0] head,
     input logic [SECTORS-1:0] new_home,
     input logic [SECTORS-1:0] live_after,
-    input logic [SECTORS-1:0] link_up,
     input logic [SECTORS-1:0] reach[SECTORS],
     input logic [SECTORS-1:0] winner_of[SECTORS],
-    input logic [PHI_BITS-1:0] first_col[SECTORS],
+
     input logic [N_PHI/GROUP_COLS-1:0] lane_valid,
     input logic [N_PHI/GROUP_COLS-1:0][ETA_BITS-1:0] lane_eta,
     input logic [N_PHI/GROUP_COLS-1:0][PHI_BITS-1:0] lane_phi,
@@ -38,7 +44,7 @@ module tcj_plateau_chk
 
   // Bound the open plateaus by the lanes a strip can send
   a_open_bound :
-  assert property (track_valid |-> $countones(is_home) <= MostOpen);
+  assert property (place_valid |-> $countones(is_home) <= MostOpen);
 
   // Find a strip that merges plateaus
   logic merging;
@@ -48,20 +54,42 @@ module tcj_plateau_chk
     for (int s = 0; s < SECTORS; s++) merging |= $countones(reach[s] & is_home) >= 2;
   end
 
-  // Check one winner and one new home per plateau
+  // Check one winner and one new home per plateau, on a symmetric relation
   for (genvar s = 0; s < SECTORS; s++) begin : g_sector
-    a_one_winner :
-    assert property (track_valid && has_old[s] |-> $onehot(winner_of[s]));
-    a_one_home :
-    assert property (track_valid && live_after[s] |-> $onehot(reach[s] & new_home));
-    a_reach_active :
-    assert property (track_valid |-> (reach[s] & ~active) == '0);
+    logic [SECTORS-1:0] column;
 
-    // A new seed is the lowest peak of its group, whose object the finder sends
+    always_comb begin
+      for (int t = 0; t < SECTORS; t++) column[t] = reach[t][s];
+    end
+
+    a_one_winner :
+    assert property (place_valid && has_old[s] |-> $onehot(winner_of[s]));
+    a_one_home :
+    assert property (place_valid && live_after[s] |-> $onehot(reach[s] & new_home));
+    a_reach_active :
+    assert property (place_valid |-> (reach[s] & ~active) == '0);
+    a_reach_symmetric :
+    assert property (place_valid |-> reach[s] == column);
+    a_reach_self :
+    assert property (place_valid && active[s] |-> reach[s][s]);
+
+    // The finder sends the object of the lowest peak of each group, so a
+    // sector whose first peak has a lower one in its group must link to the
+    // sector below, and never heads a plateau
+    logic lower_in_group;
+
+    always_comb begin
+      lower_in_group = 1'b0;
+      for (int c = 0; c < N_PHI; c++) begin
+        if (c / GROUP_COLS == int'(first_col[s]) / GROUP_COLS && c < int'(first_col[s])) begin
+          lower_in_group |= strip_peak[c];
+        end
+      end
+    end
+
     a_seed_lowest_in_group :
-    assert property (track_valid && head[s] |->
-        track_peak[first_col[s]] && ((track_peak >> (int'(first_col[s]) / GROUP_COLS * GROUP_COLS))
-        & ((N_PHI'(1) << (int'(first_col[s]) % GROUP_COLS)) - 1'b1)) == '0);
+    assert property (strip_valid && strip_peak[first_col[s]] && lower_in_group |->
+        link_up[(s+SECTORS-1)%SECTORS]);
   end
 
   // Keep idle lanes empty and lanes past the sectors unused
@@ -76,13 +104,13 @@ module tcj_plateau_chk
 
   // Cover merges, links across phi zero and plateaus sent from the last strip
   c_merge :
-  cover property (track_valid && merging);
+  cover property (place_valid && merging);
   c_wrap_link :
-  cover property (track_valid && link_up[SECTORS-1]);
+  cover property (strip_valid && link_up[SECTORS-1]);
   c_new_at_last :
-  cover property (track_valid && track_last && head != '0);
+  cover property (place_valid && place_last && head != '0);
   c_many_open :
-  cover property (track_valid && $countones(is_home) == MostOpen);
+  cover property (place_valid && $countones(is_home) == MostOpen);
 
 endmodule
 
@@ -94,19 +122,20 @@ bind tcj_plateau tcj_plateau_chk #(
 ) u_plateau_chk (
     .clk(clk),
     .clear(clear),
-    .track_valid(taken),
-    .track_last(track_last),
-    .track_peak(track_peak),
+    .strip_valid(taken),
+    .strip_peak(strip_peak),
+    .link_up(link_up),
+    .first_col(first_col),
+    .place_valid(record_4.taken),
+    .place_last(track_last),
     .active(active),
     .is_home(is_home),
     .has_old(has_old),
     .head(head),
     .new_home(new_home),
     .live_after(live_after),
-    .link_up(link_up),
     .reach(reach),
     .winner_of(winner_of),
-    .first_col(first_col),
     .lane_valid(lane_valid),
     .lane_eta(lane_eta),
     .lane_phi(lane_phi),

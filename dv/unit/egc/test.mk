@@ -14,7 +14,7 @@ EGC_SOURCES := \
 	rtl/units/tcj_egc_box.sv \
 	rtl/units/tcj_egc_slot.sv \
 	rtl/units/tcj_plateau.sv \
-	rtl/units/tcj_plateau_square.sv \
+	rtl/units/tcj_plateau_product.sv \
 	rtl/units/tcj_egc.sv \
 	rtl/units/tcj_plateau_chk.sv \
 	rtl/units/tcj_egc_chk.sv \

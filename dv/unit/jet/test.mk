@@ -31,7 +31,7 @@ JET_SOURCES := \
 	rtl/units/tcj_jet_pu.sv \
 	rtl/units/tcj_jet_cal.sv \
 	rtl/units/tcj_plateau.sv \
-	rtl/units/tcj_plateau_square.sv \
+	rtl/units/tcj_plateau_product.sv \
 	rtl/units/tcj_jet.sv \
 	rtl/units/tcj_jet_chk.sv \
 	rtl/units/tcj_jet_bind.sv \

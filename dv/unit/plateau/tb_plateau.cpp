@@ -39,11 +39,13 @@ constexpr int kLanesUsable = (kPhi + kHalf) / (kHalf + 1);
 constexpr int kMaxOpen = kPhi / (kHalf + 1);
 constexpr int kLast = kEta - 1;
 constexpr int kStep = kHalf + 1;
+constexpr int kSectors = (kPhi + kStep - 1) / kStep;
 constexpr uint32_t kPayMask = kPayW >= 32 ? 0xffffffffu : ((1u << kPayW) - 1u);
 constexpr long kWatchdog = 400000;
 constexpr int kShownFailures = 12;
 static_assert(kPayW >= 1 && kPayW <= 32, "the bench drives 1 to 32 payload bits");
 static_assert(kPhi % kGroupCols == 0, "GROUP_COLS must divide N_PHI");
+static_assert(kDelay >= 6, "the tracker needs a DELAY of at least 6 cycles");
 
 // Access bits of narrow and wide ports
 template <class Port>
@@ -145,6 +147,24 @@ struct Send {
   double bubble_rate = 0.0;  // chance of idle cycles after a strip
 };
 
+// Event of the merge chain phase and the strip that joins its caps
+struct Chain {
+  int event = -1;
+  int bridge = 0;
+  int caps = 0;
+};
+
+// Nested caps of the merge chain phase. A cap is a row with an arm hanging
+// from each end down to arm_end.
+struct ChainShape {
+  int bridge = kLast;
+  int arm_end = -1;
+  int depth = kEta;
+  bool left_first = false;
+  bool across_zero = true;
+  int offset = 0;
+};
+
 struct Phase {
   std::string name;
   long first_cycle = 0;
@@ -189,6 +209,8 @@ class Bench {
   std::vector<long> clear_cycles_;
   std::map<long, Expect> expect_;
   std::set<long> lenient_;
+  std::vector<Chain> chains_;
+  std::map<int, std::vector<int>> joins_;
   long check_from_ = 0;
   Stats stats_;
 
@@ -217,8 +239,10 @@ class Bench {
   Event any_event();
   void u_shape(Event& event, int left, int right, int left_top, int right_top, int bottom);
   void spiral(Event& event, int eta0, int phi0, int height, int width, bool flip_eta, bool flip_phi);
+  int nested_caps(Event& event, const ChainShape& shape);
   void directed();
   void link_edges();
+  void merge_chains();
   void control_phases();
   void outside_phase();
 
@@ -226,13 +250,14 @@ class Bench {
   void reference();
   void close_event(int event, const std::vector<long>& strip_cycle, const std::vector<uint8_t>& grid,
                    bool ended);
-  void count_merges(const std::vector<uint8_t>& grid, int strips);
+  std::vector<int> count_merges(const std::vector<uint8_t>& grid, int strips);
+  void report_chains();
 
   // Simulation
   void drive(const Cycle& cycle, long k);
   void drive_pay(long k, uint32_t salt);
   void tick();
-  std::vector<uint32_t> snapshot(bool with_pay);
+  std::vector<uint32_t> snapshot();
   void check(long k);
   void check_comb(const Cycle& cycle, long k);
   void report(long k, const std::vector<Lane>& expected, const std::vector<std::pair<int, Lane>>& seen,
@@ -323,6 +348,54 @@ void Bench::spiral(Event& event, int eta0, int phi0, int height, int width, bool
       put(de, dp);
     }
   }
+}
+
+// Nests of caps side by side on arm slots kStep apart. The cap rows of a nest
+// step up kStep strips per level so that no row links to the arms inside it.
+// The bridging strip joins each cap to the next one out of its nest,
+// alternately on the right and the left, then every nest to its neighbour
+// through the outer arms. Returns the number of caps.
+int Bench::nested_caps(Event& event, const ChainShape& shape) {
+  auto column = [&](int slot) { return shape.offset + slot * kStep; };
+  auto row = [&](int eta, int from, int to) {
+    for (int phi = from; phi <= to; phi++) event.set(eta, phi);
+  };
+  int slots = kMaxOpen;
+  int depth = std::min({shape.depth, (shape.bridge - 1) / kStep + 1, slots / 2});
+  int arm_end = std::max(shape.arm_end, shape.bridge - 1);
+  int caps = 0;
+  std::vector<std::pair<int, int>> outer;
+
+  for (int start = 0; slots - start >= 2;) {
+    int nest = std::min(depth, (slots - start) / 2);
+    for (int cap = 1; cap <= nest; cap++) {
+      int left = column(start + nest - cap);
+      int right = column(start + nest - 1 + cap);
+      int top = shape.bridge - 1 - (cap - 1) * kStep;
+      row(top, left, right);
+      for (int eta = top; eta <= arm_end; eta++) {
+        event.set(eta, left);
+        event.set(eta, right);
+      }
+
+      // Bridge to the cap inside
+      if (cap == 1) continue;
+      bool on_right = (cap % 2 == 0) != shape.left_first;
+      if (on_right) {
+        row(shape.bridge, column(start + nest - 2 + cap), right);
+      } else {
+        row(shape.bridge, left, column(start + nest - cap + 1));
+      }
+    }
+    outer.push_back({column(start), column(start + 2 * nest - 1)});
+    caps += nest;
+    start += 2 * nest;
+  }
+
+  // Bridge neighbouring nests
+  for (size_t n = 0; n + 1 < outer.size(); n++) row(shape.bridge, outer[n].second, outer[n + 1].first);
+  if (shape.across_zero && outer.size() > 1) row(shape.bridge, outer.back().second, outer.front().first + kPhi);
+  return caps;
 }
 
 Event Bench::random_shapes(const std::string& name) {
@@ -735,6 +808,53 @@ void Bench::link_edges() {
   if (used) send(event);
 }
 
+// Long merge chains inside one strip, checked against the reference like any
+// other event
+void Bench::merge_chains() {
+  phase("long merge chains");
+  static const char* const where_names[4] = {"last strip", "last strip of a short event",
+                                             "inner strip, closing after it", "inner strip, arms to the end"};
+  for (int where = 0; where < 4; where++) {
+    for (int bubbles = 0; bubbles < 2; bubbles++) {
+      for (int side = 0; side < 2; side++) {
+        ChainShape shape;
+        Send how;
+        if (where == 1 || where == 2) shape.bridge = kLast - kStep - 1;
+        if (where == 1) how.strips = shape.bridge + 1;
+        if (where == 3) {
+          shape.bridge = kLast - 1;
+          shape.arm_end = kLast;
+        }
+        shape.left_first = side == 1;
+        shape.across_zero = (where + side) % 2 == 0;
+        shape.offset = uniform(0, kPhi - 1);
+        how.bubble_rate = bubbles ? 0.5 : 0.0;
+
+        Event event;
+        int caps = nested_caps(event, shape);
+        event.name = std::string("nested caps, ") + where_names[where] + (side ? ", left first" : ", right first") +
+                     (bubbles ? ", bubbles" : "");
+        int index = send(event, how);
+        chains_.push_back(Chain{index, shape.bridge, caps});
+      }
+    }
+  }
+
+  // Shallow nests, so that most of the chain runs through the outer arms
+  for (int bubbles = 0; bubbles < 2; bubbles++) {
+    ChainShape shape;
+    shape.depth = 2;
+    shape.offset = uniform(0, kPhi - 1);
+    Send how;
+    how.bubble_rate = bubbles ? 1.0 : 0.0;
+    Event event;
+    int caps = nested_caps(event, shape);
+    event.name = std::string("nested caps two deep, last strip") + (bubbles ? ", bubbles" : "");
+    int index = send(event, how);
+    chains_.push_back(Chain{index, shape.bridge, caps});
+  }
+}
+
 // Strips with no first strip before them, after a clear or a last strip,
 // belong to no event and must give no lanes
 void Bench::outside_phase() {
@@ -895,9 +1015,10 @@ void Bench::reference() {
   }
   if (open) close_event(event, strip_cycle, grid, false);
 
-  // Lanes due after a clear that were computed before it
+  // Allow the lanes of strips before a clear to be dropped. The clear empties
+  // every strip in flight, and those strips are due up to DELAY-1 cycles later.
   for (long k : clear_cycles_)
-    for (long out = k + 1; out < k + kDelay; out++) lenient_.insert(out);
+    for (long out = k + 1; out <= k + kDelay - 1; out++) lenient_.insert(out);
 
   for (const auto& [cycle, expect] : expect_) {
     stats_.max_lanes = std::max(stats_.max_lanes, int(expect.lanes.size()));
@@ -915,7 +1036,7 @@ void Bench::close_event(int event, const std::vector<long>& strip_cycle, const s
     expect.strip = eta;
   }
   stats_.strips += strips;
-  count_merges(grid, strips);
+  joins_[event] = count_merges(grid, strips);
 
   std::vector<int> component(grid.size(), -1);
   int count = 0;
@@ -959,9 +1080,10 @@ void Bench::close_event(int event, const std::vector<long>& strip_cycle, const s
       stats_.dropped++;
       continue;
     }
+    // Take the seed group's object from DELAY-1 cycles after the seed strip
     int seed_eta = seed / kPhi;
     int seed_phi = seed % kPhi;
-    Lane lane{seed_eta, seed_phi, pay_value(strip_cycle[seed_eta] + kDelay, seed_phi / kGroupCols)};
+    Lane lane{seed_eta, seed_phi, pay_value(strip_cycle[seed_eta] + kDelay - 1, seed_phi / kGroupCols)};
     expect_[strip_cycle[close] + kDelay].lanes.push_back(lane);
     stats_.plateaus++;
     if (wrapped) stats_.wrapped++;
@@ -969,8 +1091,9 @@ void Bench::close_event(int event, const std::vector<long>& strip_cycle, const s
   }
 }
 
-// Count the plateaus that join earlier ones, for the coverage line
-void Bench::count_merges(const std::vector<uint8_t>& grid, int strips) {
+// Count the plateaus that join earlier ones, and the most that one strip joins
+std::vector<int> Bench::count_merges(const std::vector<uint8_t>& grid, int strips) {
+  std::vector<int> largest(strips, 0);
   std::vector<int> parent(grid.size());
   for (size_t i = 0; i < parent.size(); i++) parent[i] = int(i);
   auto find = [&](int x) {
@@ -993,7 +1116,31 @@ void Bench::count_merges(const std::vector<uint8_t>& grid, int strips) {
     }
     std::map<int, int> joined;
     for (int root : before) joined[find(root)]++;
-    for (const auto& [root, n] : joined) stats_.merges += n - 1;
+    for (const auto& [root, n] : joined) {
+      stats_.merges += n - 1;
+      largest[eta] = std::max(largest[eta], n);
+    }
+  }
+  return largest;
+}
+
+// Print the plateaus that each bridging strip joined, from the reference. A
+// phase that no longer builds long chains is a stimulus error.
+void Bench::report_chains() {
+  int needed = (kSectors + 2) / 3;
+  int longest = 0;
+  std::printf("  merge chains, %d sectors, at least %d plateaus joined in one strip needed\n", kSectors, needed);
+  for (const Chain& chain : chains_) {
+    const std::vector<int>& joins = joins_[chain.event];
+    int joined = chain.bridge < int(joins.size()) ? joins[chain.bridge] : 0;
+    longest = std::max(longest, joined);
+    std::printf("    %-64s strip %2d joined %3d of %3d caps\n", event_names_[chain.event].c_str(), chain.bridge,
+                joined, chain.caps);
+  }
+  std::printf("  longest merge chain: %d plateaus joined in one strip\n", longest);
+  if (longest < needed) {
+    std::printf("MODEL ERROR: the longest merge chain joins %d plateaus, fewer than %d\n", longest, needed);
+    model_errors_++;
   }
 }
 
@@ -1022,13 +1169,13 @@ void Bench::drive(const Cycle& cycle, long k) {
   drive_pay(k, 0);
 }
 
-std::vector<uint32_t> Bench::snapshot(bool with_pay) {
+std::vector<uint32_t> Bench::snapshot() {
   std::vector<uint32_t> lanes;
   for (int i = 0; i < kGroups; i++) {
     lanes.push_back(get_bits(top_->lane_valid, i, 1));
     lanes.push_back(get_bits(top_->lane_eta, i * kEtaBits, kEtaBits));
     lanes.push_back(get_bits(top_->lane_phi, i * kPhiBits, kPhiBits));
-    if (with_pay) lanes.push_back(get_bits(top_->lane_pay, i * kPayW, kPayW));
+    lanes.push_back(get_bits(top_->lane_pay, i * kPayW, kPayW));
   }
   return lanes;
 }
@@ -1099,9 +1246,9 @@ void Bench::check(long k) {
   report(k, expected, seen, notes);
 }
 
-// The lanes are flops and a select of pay, so no other input may reach them
+// The lanes are flops only, so no input may change them in the same cycle
 void Bench::check_comb(const Cycle& cycle, long k) {
-  std::vector<uint32_t> before = snapshot(true);
+  std::vector<uint32_t> before = snapshot();
   Cycle flipped = cycle;
   flipped.clear = !cycle.clear;
   flipped.valid = !cycle.valid;
@@ -1111,20 +1258,21 @@ void Bench::check_comb(const Cycle& cycle, long k) {
   for (auto& bit : flipped.peak) bit = !bit;
   drive(flipped, k);
   top_->eval();
-  bool controls = snapshot(true) != before;
+  bool controls = snapshot() != before;
   drive(cycle, k);
   drive_pay(k, 0xa5a5a5a5u);
   top_->eval();
-  std::vector<uint32_t> paid = snapshot(false);
+  bool pay = snapshot() != before;
   drive_pay(k, 0);
   top_->eval();
-  bool pay = paid != snapshot(false);
   if (!controls && !pay) return;
   comb_failures_++;
   if (comb_failures_ <= kShownFailures) {
-    std::printf("FAIL comb case: config %s, seed %u, cycle %ld: %s\n", config_name().c_str(), seed_, k,
-                controls ? "the lanes change with the peak stream or clear in the same cycle"
-                         : "lane valid, eta or phi change with pay in the same cycle");
+    const char* inputs = controls && pay ? "the peak stream or clear, and with pay"
+                         : controls      ? "the peak stream or clear"
+                                         : "pay";
+    std::printf("FAIL comb case: config %s, seed %u, cycle %ld: a lane output changes with %s in the same cycle\n",
+                config_name().c_str(), seed_, k, inputs);
   }
 }
 
@@ -1183,11 +1331,13 @@ int Bench::run() {
 
   directed();
   link_edges();
+  merge_chains();
   control_phases();
   phase("drain");
   idle(kDelay + kHalf + 4);
 
   reference();
+  report_chains();
   if (!expect_.empty() && expect_.rbegin()->first >= long(cycles_.size())) {
     std::printf("MODEL ERROR: lanes due after the last cycle\n");
     model_errors_++;

@@ -10,7 +10,7 @@
 `define TB_PLATEAU_PAY_W 32
 `endif
 `ifndef TB_PLATEAU_DELAY
-`define TB_PLATEAU_DELAY 2
+`define TB_PLATEAU_DELAY 7
 `endif
 
 module tb_plateau_top

@@ -1,22 +1,23 @@
 # Plateau tracker unit test, one Verilator build per configuration.
-# Each entry gives N_ETA, N_PHI, HALF, GROUP_COLS, DELAY and PAY_W.
+# Each entry gives N_ETA, N_PHI, HALF, GROUP_COLS, DELAY and PAY_W. The tracker
+# needs a DELAY of at least 6 cycles.
 
 PLATEAU_TB_DIR := dv/unit/plateau
 PLATEAU_BUILDS := phi32_h1 phi32_h3 phi32_h4 phi32_h5 phi64_h1 phi64_h2 phi64_h3 phi64_h4 phi64_h5 \
 	phi128_h1 phi128_h1_d7 phi128_h3 phi128_h4 phi128_h5
-PLATEAU_DEFS_phi32_h1 := 16 32 1 2 1 32
+PLATEAU_DEFS_phi32_h1 := 16 32 1 2 6 32
 PLATEAU_DEFS_phi32_h3 := 32 32 3 4 7 32
-PLATEAU_DEFS_phi32_h4 := 16 32 4 4 2 32
-PLATEAU_DEFS_phi32_h5 := 32 32 5 4 1 32
+PLATEAU_DEFS_phi32_h4 := 16 32 4 4 8 32
+PLATEAU_DEFS_phi32_h5 := 32 32 5 4 10 32
 PLATEAU_DEFS_phi64_h1 := 32 64 1 2 7 32
-PLATEAU_DEFS_phi64_h2 := 32 64 2 2 1 24
-PLATEAU_DEFS_phi64_h3 := 16 64 3 4 1 32
+PLATEAU_DEFS_phi64_h2 := 32 64 2 2 6 24
+PLATEAU_DEFS_phi64_h3 := 16 64 3 4 10 32
 PLATEAU_DEFS_phi64_h4 := 32 64 4 4 7 32
-PLATEAU_DEFS_phi64_h5 := 64 64 5 4 3 32
-PLATEAU_DEFS_phi128_h1 := 32 128 1 2 1 32
+PLATEAU_DEFS_phi64_h5 := 64 64 5 4 8 32
+PLATEAU_DEFS_phi128_h1 := 32 128 1 2 6 32
 PLATEAU_DEFS_phi128_h1_d7 := 16 128 1 2 7 32
 PLATEAU_DEFS_phi128_h3 := 32 128 3 4 7 32
-PLATEAU_DEFS_phi128_h4 := 16 128 4 4 1 32
+PLATEAU_DEFS_phi128_h4 := 16 128 4 4 10 32
 PLATEAU_DEFS_phi128_h5 := 32 128 5 4 7 32
 PLATEAU_SEED ?= 1
 PLATEAU_JOBS ?= 7
@@ -24,7 +25,7 @@ PLATEAU_JOBS ?= 7
 PLATEAU_SOURCES := \
 	rtl/tcj_pkg.sv \
 	rtl/units/tcj_plateau.sv \
-	rtl/units/tcj_plateau_square.sv \
+	rtl/units/tcj_plateau_product.sv \
 	rtl/units/tcj_plateau_chk.sv \
 	$(PLATEAU_TB_DIR)/tb_plateau_top.sv
 
