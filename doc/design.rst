@@ -758,31 +758,51 @@ live sectors, and every sector records the home of its plateau. The home
 holds the plateau's seed index and, one strip behind, its object.
 
 For each strip the tracker joins two sectors when they are neighbours with
-columns within h of each other or when they record the same home, and takes
-the transitive closure of that S × S relation by ⌈log2 S⌉ squarings. Plateaus
-that meet keep the seed of the lowest index, found by comparing the seeds of
-their homes pairwise. A class without a live sector is a new plateau, whose
-seed is the first peak of its lowest sector. A plateau moves its home to its
-lowest live sector, and a plateau with no live sector left closes and is sent
-from its winner's home. The union of one strip must be complete before the
-next strip's, so the closure is one stage of AND-OR logic behind one compare
-of the seeds, with no adder. Each squaring is a module of its own
-(``tcj_plateau_square``). The stage takes 8.50 ns at the slow corner in the
-clusterer of the default build (S = 32), and the tracker there holds 744,226
-cells (`Stage rule <implementation.rst#stage-rule>`__).
+columns within h of each other or when they belong to one class of the
+previous strip, and takes the transitive closure of that S × S relation.
+Plateaus that meet keep the seed of the lowest index, found by comparing the
+seeds of their homes pairwise. A class without a live sector is a new
+plateau, whose seed is the first peak of its lowest sector. A plateau moves
+its home to its lowest live sector, and a plateau with no live sector left
+closes and is sent from its winner's home.
+
+The closure takes ⌈log2 S⌉ Boolean squarings, too many for one cycle at
+S = 32, so the tracker splits it from everything else and gives it two
+cycles. The classes are kept as a closed relation R over the active sectors of
+a strip. The union of strip k starts from R of strip k − 2, restricted to the
+sectors that go on into strip k − 1, and adds two relations that depend on
+the peaks alone: the runs of strip k − 1 (stretches of the ring with every
+neighbour link set) and the runs of strip k between sectors that go on from
+strip k − 1. A path that climbs into strip k can only come back down through
+such a sector, so the closure of these three relations gives the classes of
+strip k − 1 with every link of strip k counted. Two more products extend them
+to the new sectors of strip k, each of which joins the class of every old
+sector in its run. The first squarings lie in one cycle and the rest, with the
+extension, in the next. While strip k is in its first cycle, strip k − 1 is
+in its second and writes its R at the end of it, so the register that strip k
+reads still holds R of strip k − 2. Each product is a module of its own
+(``tcj_plateau_product``). A cycle between strips of an event records its
+live sectors as old and active with no link, which passes every class through
+unchanged.
+
+The seeds, homes and object commands of a strip follow in the next cycle from
+the registered R, in a loop of their own that holds two compares and two
+S-wide AND-OR levels. The tracker thus takes six stages from the peaks to the
+lanes (strip record, runs, the two halves of the closure, seeds and commands,
+objects), and a longer DELAY is a delay line on the peaks in front.
 
 A new seed is always the lowest peak of its slot group, because a lower peak
 in the same group would be within h of it and would have made the plateau
-start in a lower sector. The finder computes that peak's object in any case,
-so the tracker runs the strip DELAY − 1 edges after the peak register and
-registers its object commands (take a new object, move an object to the new
-home, send a kept object, send a new object at the last strip), which meet the
-finder's objects of the same strip. A kept object is latched from its home
-in the cycle the commands are registered, so it reaches its lane from a flop.
-A new object at the last strip comes from the finder's object registers
-through the select of its group. Lane u carries the plateau whose home is u,
-so no two plateaus of a strip share a lane. S is at most N_PHI / 4 for jets and N_PHI / 2 for the clusterer, the
-slot counts of their sorters.
+start in a lower sector. The finder computes that peak's object in any case
+and hands it over, unregistered, DELAY − 1 edges after the peaks, in the cycle
+in which the commands of the strip (take a new object, move an object to the
+new home, send a kept object, send a new object at the last strip) are valid.
+The tracker registers every lane: a kept object from the store at its
+winner's home, a new object at the last strip from its group. The unit
+outputs to the sorter therefore start at the tracker's flops. Lane u carries
+the plateau whose home is u, so no two plateaus of a strip share a lane. S is
+at most N_PHI / 4 for jets and N_PHI / 2 for the clusterer, the slot counts of
+their sorters.
 
 The tracker follows each event from its first strip to its last. A first
 strip drops whatever an earlier event left open, and after a clear in
@@ -791,8 +811,10 @@ is sent without its first strips.
 
 At most ⌊N_PHI / (h + 1)⌋ plateaus are open at once, because peaks of
 different plateaus within h strips lie more than h apart in phi.
-``tcj_plateau_chk`` asserts that bound, one winner and one new home per
-plateau, and that every new seed is the lowest peak of its group.
+``tcj_plateau_chk`` asserts that bound, a symmetric relation that holds
+every active sector, one winner and one new home per plateau, and the link
+that keeps a sector whose first peak is not the lowest of its group from
+heading a plateau.
 
 Calibration and gain rows
 -------------------------

@@ -3,7 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan
-followed. Each fault below was shown with a failing case, and the design now
+followed, and the plateau tracker's two-cycle union had one of its own, with a
+prototype of the plan that ran 81,000 events (916,613 plateaus) against
+connected components over N_PHI 32 to 128 and h 1 to 5, with idle cycles,
+clears and cut events, and found no mismatch once the faults below were
+fixed. Each fault below was shown with a failing case, and the design now
 carries its fix. The last column names the test or run that covers it.
 
 .. list-table::
@@ -164,6 +168,31 @@ carries its fix. The last column names the test or run that covers it.
        the last strip.
      - ``plateau_dead_time`` on the default and the smallest build, plateau
        unit test, jet unit test
+   * - The plan for the tracker's two-cycle union let the strips of an event
+       cut by a clear go on into the union, so a plateau across the clear
+       was seeded twice (first strip at cycle 0 with a peak at phi 10, the
+       same peak at cycle 1, clear at cycle 2, the peak again at cycle 3,
+       last strip at cycle 6).
+     - medium
+     - The clear ends the event for the tracker, empties every stage, the
+       commands and the lanes, and the strips up to the next first strip are
+       ignored.
+     - plateau unit test (clears in mid-event, strips outside an event),
+       ``plateau_resets``
+   * - In the same plan, a first strip that follows an event with no last
+       strip linked to the live columns of that event (a peak at phi 7 in
+       both).
+     - low
+     - A first strip counts no column as old, so the union of its first two
+       strips never reaches back into the earlier event.
+     - plateau unit test (events cut short)
+   * - The plan read the seeds from R masked to the sectors live after the
+       strip, where a closing plateau has none, so no closing plateau was
+       ever sent (one peak at (0, 5)).
+     - high
+     - The seed stage reads R unmasked. The union masks R with the old
+       sectors of the next strip instead.
+     - plateau unit test (every closing plateau)
    * - An ARM write that lands just after the named orbit has started waits
        2^32 orbits, and the idle bank stays locked for days.
      - high

@@ -68,6 +68,13 @@ Unit testbenches
      - 32 × 64, 16 × 64, 64 × 64, 32 × 32, 32 × 128, 16 × 32
      - seeds, clusters with growth, a seed below the cluster threshold,
        cuts, isolation, exact centre edges
+   * - ``test-plateau``
+     - tcj_plateau
+     - 14 sizes, N_PHI 32 to 128, h 1 to 5, DELAY 6 to 10
+     - every seed, its object and its strip against connected components,
+       nested and spiral plateaus, long merge chains through every sector in
+       one strip, idle cycles between strips, clears in mid-event, cut events,
+       strips outside an event, no input reaching a lane in the same cycle
    * - ``test-sum``
      - tcj_sum, tcj_cordic
      - 32 × 64 with W 9, 32 × 128 with W 7, 16 × 32 with W 11
