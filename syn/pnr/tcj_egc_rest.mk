@@ -29,3 +29,10 @@ export IO_PLACER_V = Metal2 Metal4
 # together.
 export POST_DETAIL_ROUTE_TCL = $(SRC)/syn/pnr/route_hold.tcl
 export TCJ_ROUTE_HOLD_MARGIN = 0.1
+
+# Keep the output port buffers instead of delay cells (syn/pnr/output_ports.tcl).
+# The e/gamma slots leave the tracker's lane flops through one gate here, and
+# the delay cell took 0.85 ns of the 1.74 ns that the cut leaves this block
+# on that path, which ended 0.110 ns short at the slow corner. Hold on the
+# outputs is left to the repair on the routed wires above.
+export POST_GLOBAL_PLACE_TCL =
