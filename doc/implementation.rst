@@ -32,7 +32,7 @@ it has removed ABC's buffers, as the layout flow does at floorplan, and
 ``repair_design -pre_placement`` has buffered every net to a fanout of 32 with
 no wire load. One gate driving two thousand flops would otherwise show as a
 path of a hundred nanoseconds, and ABC drives a wide fanout through a ladder
-of single buffers that added 4 ns to the plateau tracker's longest path. The report gives cells, area, flops
+of single buffers that can add several nanoseconds to a path. The report gives cells, area, flops
 and macros per unit and per distinct module (one instance, its own sub-modules
 included), the worst slack at both corners with the 20 worst paths (path
 reports in ``build/synth/sta/``), the register-to-register endpoints slower
@@ -54,40 +54,43 @@ Unit              Default                      Smallest
 ----------------- ---------------------------- --------------------------
 \                 Cells     Flops   Area (mm²) Cells   Flops   Area (mm²)
 ================= ========= ======= ========== ======= ======= ==========
-tcj_cal           174,917   9,354   2.96       64,652  5,083   1.26
-tcj_csr           18,172    2,266   0.26       16,359  1,965   0.23
+tcj_cal           174,883   9,354   2.97       64,665  5,083   1.26
+tcj_csr           18,067    2,266   0.26       16,302  1,965   0.23
 tcj_ctl           5,737     858     0.08       5,618   853     0.08
-tcj_egc           1,246,530 56,271  16.50      312,335 28,142  4.01
-tcj_jet           615,675   85,718  10.09      256,366 39,375  4.29
+tcj_egc           1,459,035 60,675  23.58      340,511 29,027  4.47
+tcj_jet           627,680   86,441  10.33      259,728 39,604  4.36
 tcj_perm          17,133    13,521  0.70       5,246   3,425   0.19
-tcj_rx            38,281    5,778   0.59       19,055  2,903   0.29
-tcj_sort_1 (e/γ)  232,939   14,003  3.84       83,231  6,121   1.11
-tcj_sort_2 (jets) 119,856   6,293   1.74       23,003  2,075   0.30
-tcj_sort_0 (taus) 167,346   12,807  2.82       52,391  4,953   0.72
-tcj_spy           27,735    3,940   2.11       21,653  3,261   1.44
-tcj_sum           238,809   12,351  3.07       84,380  7,909   1.09
-tcj_tx            12,045    1,600   0.19       10,728  1,505   0.17
-total             2,915,175 224,760 44.94      955,017 107,570 15.19
+tcj_rx            38,285    5,778   0.59       19,055  2,903   0.29
+tcj_sort_1 (e/γ)  232,916   14,003  3.84       83,297  6,121   1.12
+tcj_sort_2 (jets) 119,856   6,293   1.74       22,994  2,075   0.30
+tcj_sort_0 (taus) 167,390   12,807  2.83       52,384  4,953   0.69
+tcj_spy           27,735    3,940   2.11       21,656  3,261   1.44
+tcj_sum           238,775   12,351  3.07       84,362  7,909   1.08
+tcj_tx            11,825    1,600   0.19       11,174  1,505   0.18
+total             3,139,317 229,887 52.28      986,992 108,684 15.70
 ================= ========= ======= ========== ======= ======= ==========
 
 The plateau trackers are most of the growth since the release before them.
 The clusterer's (``tcj_plateau_0`` in the default build's report) holds
-744,226 cells and 9.79 mm² at S = 32, five squarings of 95,771 cells each
-among them, and 78,652 cells at the smallest build (S = 16). The jet finder's
-holds 39,476 cells at S = 13. The sorters grew by the eta they now carry and
-the sums by the MHT table of any phi on any slot.
+958,175 cells and 16.92 mm² at S = 32, seven products of 97,280 cells each
+among them, and 107,498 cells at the smallest build (S = 16). The jet
+finder's holds 53,624 cells at S = 13. The sorters grew by the eta they now
+carry and the sums by the MHT table of any phi on any slot.
 
-The default build took 26 minutes of synthesis and 33 minutes of timing, and
-the smallest build 11 and 12 minutes, on a machine shared with layouts.
-Setup is met by +3.392 ns slow and +5.756 ns fast in the default build and by
-+3.356 ns and +5.781 ns at the smallest, each on the path from the ``pstrb``
-pin into the csr's answer register. The worst register-to-register path of the
-default build takes 8.503 ns slow (the clusterer's plateau tracker, below) and
-3.533 ns fast. Hold before the clock tree is −0.571 ns and −0.204 ns
-(−0.588 ns and −0.215 ns at the smallest build) at the SRAM macros' data pins,
-which the layout flow repairs after clock tree synthesis. All 21 triplicated
-registers keep three copies read by their voter, in 13 distinct modules of the
-default build and 12 of the smallest.
+The default build took 35 minutes of synthesis and the smallest build 15, on a
+machine shared with layouts. The timing of the default build at the fast
+corner was killed for lack of memory beside five layouts and was run again
+alone with the same script and limit, and the report was then written as
+``make synth`` writes it. Setup is met by +3.399 ns slow and +5.780 ns fast in
+the default build and by +3.356 ns and +5.781 ns at the smallest, each on the
+path from the ``pstrb`` pin into the csr's answer register. The worst
+register-to-register path of the default build takes 5.574 ns slow (an SRAM
+macro of the spy to its output register) and 2.050 ns fast. Hold before the
+clock tree is −0.571 ns and −0.204 ns (−0.588 ns and −0.215 ns at the smallest
+build) at the SRAM macros' data pins, which the layout flow repairs after
+clock tree synthesis. All 21 triplicated registers keep three copies read by
+their voter, in 13 distinct modules of the default build and 12 of the
+smallest.
 
 Stage rule
 ~~~~~~~~~~
@@ -96,34 +99,35 @@ Every adder stage may hold at most a 16-bit add and a compare. The reference
 stage takes 2.344 ns at the slow corner with the buffering above. A longer
 stage is within the rule when it holds at most one carry-propagate add of up
 to 16 bits, or one carry-save level, and one compare, with the selects and
-masks around them. The table folds the 15,583 endpoints of the default build
+masks around them. The table folds the 15,023 endpoints of the default build
 over the reference stage into kinds of stage by their start and end registers
-in ``build/synth/report.txt``. Only the plateau tracker's worst path was read
-gate by gate.
+in ``build/synth/report.txt``.
 
-The plateau tracker holds no add, so it is no adder stage, but it is 3.6 times
-as long as the reference stage. It joins the sectors of a strip, closes the
-S × S relation by ⌈log2 S⌉ squarings of AND-OR logic, picks the winner of
-each class and selects its seed and object. Each strip's union must be
-complete before the next strip arrives a cycle later, so the stage cannot be
-cut. Its delay grows with log2 S, and the N_PHI 128 build (S = 64 for the
-clusterer) was not synthesized.
+The plateau tracker holds no add. Its closure of the S × S sector relation is
+split over two stages, three squarings in the first and the remaining
+squarings with the two products of the extension in the second (three and
+one with the extension at S = 13), and its seeds, homes and commands take a
+third. The longest of them is 1.5 times the reference stage at S = 32. The
+number of squarings grows with log2 S, and the N_PHI 128 build (S = 64 for the
+clusterer, six squarings) was not synthesized.
 
 .. csv-table::
    :header: "Stages", "Endpoints", "Worst (ns)", "Logic in the stage", "Longer because"
 
-   "Plateau tracker union (clusterer, jet finder)", "3,105", 8.50, "sector links, five squarings at S = 32 (four at S = 13), the winner of each class, the seed and object select", "the next strip needs the union one cycle later"
    "RAM macro to its output register (gains, spy buffers)", "3,108", 5.57, none, the macro's clock to output
-   ``tcj_csr`` ARM check into the APB answer, 36, 4.61, "byte merge, 32-bit subtract as two 16-bit halves, zero compare, answer select", "the answer is decided at the setup edge, so the check shares the stage with the read select"
-   "Counters and status (csr, ctl)", "1,928", 3.76, "a 16-bit counter half and carry, or the orbit compare", the select after the compare
-   Calibration gain rows into the product rows, "1,920", 3.54, "source and gain selects, Booth digit select, one carry-save level", three selects before the carry-save level
-   Frame builder, 309, 3.29, word selects, the frame word's fanout
+   ``tcj_csr`` ARM check into the APB answer, 36, 4.66, "byte merge, 32-bit subtract as two 16-bit halves, zero compare, answer select", "the answer is decided at the setup edge, so the check shares the stage with the read select"
+   Calibration gain rows into the product rows, "1,920", 3.58, "source and gain selects, Booth digit select, one carry-save level", three selects before the carry-save level
+   "Counters and status (csr, ctl)", "1,944", 3.57, "a 16-bit counter half and carry, or the orbit compare", the select after the compare
+   "Plateau tracker closure, both halves (clusterer, jet finder)", "2,341", 3.57, "three squarings, or two squarings and the two products of the extension, at S = 32", "each squaring is an AND-OR over S terms"
+   "Plateau tracker seeds, homes and commands", 903, 3.43, "pairwise 11-bit seed compare, the winner of each class and its seed select", the seed loop closes in one cycle
+   Frame builder, 318, 3.18, word selects, the frame word's fanout
    Spy request decode and capture, 29, 3.08, request decode, a select after the decode
-   "Tracker lanes into the sorter networks and the MHT digits", "3,146", 3.04, "the lane select, then AND on valid, compare and exchange, or a digit select", the lane select before the compare
-   "Sums (MET and MHT adds)", 184, 2.87, "a 16-bit add and its carry select", the select after the add
-   "Towers from rx through the reorderer into ``tcj_cal``, the calibration output", 582, 2.85, "exchange select, then the 5 · E or 7 · E add or the ET bin compares", the reorderer's wiring between the units
-   Jet calibration digits, 929, 2.64, "a digit select and a carry-save level", the select in front
-   rx lanes, 307, 2.63, "soft reset copy, clear and word select, or the CRC",
+   Plateau tracker runs, 642, 2.93, "an AND of the links along each arc of the ring, joined with the previous strip's runs", the arc is as long as the ring
+   "Sums (MET and MHT adds)", 175, 2.88, "a 16-bit add and its carry select", the select after the add
+   "Towers from rx through the reorderer into ``tcj_cal``, the calibration output", 606, 2.78, "exchange select, then the 5 · E or 7 · E add or the ET bin compares", the reorderer's wiring between the units
+   "Tracker lanes into the sorter networks, thresholds into the MHT digits", "1,695", 2.75, "AND on valid, compare and exchange, or a threshold compare and digit select", the compare before the exchange
+   Jet calibration digits, 954, 2.68, "a digit select and a carry-save level", the select in front
+   rx lanes, 352, 2.58, "soft reset copy, clear and word select, or the CRC",
 
 Constraints
 -----------

@@ -349,21 +349,17 @@ line below).
 - The block is large: 44.94 mm² of cells and macros in `make synth`. Most of
   it is the clusterer with its plateau tracker, the jet finder's eta sums
   and seed test, and the sorters.
-- The plateau trackers are large and slow. Their union of one strip is one
-  stage of ⌈log2 S⌉ AND-OR squarings of an S × S relation, because the next
-  strip needs it a cycle later. At the default build the clusterer's (S =
-  32) holds 744,226 cells and 9.79 mm², a fifth of the block, and takes
-  8.503 ns at the slow corner, 3.6 times the reference stage, and the jet
-  finder's (S = 13) takes 6.241 ns (`make synth`). Both hold no add, so they
-  are no adder stages, but the clusterer's leaves 4 ns of the 12.5 ns period
-  for wires and clock skew. Its squarings grow as S³ log S, so at N_PHI 128
-  (S = 64) its squarings would be about ten times as large and one deeper.
-  That build was not synthesized, and only the simulations build it. The
-  relation is symmetric, which a squaring does not use, and its classes do
-  not cross on the ring of sectors, which a smaller union could use. Neither
-  was tried.
+- The plateau trackers are large. The clusterer's closure at the default
+  build (S = 32) takes five squarings and two products of 32 × 32 relations
+  per strip, and its tracker holds 958,175 cells and 16.92 mm² in
+  `make synth`, a third of the block, where the one-cycle union before held
+  744,226 cells and 9.79 mm². The squarings grow as S³ log S, so at N_PHI 128
+  (S = 64) they would be about nine times as large. That build was not
+  synthesized, and only the simulations build it. The relation is symmetric,
+  which a product does not use, and its classes do not cross on the ring of
+  sectors, which a smaller closure could use. Neither was tried.
 - The e/γ clusterer's stages cost flip-flops. In `make synth` it holds
-  56,271 of them, 4,145 in its plateau tracker, against 46,962 before its
+  60,675 of them, 9,765 in its plateau tracker, against 46,962 before its
   seed compares, cluster member bits and column pair sums were registered.
 - Several unit tests take longer than a minute of wall time, mostly Verilator
   compilation (`test-jet`, `test-sum`, `test-egc`, `test-perm`, `test-spy`,
