@@ -162,9 +162,9 @@ it.
 | SciPy jet finder check on tie-free events | seeds and sums equal | no mismatch in 2,004 events | `make accuracy` |
 | Frame slot L | fixed per build | 89 cycles (F = 5, D_MIN = 16) | `make test-top` (TIMING register against the specification) |
 | Stage rule reference: a registered 16-bit add and 16-bit compare | every register-to-register path no longer | 2.344 ns at the slow corner, timed with the same buffering as the design | `make synth` (reference stage) |
-| Synthesis of the full default build | completes within two hours of wall time | completes in 26 minutes, and its timing in 33 minutes, on a machine shared with layouts; 2,915,175 cells, 224,760 flops, 44.94 mm² with the SRAM macros, of which the clusterer's plateau tracker holds 744,226 cells and 9.79 mm² | `make synth` |
-| Timing of the default build at 80 MHz, synthesis buffers replaced by fanout buffering | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +3.392 ns slow and +5.756 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 8.503 ns slow (the clusterer's plateau tracker) and 3.533 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
-| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 15,583 endpoints over 2.344 ns at the slow corner, tallied into kinds of stage, none of which holds more than one add and one compare. The plateau tracker's union holds no add but takes 8.503 ns (clusterer) and 6.241 ns (jet finder), 3.6 and 2.7 times the reference stage (a known issue). The worst of the rest are 5.574 ns (an SRAM macro's clock to output) and 4.613 ns in logic (the csr's ARM check into the read data) ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
+| Synthesis of the full default build | completes within two hours of wall time | completes in 35 minutes on a machine shared with layouts; 3,139,317 cells, 229,887 flops, 52.28 mm² with the SRAM macros, of which the clusterer's plateau tracker holds 958,175 cells and 16.92 mm². Its fast-corner timing was killed for lack of memory beside five layouts and was run again alone | `make synth` |
+| Timing of the default build at 80 MHz, synthesis buffers replaced by fanout buffering | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +3.399 ns slow and +5.780 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro of the spy to its output register) and 2.050 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
+| Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 15,023 endpoints over 2.344 ns at the slow corner, tallied into kinds of stage, none of which holds more than one add and one compare. The plateau trackers hold no add, and their longest stages take 3.571 ns (clusterer, the second half of the closure) and 3.094 ns (jet finder), 1.5 and 1.3 times the reference stage. The worst of the rest are 5.574 ns (an SRAM macro's clock to output) and 4.660 ns in logic (the csr's ARM check into the read data) ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
 | Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 28 blocks laid out from this release's `make synth SYNTH_BUILD=small` on its budgets, with the chip's clock latency at the chip pin ports; 24 pass at both corners, among them `tcj_spy` (setup +0.445 ns slow) and `tcj_rx` (+0.013 ns slow); `tcj_cal` (−0.077 ns) and `tcj_egc_rest` (−0.046 ns) route with no DRC violation but miss setup at the slow corner, `tcj_plateau_1` misses setup by 0.147 ns slow and hold by 0.045 ns fast, and `tcj_plateau_0` stopped in its last routing pass (−0.266 ns after global routing) ([Results](doc/implementation.rst#results)) | `make pnr` |
 
@@ -352,8 +352,7 @@ line below).
 - The plateau trackers are large. The clusterer's closure at the default
   build (S = 32) takes five squarings and two products of 32 × 32 relations
   per strip, and its tracker holds 958,175 cells and 16.92 mm² in
-  `make synth`, a third of the block, where the one-cycle union before held
-  744,226 cells and 9.79 mm². The squarings grow as S³ log S, so at N_PHI 128
+  `make synth`, a third of the block. The squarings grow as S³ log S, so at N_PHI 128
   (S = 64) they would be about nine times as large. That build was not
   synthesized, and only the simulations build it. The relation is symmetric,
   which a product does not use, and its classes do not cross on the ring of
