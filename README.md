@@ -346,7 +346,7 @@ line below).
 - Hold before the clock tree is negative at the SRAM macros' data pins
   (a hold time of 0.99 ns), which the layout flow repairs after clock tree
   synthesis. It is not a sign-off figure.
-- The block is large: 44.94 mm² of cells and macros in `make synth`. Most of
+- The block is large: 52.28 mm² of cells and macros in `make synth`. Most of
   it is the clusterer with its plateau tracker, the jet finder's eta sums
   and seed test, and the sorters.
 - The plateau trackers are large. The clusterer's closure at the default
