@@ -178,9 +178,9 @@ Other checks:
 | Coverage | line 97.2% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 91.9% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in the last CI run | `make coverage` |
 | Planted faults | 42 rows, run in full on this RTL by the last CI run: 39 killed by their tests, among them three in the plateau tracker, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). M41 was proved on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 on this release's `tcj_jet_pkg.sv` in 279 s. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
-| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (612,680 cells with the SRAM macros, 91,219 of them buffers, which the test merges) with nothing emptied, in 259 s | `make netlist-test` (test `icarus_reset_known`) |
+| Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (460,334 cells once 88,904 buffers are merged) with nothing emptied, in 420 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
-| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist (2,915,175 cells besides the SRAM macros): 191 frames checked against the model, no mismatch, in 72 s, after the same case passed on the RTL with the same bench. The 19 large modules were built one at a time in 522 s and the whole build took 936 s | `make netlist-test` (test `verilator_random`) |
+| Top-level test on the netlist | the `random` test (seed 1, 25 events) on the default build's netlist (3,139,317 cells besides the SRAM macros): 191 frames checked against the model, no mismatch, in 95 s, after the same case passed on the RTL with the same bench. The 19 large modules were built one at a time in 2,224 s and the whole build took 4,442 s beside layouts | `make netlist-test` (test `verilator_random`) |
 
 ## Known issues
 
