@@ -741,28 +741,29 @@ corner step deletes its top in the same way. The default top is kept, because
 ``build/formal``, apart from the unit folders that their steps delete.
 
 The last ``.ci/run`` on a fresh clone of this release's code, with an empty
-HOME and 8 cores, ran 58 steps in about 3,240 s, package installation
-included, with five layouts beside it, and all 58 passed. The commits after
-that run change only layout settings and documents. The longest steps of the
-run, which start first, took these times:
+HOME, ran 58 steps in about 4,850 s, package installation included, and all
+58 passed. It ran with three jobs, on three cores for its first hour and on
+all eight after that, beside up to ten layouts. The commits after that run
+change only layout settings and documents. The longest steps of the run,
+which start first, took these times:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Time (s)
-   * - ``coverage``
-     - 2,665
-   * - ``test-top``
-     - 2,600
-   * - ``test-corner-eta64``
-     - 2,415
-   * - ``test-corner-eta16``
-     - 2,293
-   * - ``test-corner-phi128``
-     - 1,878
    * - ``mutants``
-     - 1,403
+     - 3,951
+   * - ``coverage``
+     - 1,567
+   * - ``test-top``
+     - 1,476
+   * - ``test-corner-eta64``
+     - 768
+   * - ``test-corner-phi128``
+     - 739
+   * - ``test-corner-eta16``
+     - 721
 
 Build time and disk
 ~~~~~~~~~~~~~~~~~~~

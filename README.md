@@ -175,8 +175,8 @@ Other checks:
 | Lint | Verilator `-Wall` and slang clean on all ten builds | `make lint` |
 | Elaboration | No latch, loop, undriven or multiply driven net in the default build. No path with no flop from an input to an output of a unit or of the top, except the towers through `tcj_perm`, on all ten builds. No path with no flop from an input of a unit to an input pin of a RAM inside it, on all ten builds | `make elab` |
 | Formal | reorderer bijection proved without a depth bound for three maps at N_ETA 4, N_PHI 8 (abc pdr); sorter top-N, with the precomputed ranks equal to a direct compare, proved by k-induction of depth 10 at 4 slots, 3 outputs, each slot with its own eta up to the centre | `make formal` |
-| Coverage | line 97.2% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.3% and 91.9% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in the last CI run | `make coverage` |
-| Planted faults | 42 rows, run in full on this RTL by the last CI run: 39 killed by their tests, among them three in the plateau tracker, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). M41 was proved on the spy RTL of this release, which the plateau tracker did not change, in 16 s, and M08 on this release's `tcj_jet_pkg.sv` in 279 s. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
+| Coverage | line 97.1% and branch 96.4% of the RTL after 16 exclusions with reasons in `cov/exclusions.tsv` (91.4% and 92.0% before them); all 96 cover points of the test plan, the checkers and `cov/tcj_cov_points.sv` hit, in the last CI run | `make coverage` |
+| Planted faults | 42 rows, run in full on this RTL by the last CI run: 39 killed by their tests, among them the three in the plateau tracker, on its lines of the two-cycle union, M08 and M41 survive and are proved equivalent with eqy (`scripts/mutants.py prove`), and M05 is waived as equivalent (its run timed out, which is no kill). M41 was proved on the spy RTL of this release, which the tracker changes did not touch, in 16 s, and M08 on this release's `tcj_jet_pkg.sv` in 279 s. M04, M12 and M24 left the table when the csr answer moved into flops, because their lines are gone | `make mutants` |
 | SRAM macro models | 20,000 random accesses, no mismatch | `make netlist-test` (test `sram_models`) |
 | Netlist from unknown values | pready, pslverr, tx_valid, tx_first, tx_last and irq known for 1,208 cycles after a one-edge reset, 29 frames sent and counted, every reset value read back known, on the N_PHI 32 build's netlist (460,334 cells once 88,904 buffers are merged) with nothing emptied, in 420 s | `make netlist-test` (test `icarus_reset_known`) |
 | One-copy upset in the netlist | four registers corrected at the next edge and read back unchanged, CNT_TMR 1 to 4, IRQ_STATUS.TMR and irq set, then cleared, on the same netlist | `make netlist-test` (test `icarus_tmr_upset`) |
