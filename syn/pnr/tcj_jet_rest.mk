@@ -26,8 +26,3 @@ export IO_PLACER_V = Metal2 Metal4
 # fourth run ended 0.155 ns short of hold at the slow corner once routed.
 export POST_DETAIL_ROUTE_TCL = $(SRC)/syn/pnr/route_hold.tcl
 export TCJ_ROUTE_HOLD_MARGIN = 0.1
-
-# Let global routing end with overflow. On this release's netlist it
-# stopped with GRT-0116 on 45 overflowing edges, spread over
-# Metal2 to Metal5, which detailed routing can take up.
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
