@@ -383,12 +383,13 @@ files of their own are below.
    ``tcj_jet_rest``, "the six gain bank macros in a column that sets the die, 100 µm side channels, pins on four edges on two layers each way", "with core to spare around the column, cells and pins gathered away from the channels"
    ``tcj_spy`` and ``tcj_jet_rest``, "a timing repair on the routed wires (``syn/pnr/route_hold.tcl``), hold margin 0.1 ns, whose incremental global route may end with overflow", "flop-to-macro paths lost up to 0.4 ns of hold slack once routed, a spy window read net reached 0.57 pF, and the spy's rerouted nets stopped the incremental route with GRT-0116 in the full macro channels"
    ``tcj_egc_rest``, "a die of 1520.64 × 922.32 µm, side pins on Metal3 only, the repair on routed wires with a hold margin of 0.1 ns", "7,540 port bits for 28,231 cells, where about 8,500 fit. At 15% utilization for an earlier 12,413 bits the die was 1.6 mm square and detailed routing never ended. After global routing the fast corner's clock was estimated at 0.84 ns at the leaves, where the routed tree takes 0.43 ns, so its outputs toward the box slices, with minimum delays up to 1.0 ns, lost about 0.4 ns of hold slack once routed"
+   ``tcj_egc_rest``, "port buffers instead of output delay cells", "the e/γ slots leave the tracker's lane flops through one gate here, and with a delay cell an output reached its port 0.110 ns after its budget"
    ``tcj_sort_0``, "25% utilization, cells padded as in ``tcj_sort_2``", "cut at its network, the network's outputs ran straight into registers of the remainder and missed setup in three runs"
    ``tcj_sort_1_no_merge``, "30% utilization, padded, horizontal pins on Metal3 only", "most of its cells are the sorting network, whose levels exchange slots across the block"
    ``tcj_cal``, "bank 0's four macros in a row along the bottom edge and bank 1's along the top, each column above the same column of the other bank, pin edges facing the core, a die of 3228.48 × 952.56 µm, side pins on Metal3 and Metal5, setup repaired to 0.1 ns before routing, the repair on routed wires with a hold margin of 0.1 ns", "cut apart, the banks' 640 ``rd_gain`` bits overflowed the side channels. In one central column of facing pairs the banks' nets could leave the channels only at their mouths, which overflowed on 1.6 mm and 1.9 mm dies, and two halves with back-to-back rows between them overflowed vertically over those rows. A die 1.18 mm tall ended the clock tree 0.59 ns short of setup, against 0.38 ns at 0.95 mm"
    ``tcj_jet_eta_rest``, a die of 300 µm for the pins, "1,764 port bits around 106 cells"
    ``tcj_jet_seed_rest``, a die of 200 µm for the pins, 322 port bits around 83 cells
-   ``tcj_plateau_1``, "the repair on routed wires with a hold margin of 0.1 ns", "its first layout ended 0.058 ns short of hold at the fast corner on the kept objects to ``lane_pay``. It still misses (Results below)"
+   ``tcj_plateau_1``, "the repair on routed wires with a hold margin of 0.1 ns", "its lane outputs toward the sorters carry minimum delays that leave little hold slack at the fast corner once routed"
    ``tcj_sum_rest``, "20% utilization, pins on two layers each way, hold margin 0.1 ns", "195 port bits around 811 cells, and a hold buffer on each of its 388 inputs passed the repair's limit of 20% added cells"
    ``tcj_perm``, hold margin 0.1 ns, "its 13,000 shift-register links keep only 0.10 to 0.15 ns of hold slack at the fast corner"
    ``tcj_sort_2`` and ``tcj_sort_merge_1``, "25% utilization, cells padded by two sites in global and one in detailed placement", "a merge is a crossbar whose wires cross the block, and at 40% the router left 5,851 violations after two passes"
@@ -400,68 +401,79 @@ The table gives the ``make pnr`` run of each block of the smallest build, which
 together cover every module, with one run for identical instances. Every block
 was cut from this release's ``make synth SYNTH_BUILD=small`` and laid out on
 the fragments that ``make pnr-budget`` made over every block ("cut, final"),
-with the chip's clock latency at the ports to chip pins (`Unit budgets`_). No
-block kept a routed database from an earlier release, so ``make pnr-retime``
-was not run.
+with the chip's clock latency at the ports to chip pins (`Unit budgets`_). A
+new synthesis also changes the netlists of units whose RTL did not change, so
+every block was laid out again and ``make pnr-retime`` was not run.
 
-Of the 28 blocks, 24 pass. ``tcj_cal``, ``tcj_egc_rest`` and ``tcj_plateau_1``
-route with no DRC violation but miss, and ``tcj_plateau_0`` stopped.
+Of the 28 blocks, 24 pass. ``tcj_cal`` routes with no DRC violation but misses
+setup, ``tcj_jet_rest`` stopped in global routing, and ``tcj_plateau_0`` and
+``tcj_jet_eta_slice`` were still in detailed routing when this release was
+made.
 
 .. csv-table::
    :header: "Block", "Holds", "Netlist", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
 
    ``tcj_ctl``, "the unit", this release, "unit", "6,883", "95,563", 47%, 1.817 / 3.106, 0.465 / 0.129, 0, passes
    ``tcj_rx``, "the unit", this release, "unit", "28,803", "418,464", 58%, 0.013 / 2.147, 0.443 / 0.134, 0, passes
-   ``tcj_perm``, "the unit", this release, "unit", "9,959", "236,170", 51%, 1.554 / 2.698, 0.261 / 0.111, 0, passes
-   ``tcj_csr``, "the unit", this release, "unit", "19,803", "262,596", 46%, 0.222 / 2.720, 0.430 / 0.194, 0, passes
-   ``tcj_tx``, "the unit", this release, "unit", "14,873", "217,933", 50%, 1.897 / 3.234, 0.358 / 0.183, 0, passes
-   ``tcj_spy``, "the unit, 12 macros", this release, "unit", "33,734", "1,563,200", 70%, 0.445 / 2.566, 0.094 / 0.081, 0, passes
-   ``tcj_cal``, "the unit, 8 macros", this release, "unit", "67,735", "1,232,270", 43%, −0.077 / 2.125, 0.261 / 0.108, 0, misses
-   ``tcj_egc_slot``, "one of 16 cluster slots", this release, "cut, final", "10,451", "127,946", 45%, 1.193 / 1.398, 0.316 / 0.122, 0, passes
-   ``tcj_egc_box_slice``, "one of 4 box-sum slices", this release, "cut, final", "18,819", "249,046", 48%, 0.531 / 1.521, 0.436 / 0.124, 0, passes
-   ``tcj_plateau_0``, "the clusterer's plateau tracker", this release, "cut, final", "78,652 before placement", , , "−0.266 after global routing", "0.118 after global routing", 0 after routing, stopped
-   ``tcj_egc_rest``, "the rest of ``tcj_egc``", this release, "cut, final", "45,737", "661,472", 51%, −0.046 / 0.752, 0.411 / 0.076, 0, misses
-   ``tcj_jet_cal``, "jet calibration", this release, "cut, final", "21,672", "263,104", 43%, 0.386 / 1.316, 0.413 / 0.187, 0, passes
-   ``tcj_jet_eta_slice``, "one of 8 eta-sum slices", this release, "cut, final", "18,699", "278,519", 48%, 0.916 / 1.758, 0.301 / 0.175, 0, passes
+   ``tcj_perm``, "the unit", this release, "unit", "9,944", "236,099", 51%, 1.567 / 2.693, 0.257 / 0.109, 0, passes
+   ``tcj_csr``, "the unit", this release, "unit", "19,741", "261,294", 46%, 0.155 / 2.731, 0.455 / 0.190, 0, passes
+   ``tcj_tx``, "the unit", this release, "unit", "15,329", "221,056", 50%, 1.422 / 3.215, 0.307 / 0.170, 0, passes
+   ``tcj_spy``, "the unit, 12 macros", this release, "unit", "33,750", "1,561,550", 70%, 0.054 / 2.375, 0.121 / 0.093, 0, passes
+   ``tcj_cal``, "the unit, 8 macros", this release, "unit", "67,690", "1,229,270", 43%, −0.143 / 2.096, 0.163 / 0.083, 0, misses
+   ``tcj_egc_slot``, "one of 16 cluster slots", this release, "cut, final", "10,444", "127,728", 45%, 1.194 / 1.389, 0.299 / 0.138, 0, passes
+   ``tcj_egc_box_slice``, "one of 4 box-sum slices", this release, "cut, final", "18,397", "241,576", 47%, 1.090 / 1.402, 0.343 / 0.036, 0, passes
+   ``tcj_plateau_0``, "the clusterer's plateau tracker", this release, "cut, final", "107,498 before placement", , , "0.00 slow after global routing", "0.20 fast after global routing", "14,720 after the second pass", in detailed routing
+   ``tcj_egc_rest``, "the rest of ``tcj_egc``", this release, "cut, final", "43,271", "570,905", 44%, 0.036 / 1.044, 0.398 / 0.056, 0, passes
+   ``tcj_jet_cal``, "jet calibration", this release, "cut, final", "21,386", "255,117", 43%, 1.072 / 1.387, 0.366 / 0.079, 0, passes
+   ``tcj_jet_eta_slice``, "one of 8 eta-sum slices", this release, "cut, final", , , , , , , in detailed routing
    ``tcj_jet_eta_rest``, "the rest of ``tcj_jet_eta``", this release, "cut, final", "100", "909", 1%, 0.094 / 0.628, 0.233 / 0.016, 0, passes
-   ``tcj_jet_pu``, "pile-up subtraction", this release, "cut, final", "28,577", "394,712", 49%, 0.757 / 1.323, 0.332 / 0.158, 0, passes
-   ``tcj_jet_ring``, "ring sums", this release, "cut, final", "33,313", "474,731", 35%, 1.649 / 2.659, 0.334 / 0.150, 0, passes
+   ``tcj_jet_pu``, "pile-up subtraction", this release, "cut, final", "28,435", "392,442", 49%, 0.889 / 1.392, 0.339 / 0.174, 0, passes
+   ``tcj_jet_ring``, "ring sums", this release, "cut, final", "33,190", "472,468", 35%, 1.691 / 2.700, 0.327 / 0.150, 0, passes
    ``tcj_jet_seed_slice``, "one of 8 seed-test slices", this release, "cut, final", "8,521", "132,611", 52%, 1.054 / 1.566, 0.277 / 0.167, 0, passes
-   ``tcj_jet_seed_rest``, "the rest of ``tcj_jet_seed``", this release, "cut, final", "151", "1,241", 5%, 0.332 / 0.608, 0.231 / 0.018, 0, passes
-   ``tcj_plateau_1``, "the jet finder's plateau tracker", this release, "cut, final", "13,119", "160,632", 46%, −0.147 / 0.118, 0.327 / −0.045, 0, misses
-   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", this release, "cut, final", "6,933", "399,443", 66%, 0.041 / 1.507, 0.195 / 0.063, 0, passes
-   ``tcj_sort_0``, "the tau sorter", this release, "unit", "59,136", "749,269", 26%, 0.677 / 2.689, 0.300 / 0.137, 0, passes
-   ``tcj_sort_1_no_merge``, "the e/γ sorter less its merge", this release, "cut, final", "47,771", "690,288", 31%, 0.949 / 1.466, 0.419 / 0.171, 0, passes
-   ``tcj_sort_merge_1``, "the e/γ merge", this release, "cut, final", "41,659", "378,843", 21%, 0.855 / 3.881, 0.540 / 0.100, 0, passes
-   ``tcj_sort_2``, "the jet sorter", this release, "unit", "25,846", "315,932", 26%, 1.475 / 2.914, 0.443 / 0.164, 0, passes
+   ``tcj_jet_seed_rest``, "the rest of ``tcj_jet_seed``", this release, "cut, final", "151", "1,241", 5%, 0.315 / 0.602, 0.229 / 0.015, 0, passes
+   ``tcj_plateau_1``, "the jet finder's plateau tracker", this release, "cut, final", "16,724", "207,734", 42%, 0.527 / 1.401, 0.423 / 0.167, 0, passes
+   ``tcj_jet_rest``, "the rest of ``tcj_jet`` with the gain banks, 6 macros", this release, "cut, final", , , , , , , stopped in global routing
+   ``tcj_sort_0``, "the tau sorter", this release, "unit", "58,934", "734,580", 27%, 0.546 / 2.690, 0.432 / 0.163, 0, passes
+   ``tcj_sort_1_no_merge``, "the e/γ sorter less its merge", this release, "cut, final", "48,298", "699,005", 32%, 0.680 / 1.440, 0.360 / 0.162, 0, passes
+   ``tcj_sort_merge_1``, "the e/γ merge", this release, "cut, final", "41,509", "380,373", 21%, 0.645 / 3.835, 0.615 / 0.102, 0, passes
+   ``tcj_sort_2``, "the jet sorter", this release, "unit", "26,005", "318,404", 27%, 1.637 / 2.952, 0.427 / 0.166, 0, passes
    ``tcj_cordic``, "the CORDIC", this release, "cut, final", "8,626", "123,835", 48%, 1.693 / 3.473, 0.314 / 0.091, 0, passes
    ``tcj_sum_met``, "MET sums", this release, "cut, final", "32,134", "436,610", 41%, 0.135 / 2.632, 0.372 / 0.159, 0, passes
-   ``tcj_sum_mht``, "MHT sums", this release, "cut, final", "42,876", "533,493", 39%, 0.770 / 2.432, 0.409 / 0.177, 0, passes
+   ``tcj_sum_mht``, "MHT sums", this release, "cut, final", "42,917", "534,087", 39%, 0.720 / 2.431, 0.428 / 0.180, 0, passes
    ``tcj_sum_rest``, "the rest of ``tcj_sum``", this release, "cut, final", "815", "12,380", 29%, 0.222 / 1.057, 0.329 / 0.088, 0, passes
 
-``tcj_plateau_0`` finished detailed routing with no violation after 1 h 59 min,
-and the second routing pass after the antenna repair was killed by the kernel
-for lack of memory while the CI run and four other layouts ran beside it. The
-row gives its timing after global routing. It was not laid out again.
+``tcj_plateau_0``, the clusterer's tracker with 107,498 cells, met setup and
+hold after global routing: setup 0.00 ns at the slow corner, on a ``lane_pay``
+port against its budget, with 2.14 ns left on the worst register-to-register
+path (the first half of the closure), and hold +0.20 ns at the fast corner.
+Detailed routing found 35,458 violations after its first pass and 14,720
+after its second, and was in its third pass when this release was made,
+after more than three hours on a machine shared with nine other layouts.
+The block was not finished, so it has no routed figures. A larger die for
+the tracker's all-to-all wiring was not tried.
 
-``tcj_cal`` misses by 0.077 ns at the slow corner, against 0.044 ns on the
-netlist of the release before. It keeps the floorplan of its earlier attempts
+``tcj_plateau_1``, the jet finder's tracker, passes with 0.527 ns of setup
+slack at the slow corner and 0.167 ns of hold slack at the fast corner. Its
+lanes leave from flops.
+
+``tcj_egc_rest`` missed setup by 0.110 ns at the slow corner in its first run,
+on the path from the tracker's lane flops through the e/γ valid gate to
+``eg.slot``, where the output delay cell took 0.85 ns.
+The second run keeps the output port buffers and passes with 0.036 ns of
+setup slack at the slow corner and 0.056 ns of hold slack at the fast corner.
+
+``tcj_jet_rest`` did not route. Global routing stopped on congestion
+(GRT-0116, 45 overflowing edges), and a second run that let it end with
+overflow stopped on GRT-0232 after the repair that follows it. It keeps the
+settings it passed with on the netlist of the release before, and a larger
+die was not tried.
+
+``tcj_cal`` misses by 0.143 ns at the slow corner on this netlist, against
+0.044 ns on an earlier one. It keeps the floorplan of its earlier attempts
 and was not tried again.
 
-``tcj_egc_rest`` misses setup by 0.046 ns at the slow corner. It holds 7,540
-port bits now that the tracker is a block of its own, and it was laid out once.
-
-``tcj_plateau_1`` misses setup by 0.147 ns at the slow corner on the path from
-its input ``pay`` through the lane select to ``lane_pay``, which crosses the
-block against its share of the unit path, and hold by 0.045 ns at the fast
-corner from the kept-object register to ``lane_pay``. The second run repaired
-timing on the routed wires (``syn/pnr/tcj_plateau_1.mk``) and ended with the
-same setup slack.
-
 ``tcj_spy`` passes with its port buffers, no repair after global routing, a
-die 120 µm wider and setup repaired to 0.1 ns before routing. Its run before
-the last one, without that margin, ended 0.003 ns short, after the buffering
-of the repair on routed wires stopped on ODB-1200.
+die 120 µm wider and setup repaired to 0.1 ns before routing.
 
 ``tcj_ctl`` also passes at the default build (``make pnr PNR_BLOCKS=tcj_ctl
 PNR_ALONE=tcj_ctl``), synthesized alone from the RTL before the timing pins
