@@ -330,8 +330,8 @@ line below).
   such a map.
 - The unit budgets' 0.5 ns minimum input delay puts a hold buffer on most
   unit inputs, and the chip pin inputs' −0.5 ns puts delay before every flop
-  they feed. The least hold slack at the fast corner is 0.012 ns
-  (`tcj_jet_eta_rest`). The reorderer and the sums remainder repair hold to
+  they feed. The least hold slack at the fast corner is 0.015 ns
+  (`tcj_jet_seed_rest`). The reorderer and the sums remainder repair hold to
   0.1 ns ([Routing and
   floorplans](doc/implementation.rst#routing-and-floorplans)).
 - The last hold repair of the layout flow runs on estimated wires, which
