@@ -405,10 +405,9 @@ with the chip's clock latency at the ports to chip pins (`Unit budgets`_). A
 new synthesis also changes the netlists of units whose RTL did not change, so
 every block was laid out again and ``make pnr-retime`` was not run.
 
-Of the 28 blocks, 24 pass. ``tcj_cal`` routes with no DRC violation but misses
-setup, ``tcj_jet_rest`` stopped in global routing, and ``tcj_plateau_0`` and
-``tcj_jet_eta_slice`` were still in detailed routing when this release was
-made.
+Of the 28 blocks, 25 pass. ``tcj_cal`` routes with no DRC violation but misses
+setup, ``tcj_jet_rest`` stopped in global routing, and ``tcj_plateau_0`` was
+still in detailed routing when this release was made.
 
 .. csv-table::
    :header: "Block", "Holds", "Netlist", "Budgets", "Cells", "Area (µm²)", "Util.", "Setup slow / fast (ns)", "Hold slow / fast (ns)", "DRC", "Result"
@@ -425,7 +424,7 @@ made.
    ``tcj_plateau_0``, "the clusterer's plateau tracker", this release, "cut, final", "107,498 before placement", , , "0.00 slow after global routing", "0.20 fast after global routing", "14,720 after the second pass", in detailed routing
    ``tcj_egc_rest``, "the rest of ``tcj_egc``", this release, "cut, final", "43,271", "570,905", 44%, 0.036 / 1.044, 0.398 / 0.056, 0, passes
    ``tcj_jet_cal``, "jet calibration", this release, "cut, final", "21,386", "255,117", 43%, 1.072 / 1.387, 0.366 / 0.079, 0, passes
-   ``tcj_jet_eta_slice``, "one of 8 eta-sum slices", this release, "cut, final", , , , , , , in detailed routing
+   ``tcj_jet_eta_slice``, "one of 8 eta-sum slices", this release, "cut, final", "18,728", "280,521", 48%, 0.861 / 1.747, 0.350 / 0.171, 0, passes
    ``tcj_jet_eta_rest``, "the rest of ``tcj_jet_eta``", this release, "cut, final", "100", "909", 1%, 0.094 / 0.628, 0.233 / 0.016, 0, passes
    ``tcj_jet_pu``, "pile-up subtraction", this release, "cut, final", "28,435", "392,442", 49%, 0.889 / 1.392, 0.339 / 0.174, 0, passes
    ``tcj_jet_ring``, "ring sums", this release, "cut, final", "33,190", "472,468", 35%, 1.691 / 2.700, 0.327 / 0.150, 0, passes

@@ -166,7 +166,7 @@ it.
 | Timing of the default build at 80 MHz, synthesis buffers replaced by fanout buffering | no negative setup or hold slack at the slow and fast corners | setup met at both corners: +3.399 ns slow and +5.780 ns fast, the worst on the path from the `pstrb` pin into the csr's answer register. Register to register the worst takes 5.574 ns slow (an SRAM macro of the spy to its output register) and 2.050 ns fast. Hold before the clock tree −0.571 ns slow and −0.204 ns fast, at the SRAM macros' data pins, which the layout flow repairs after clock tree synthesis (not a sign-off figure) | `make synth` |
 | Stage rule on the netlist | every adder stage holds at most a 16-bit add and a compare | 15,023 endpoints over 2.344 ns at the slow corner, tallied into kinds of stage, none of which holds more than one add and one compare. The plateau trackers hold no add, and their longest stages take 3.571 ns (clusterer, the second half of the closure) and 3.094 ns (jet finder), 1.5 and 1.3 times the reference stage. The worst of the rest are 5.574 ns (an SRAM macro's clock to output) and 4.660 ns in logic (the csr's ARM check into the read data) ([Stage rule](doc/implementation.rst#stage-rule)) | `make synth` |
 | Triplicated registers after synthesis | three copies of every register, each read by its voter | 21 triplicated registers in 13 distinct modules, each with three copies of one flop per bit, all read by the voter. At the smallest build 21 in 12 distinct modules, each read by its voter | `make synth`, `make synth SYNTH_BUILD=small` |
-| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 28 blocks were laid out from this release's `make synth SYNTH_BUILD=small` on its budgets, with the chip's clock latency at the chip pin ports; 24 pass at both corners, among them `tcj_plateau_1` (setup +0.527 ns slow), `tcj_egc_rest` (+0.036 ns slow) and `tcj_spy` (+0.054 ns slow); `tcj_cal` routes with no DRC violation but misses setup by 0.143 ns slow, `tcj_jet_rest` stopped in global routing on congestion in two runs, and `tcj_plateau_0` (which met setup and hold after global routing) and `tcj_jet_eta_slice` were still in detailed routing when this release was made ([Results](doc/implementation.rst#results)) | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative slack at either corner, for every block | not met: at the smallest build all 28 blocks were laid out from this release's `make synth SYNTH_BUILD=small` on its budgets, with the chip's clock latency at the chip pin ports; 25 pass at both corners, among them `tcj_plateau_1` (setup +0.527 ns slow), `tcj_egc_rest` (+0.036 ns slow) and `tcj_spy` (+0.054 ns slow); `tcj_cal` routes with no DRC violation but misses setup by 0.143 ns slow, `tcj_jet_rest` stopped in global routing on congestion in two runs, and `tcj_plateau_0`, which met setup and hold after global routing, was still in detailed routing when this release was made ([Results](doc/implementation.rst#results)) | `make pnr` |
 
 Other checks:
 
@@ -192,7 +192,7 @@ line below).
 
 - `make pnr` does not pass for every block of the smallest build. All 28
   blocks were laid out from this release's `make synth SYNTH_BUILD=small`
-  on its budgets, and 24 of them pass
+  on its budgets, and 25 of them pass
   ([Results](doc/implementation.rst#results)).
   - `tcj_plateau_0`, the clusterer's plateau tracker (107,498 cells), met
     setup and hold after global routing (setup 0.00 ns slow at a `lane_pay`
@@ -211,8 +211,6 @@ line below).
     earlier netlist), with its ports on the side edges up to 1.6 mm from
     their logic. Two floorplans were tried, the second on a lower die. Input
     pins beside their flops were not.
-  - `tcj_jet_eta_slice` was still in detailed routing when this release was
-    made. It passed with +0.916 ns on the netlist of the release before.
   - The repair on routed wires (`syn/pnr/route_hold.tcl`) can stop its
     buffering on ODB-1200, as it did in one spy run, and then only sizes
     cells.
